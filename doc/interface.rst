@@ -1,0 +1,948 @@
+Centaury-NMP interface specification
+====================================
+
+Centaury-NMP computes embedding-bag sums near memory. A host merge reducer
+(``cnmp_host_top``) takes one descriptor per batch from a tenant's ring, sends
+every index to the rank that holds its row, and merges the partial sums that
+come back. A rank engine (``cnmp_rank_top``) in each DDR5 buffer chip gathers
+rows from its own DRAM over two subchannels, reduces them per bag and holds
+the partial until the host reads it.
+
+This note gives everything that is seen at the ports and registers of both
+variants. The shared package ``rtl/common/cnmp_pkg.sv`` holds every width,
+code and packed struct named here, and the two must agree.
+
+Conventions
+-----------
+
+* Both variants run on one clock ``clk`` of 533 MHz (1,876 ps) and one
+  active-low asynchronous reset ``rst_n``, released inside each top through
+  ``cnmp_rst_sync``. Every input is sampled and every output driven on the
+  rising edge.
+* Multi-byte fields in memory, in packets and in DRAM rows are little-endian.
+  Byte ``k`` of a 64-byte payload is bits ``[8k+7:8k]``.
+* A "valid" output with no "ready" has no backpressure. The sender guarantees
+  room, as stated for each port.
+* Bit fields of structs are listed from bit 0 upward. Reserved fields are
+  written as zero and ignored on read.
+
+Rank engine ports
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and asynchronous active-low reset
+   * - ``ctl_rank_pkt_wr_valid``
+     - in
+     - 1
+     - packet write this cycle, never backpressured
+   * - ``ctl_rank_pkt_wr_hdr``
+     - in
+     - 128 (``pkt_hdr_t``)
+     - packet header
+   * - ``ctl_rank_pkt_wr_payload``
+     - in
+     - 512
+     - packet payload
+   * - ``ctl_rank_pkt_rd_valid``
+     - in
+     - 1
+     - read request this cycle, never backpressured
+   * - ``ctl_rank_pkt_rd_req``
+     - in
+     - 11 (``pkt_rd_req_t``)
+     - status read or chunk read (slot, chunk)
+   * - ``rank_ctl_pkt_rsp_valid``
+     - out
+     - 1
+     - response, one per read request, in request order
+   * - ``rank_ctl_pkt_rsp_hdr``
+     - out
+     - 128 (``rsp_hdr_t``)
+     - response header
+   * - ``rank_ctl_pkt_rsp_payload``
+     - out
+     - 512
+     - status or 16 FP32 of a chunk
+   * - ``ctl_rank_win_grant``
+     - in
+     - 1
+     - window granted (level)
+   * - ``ctl_rank_win_close``
+     - in
+     - 1
+     - close request (level, only while granted)
+   * - ``rank_ctl_win_released``
+     - out
+     - 1
+     - rank holds no window (level, high out of reset)
+   * - ``rank_dram_cmd_valid``
+     - out
+     - 2
+     - one command per subchannel and cycle
+   * - ``rank_dram_cmd``
+     - out
+     - 2 x 29 (``dram_cmd_t``)
+     - op, bank group, bank, row, column
+   * - ``dram_rank_rd_valid``
+     - in
+     - 2
+     - read data valid per subchannel
+   * - ``dram_rank_rd_data``
+     - in
+     - 2 x 320
+     - eight 40-bit beats per cycle
+
+Packet port
+~~~~~~~~~~~
+
+The host DDR5 controller carries each packet as one write burst to the rank's
+reserved window. A write is accepted in the cycle ``ctl_rank_pkt_wr_valid`` is
+high, at most one per cycle, and is handled in arrival order. A read request
+is accepted in the cycle ``ctl_rank_pkt_rd_valid`` is high. Its response
+appears on ``rank_ctl_pkt_rsp_*`` for exactly one cycle, in request order, at
+most ``PKT_RD_LATENCY_MAX`` (32) cycles after the request. The host keeps at
+most ``PKT_RD_OUTSTANDING`` (8) reads in flight per rank, and the rank may
+rely on that.
+
+A read request sees the effects of every packet written in an earlier cycle
+that the rank has finished handling. A packet written in the same cycle as a
+read request is ordered after the read.
+
+Window handshake
+~~~~~~~~~~~~~~~~
+
+The controller owns the DRAM until it grants a window.
+
+#. Out of reset ``rank_ctl_win_released`` is high and the rank issues nothing.
+#. The controller raises ``ctl_rank_win_grant``. The rank may issue commands
+   from the first cycle in which it samples grant high, and lowers released in
+   the next cycle.
+#. The controller raises ``ctl_rank_win_close`` and keeps grant high. From
+   the cycle close is first sampled high the rank issues no ACT. It may still
+   issue RD to open rows and PRE. Once every open bank has met tRAS it issues
+   PREA on both subchannels, and it raises released ``t_rp`` cycles after the
+   later PREA. The last command is due within 48 cycles of the close request
+   with the default timing set.
+#. The controller lowers grant and close once it sees released. Released
+   stays high until the next grant.
+
+A command is legal only in a cycle in which grant is high and released is
+low. Read data of an RD issued inside a window can return after the window
+closes. Reads that did not issue stay queued for the next window. A window
+may close in the middle of a row, so a row's bursts can span windows.
+
+DRAM command and data ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each subchannel has 8 bank groups of 4 banks. ``dram_cmd_t`` carries ``col``
+(bits 4:0, the 64-byte burst within the page), ``row`` (20:5), ``bank``
+(22:21), ``bg`` (25:23) and ``op`` (28:26, codes ``DRAM_NOP`` 0, ``DRAM_ACT``
+1, ``DRAM_RD`` 2, ``DRAM_PRE`` 3, ``DRAM_PREA`` 4). ``col`` is unused by ACT,
+PRE and PREA, and ``row`` by RD, PRE and PREA. ``bg`` and ``bank`` are unused
+by PREA.
+
+The device model checks these rules on each subchannel, counted in cycles
+between the cycles in which the commands are issued:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - From
+     - To
+     - Scope
+     - Minimum
+   * - tRCD
+     - ACT
+     - RD
+     - same bank
+     - ``t_rcd``
+   * - tRAS
+     - ACT
+     - PRE or PREA
+     - same bank
+     - ``t_ras``
+   * - tRC
+     - ACT
+     - ACT
+     - same bank
+     - ``t_rc``
+   * - tRP
+     - PRE or PREA
+     - ACT
+     - same bank (every bank for PREA)
+     - ``t_rp``
+   * - tCCD_L
+     - RD
+     - RD
+     - same bank group
+     - ``t_ccd_l``
+   * - tCCD_S
+     - RD
+     - RD
+     - any bank group
+     - ``t_ccd_s``
+   * - tRRD_L
+     - ACT
+     - ACT
+     - same bank group
+     - ``t_rrd_l``
+   * - tRRD_S
+     - ACT
+     - ACT
+     - any bank group
+     - ``t_rrd_s``
+   * - tFAW
+     - ACT
+     - fifth ACT
+     - subchannel
+     - ``t_faw``
+
+An RD must address the row that is open in its bank, and an ACT must address a
+closed bank. PRE of a closed bank is allowed and does nothing. PREA closes
+every bank, and tRAS applies to each bank that is open when it issues.
+
+A device returns the data of each RD a fixed number of cycles later (at most
+``DRAM_RL_MAX``, 40), on two consecutive cycles, in RD order, never
+backpressured. The first cycle carries beats 0 to 7 (bytes 0 to 31 of the
+burst) and the second beats 8 to 15. Beat ``j`` of a cycle is
+``dram_rank_rd_data[40j+39:40j]`` and holds ``{1'b0, check[6:0], data[31:0]}``,
+where ``data`` is bytes ``4i`` to ``4i+3`` of the burst for beat ``i`` and
+``check`` is the Hsiao (39,32) code of ``data`` (matrix in the common library
+note, section "Arithmetic and ECC"). The rank corrects one flipped bit and
+flags two in each beat. Bit 39 is ignored.
+
+Address map
+~~~~~~~~~~~
+
+A row's burst ``b`` has the burst address ``A = base + local_row * row_bursts
++ b`` (27 bits, in 64-byte units) from its rank table descriptor. With
+``c = col_bits`` (1 to 5, reset 5) the fields are ``col = A[c-1:0]``,
+``subchannel = A[c]``, ``bg = A[c+3:c+1]``, ``bank = A[c+5:c+4]`` and ``row =
+A[c+21:c+6]``. Column bits above ``c`` are zero. Software keeps every table
+below burst address ``2^(c+22)``. A row that crosses a page or alternates
+subchannels is split burst by burst.
+
+Host variant ports
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Protocol
+     - Meaning
+   * - ``m_axi_*``
+     - AXI4 master, 512-bit data, 64-bit address, 6-bit ID
+     - descriptors, indices, offsets, weights, result vectors, completions
+   * - ``s_axi_db_*``
+     - AXI4 slave, 32-bit data, 16-bit address
+     - doorbells, one 4 KiB page per tenant
+   * - ``s_apb_*``
+     - APB4, 32-bit data, 16-bit address
+     - registers
+   * - ``host_ctl_req_valid[c]``, ``ctl_host_req_ready[c]``, ``host_ctl_req[c]``
+     - valid/ready, ``chan_req_t``
+     - packet write or read request to rank ``rank`` of channel ``c``
+   * - ``ctl_host_rsp_valid[c]``, ``ctl_host_rsp[c]``
+     - valid only, ``chan_rsp_t``
+     - response of rank ``rank`` of channel ``c``
+   * - ``irq``
+     - level
+     - any enabled bit of ``IRQ_STATUS`` set
+
+AXI4 master. Reads use INCR bursts of up to 64 beats that never cross a 4 KiB
+boundary, with ``arsize`` 6. Up to 32 reads are outstanding. R data returns in
+any order across IDs and in order within one ID, and ``m_axi_rready`` is high
+whenever reset is released. Writes (result vectors and completion entries)
+use INCR bursts with full or partial strobes. A completion entry is written
+only after the B responses of every vector it covers. ``rresp`` or ``bresp``
+other than OKAY is an error (see Errors).
+
+Channel port. ``host_ctl_req`` holds a packet write (``write`` 1, header and
+payload) or a read request (``write`` 0, ``rd_req``) for the rank given by
+``rank``. The controller moves it to that rank's packet port in the cycle it
+is accepted, so requests to one rank keep their order. Responses of a rank
+come back in order, and the host never backpressures them. The host keeps at
+most 8 reads in flight per rank.
+
+Packets
+-------
+
+Host to rank header (``pkt_hdr_t``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``pkt_type``
+     - 1 instruction, 2 register write, 3 register read, 4 abort slot, 5 abort
+       tenant, 6 reset rank
+   * - 7:4
+     - ``tenant``
+     - owner of the packet
+   * - 12:8
+     - ``rank_slot``
+     - rank bag slot (instruction, abort slot)
+   * - 20:13
+     - ``merge_slot``
+     - host merge slot of the bag
+   * - 24:21
+     - ``gen``
+     - generation of the merge slot
+   * - 30:25
+     - ``table_id``
+     - rank table descriptor
+   * - 31
+     - ``weighted``
+     - entries carry FP32 weights
+   * - 32
+     - ``det``
+     - deterministic bag
+   * - 33
+     - ``first``
+     - first packet of the bag at this rank
+   * - 34
+     - ``last``
+     - last packet of the bag at this rank
+   * - 35
+     - ``abort_bag``
+     - with ``last``, the bag ends aborted
+   * - 40:36
+     - ``count``
+     - entries in the payload, 0 to 16 (0 to 8 when weighted)
+   * - 48:41
+     - ``epoch``
+     - reset rank, nonzero
+   * - 64:49
+     - ``reg_addr``
+     - register write and register read
+   * - 96:65
+     - ``reg_data``
+     - register write data
+   * - 127:97
+     - reserved
+     -
+
+An instruction's payload holds ``count`` entries. Weighted entry ``k`` (0 to 7)
+is ``{weight[31:0], local_row[31:0]}`` in bits ``[64k+63:64k]``. Unweighted
+entry ``k`` (0 to 15) is ``local_row`` in bits ``[32k+31:32k]``. A packet with
+``count`` 0 must have ``last`` set (an end-only packet). Every packet of a bag
+at a rank carries the same tenant, slot, merge slot, generation, table and
+flags.
+
+Read request (``pkt_rd_req_t``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chunk`` is bits 3:0, ``rank_slot`` 8:4 and ``kind`` 10:9 (0 status, 1
+chunk).
+
+Response header (``rsp_hdr_t``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``rsp_type``
+     - 1 status, 2 chunk, 3 empty (chunk read of a slot with nothing to read)
+   * - 4
+     - ``det``
+     - the slot is in deterministic mode
+   * - 7:5
+     - pad
+     -
+   * - 11:8
+     - ``tenant``
+     - chunk tags, copied from the bag's first packet
+   * - 19:12
+     - ``merge_slot``
+     -
+   * - 23:20
+     - ``gen``
+     -
+   * - 28:24
+     - ``rank_id``
+     - ``RANK_ID`` register
+   * - 33:29
+     - ``rank_slot``
+     -
+   * - 37:34
+     - ``chunk``
+     - chunk index, elements ``16*chunk`` to ``16*chunk+15``
+   * - 38
+     - ``term``
+     - a deterministic term rather than a folded partial
+   * - 39
+     - ``error``
+     - the bag is poisoned
+   * - 43:40
+     - ``cause``
+     - first cause seen for the bag (see Errors)
+   * - 59:44
+     - ``term_seq``
+     - number of the term within the bag at this rank, from 0
+   * - 127:60
+     - reserved
+     -
+
+A status response carries only ``rsp_type`` and ``rank_id``. An empty
+response carries ``rsp_type``, ``rank_id`` and ``rank_slot``.
+
+Status payload (``status_t``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``epoch``
+     - 0 after the rank leaves reset, then the value of the last reset rank
+   * - 15:8
+     - ``reg_rd_seq``
+     - counts finished register reads
+   * - 31:16
+     - ``reg_rd_addr``
+     - address of the last finished register read
+   * - 63:32
+     - ``reg_rd_data``
+     - its data
+   * - 95:64
+     - ``slot_complete``
+     - slot ``s`` has a partial or a term to read
+   * - 127:96
+     - ``slot_free``
+     - slot ``s`` may be given to a new bag
+   * - 143:128
+     - ``tenant_idle``
+     - tenant ``t`` has no queued packet and no slot in use
+   * - 159:144
+     - ``fifo_empty``
+     - tenant ``t``'s mailbox FIFO is empty
+   * - 287:160
+     - ``credits``
+     - 8-bit cumulative counter of tenant ``t`` at ``[160+8t+7:160+8t]``
+   * - 511:288
+     - ``term_avail``
+     - terms ready in deterministic slot ``s`` at ``[288+7s+6:288+7s]``
+
+Credits, slots and ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Each instruction packet takes one entry of its tenant's mailbox FIFO at the
+  rank. The host sends one only while it holds a credit for that tenant and
+  rank. ``credits[t]`` counts, modulo 256, every instruction packet of tenant
+  ``t`` that has left the FIFO or was dropped on arrival, so the host gets a
+  credit back for each one. Control packets take no credit and act on arrival.
+* The host assigns rank slots. A packet with ``first`` opens its slot for a
+  bag. The slot must be free and the tenant must hold fewer open slots than
+  its ``slot_quota``, otherwise the packet is dropped and the tenant's
+  protocol error counter counts it. A packet without ``first`` for a slot that
+  is not open for that tenant is dropped and counted the same way, and so is a
+  packet that finds no room in its tenant's FIFO.
+* Rows enter the bag in packet order and entry order. Row ``j`` of the bag at
+  this rank (from 0) goes to accumulator copy ``j mod 4``.
+* A default-mode slot becomes complete once the rows of its ``last`` packet
+  have all been reduced. The host reads chunks ``0`` to ``dim/16 - 1`` of a
+  complete slot, in any order and any number of times. Reading chunk ``dim/16
+  - 1`` frees the slot. A chunk read of a slot that is not complete returns an
+  empty response.
+* A deterministic slot holds terms, one per row in index order. ``term_avail``
+  counts terms ready to read. A chunk read returns chunk ``c`` of the head
+  term, and reading chunk ``dim/16 - 1`` pops it. The slot is free once the
+  term of the last row has been popped. ``slot_complete`` is set while
+  ``term_avail`` is nonzero.
+* A slot whose ``last`` packet arrives with no row (end-only) and holds no
+  row reads as +0.0 in every chunk.
+* Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows of it not
+  yet read from DRAM are discarded, later instruction packets of it are
+  discarded until the one with ``last``, and the slot becomes free once that
+  packet has been discarded and every read already issued has drained.
+* Abort tenant discards the tenant's FIFO and frees every slot of the tenant
+  once its reads have drained, without waiting for a ``last`` packet.
+  ``tenant_idle`` then rises. The host sends nothing more for the tenant until
+  its teardown is done.
+* Reset rank (``epoch``) discards every FIFO, aborts every slot, and sets the
+  status epoch to the packet's ``epoch``. The credit counters keep counting.
+  The host assigns epochs by incrementing and skipping 0, so a rank that has
+  been reset shows an epoch other than the one the host assigned.
+* Register write sets ``reg_addr`` to ``reg_data``. Register read makes
+  ``reg_rd_addr`` and ``reg_rd_data`` of later status reads show the register
+  and increments ``reg_rd_seq``. The result is visible to a status read issued
+  8 or more cycles after the register read packet.
+
+Link start
+~~~~~~~~~~
+
+When the host leaves reset, or sees the epoch of a rank differ from the one
+it assigned, it aborts every bag with state at that rank, sends reset rank
+with a new epoch, and polls until a status shows that epoch, every slot free
+and every FIFO empty. It takes that status's credit counters as its baseline
+before it sends any instruction.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two chunks for one merge chunk in the same cycle or close together
+     - Both are added. In default mode the order is free. The merge takes
+       chunks of one cycle in ascending channel order.
+   * - Abort of a bag against its last chunk arriving
+     - Whichever the merge handles first decides. If the chunk completes the
+       bag first, the vector is written and the abort report is dropped as
+       stale. If the abort comes first, the chunk is dropped. The completion
+       entry counts the bag once, as written or aborted.
+   * - Abort slot against a chunk read already issued
+     - The channel port discards the response of every read to that rank
+       slot from the abort until status shows the slot free.
+   * - Doorbell write against a descriptor read of the same ring
+     - The new tail is used from the cycle after the write. Software must
+       make the descriptor visible in memory before it rings.
+   * - Register write against traffic
+     - Tenant configuration, table descriptors and the pattern table may be
+       changed only while every tenant that uses them is disabled and idle.
+       ``POLL_INTERVAL``, ``TIMEOUT``, weights and interrupt registers may be
+       written at any time and apply from the next use. Other writes under
+       traffic give undefined results for the tenants concerned and never
+       affect another tenant's isolation.
+   * - Window close against a command being selected
+     - No ACT issues from the cycle close is sampled. An RD or PRE selected
+       in that cycle may issue.
+   * - Packet write and read request in the same cycle
+     - The read is ordered before the write.
+   * - Rank register write against traffic
+     - Timing, address map and a tenant's configuration or tables may be
+       changed only while no window is open or that tenant is idle.
+
+Rank registers
+--------------
+
+Rank registers are 32 bits wide, reached only through register write and
+register read packets, at byte addresses in ``reg_addr``. A read of an
+unmapped address returns 0, and a write to one is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields (reset value)
+   * - 0x0000
+     - ``RANK_ID``
+     - [4:0] id used in chunk tags (0)
+   * - 0x0004
+     - ``TIMING0``
+     - [7:0] tRCD (9), [15:8] tRP (9), [23:16] tRAS (18), [31:24] tRC (27)
+   * - 0x0008
+     - ``TIMING1``
+     - [7:0] tCCD_S (2), [15:8] tCCD_L (3), [23:16] tRRD_S (2), [31:24]
+       tRRD_L (3)
+   * - 0x000C
+     - ``TIMING2``
+     - [7:0] tFAW (10)
+   * - 0x0010
+     - ``ADDRMAP``
+     - [2:0] ``col_bits``, 1 to 5 (5)
+   * - 0x0100 + 4t
+     - ``TENANT_CFG[t]``
+     - [3:0] weight, 1 to 15 (1), [13:8] slot quota, 0 to 32 (2), [22:16]
+       mailbox base (8t), [31:24] mailbox depth (8)
+   * - 0x0200 + 16t
+     - ``ERR_ECC_CORR[t]``
+     - corrected ECC beats, read-only, wraps
+   * - 0x0204 + 16t
+     - ``ERR_ECC_UNCORR[t]``
+     - bursts with an uncorrectable beat, read-only
+   * - 0x0208 + 16t
+     - ``ERR_BOUNDS[t]``
+     - rows refused by the bounds or owner check, read-only
+   * - 0x020C + 16t
+     - ``ERR_PROTOCOL[t]``
+     - packets dropped, read-only
+   * - 0x1000 + 16n
+     - ``TABLE_CFG[n]``
+     - [0] valid, [7:4] owner, [11:8] format, [20:12] dim, [28:24] row
+       bursts, 1 to 16 (all 0)
+   * - 0x1004 + 16n
+     - ``TABLE_BASE[n]``
+     - [26:0] base burst address (0)
+   * - 0x1008 + 16n
+     - ``TABLE_ROWS[n]``
+     - local row count (0)
+
+Mailbox regions of different tenants must not overlap and must lie within the
+128 entries. A depth of 0 gives the tenant no FIFO.
+
+Row formats and numerics
+------------------------
+
+A row of table ``n`` is ``64 * row_bursts`` bytes, holding ``dim`` elements
+from byte 0. Bytes past the elements and the parameters are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format (code)
+     - Element ``e``
+     - Parameters
+   * - FP32 (0)
+     - bytes ``4e`` to ``4e+3``
+     - none
+   * - FP16 (1)
+     - bytes ``2e``, ``2e+1``, converted exactly
+     - none
+   * - BF16 (2)
+     - bytes ``2e``, ``2e+1``, converted exactly
+     - none
+   * - INT8 (3)
+     - unsigned byte ``e``
+     - FP32 scale at row byte ``R-8``, FP32 bias at ``R-4``
+   * - INT4 (4)
+     - unsigned nibble, low nibble of byte ``e/2`` for even ``e``
+     - FP16 scale at ``R-4``, FP16 bias at ``R-2``
+
+``R`` is the row size in bytes. Every add, multiply and dequantization is IEEE
+binary32 with round to nearest even. Subnormals are kept. Every NaN result is
+0x7FC00000, and NaN inputs are never passed through unchanged.
+
+* Unpack gives ``x``. For INT rows ``x = scale*q + bias`` with one rounding.
+  FP16 scale and bias convert to FP32 exactly first.
+* The term is ``p = w*x`` (rounded) for a weighted bag and ``p = x`` otherwise.
+* Default mode, rank. Copy ``c`` of a bag starts from its first term (not
+  from +0.0) and adds later terms of the copy in data-return order. A chunk
+  read returns ``(c0 + c1) + (c2 + c3)`` where an empty copy is skipped, not
+  added (one copy is returned as it is, and ``c0``, ``c2`` present alone give
+  ``c0 + c2``).
+* Default mode, host. The first partial of a chunk is written, later ones are
+  added in arrival order.
+* Deterministic mode. The rank returns each row's ``p`` unsummed in index
+  order. The host adds a bag's terms in one chain in index order, ``s = p0``,
+  then ``s = s + p1`` and so on, following its order trace.
+* MEAN divides the sum by the bag length with a correctly rounded FP32
+  division. SUM and MEAN are unweighted.
+* An empty bag writes a +0.0 vector for every op.
+* In default mode every result is within ``(n+1) * 2^-24 * sum(|w*x|)`` of
+  the float64 sum of the same terms, where ``n`` is the bag length. In
+  deterministic mode the result is bit-exact against the index-order FP32
+  chain.
+
+Host descriptor and rings
+-------------------------
+
+Descriptor (``desc_t``, 64 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``op``
+     - 0 SUM, 1 WSUM, 2 MEAN
+   * - 7:4
+     - ``fmt``
+     - row format, must match the host table descriptor
+   * - 8
+     - ``det``
+     - deterministic mode
+   * - 21:16
+     - ``table_id``
+     - host and rank table descriptor
+   * - 47:32
+     - ``dim``
+     - 16 to 256, a multiple of 16, must match the host table descriptor
+   * - 63:48
+     - ``tag``
+     - returned in the completion entry
+   * - 95:64
+     - ``bags``
+     - number of bags
+   * - 191:128
+     - ``idx_ptr``
+     - 32-bit unsigned indices, 4-byte aligned
+   * - 255:192
+     - ``off_ptr``
+     - ``bags + 1`` 32-bit unsigned offsets, 4-byte aligned
+   * - 319:256
+     - ``wgt_ptr``
+     - FP32 weights, one per index, 4-byte aligned, read for WSUM only
+   * - 383:320
+     - ``out_ptr``
+     - FP32 results, 64-byte aligned, bag ``b`` at ``out_ptr + 4*b*dim``
+
+Other bits are reserved. Bag ``b`` holds indices ``off[b]`` to ``off[b+1] -
+1``. A bag with ``off[b+1] < off[b]`` or longer than 65,535 indices is
+aborted.
+
+Completion entry (``cpl_t``, 64 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``tag``
+     - from the descriptor
+   * - 19:16
+     - ``status``
+     - 0 OK, 1 some bags aborted, 2 descriptor refused, 3 AXI read error
+   * - 23:20
+     - ``first_cause``
+     - cause of the first aborted bag or of the refusal
+   * - 63:32
+     - ``desc_index``
+     - submission ring position of the descriptor
+   * - 95:64
+     - ``bags_written``
+     - vectors written with an OKAY response
+   * - 127:96
+     - ``bags_aborted``
+     - bags not written
+   * - 511
+     - ``phase``
+     - 1 on the first pass of the completion ring, flipping on each wrap
+
+Rings and doorbells
+~~~~~~~~~~~~~~~~~~~
+
+Each tenant has a submission ring of ``2^SQ_LOG2`` descriptors at ``SQ_BASE``
+and a completion ring of ``2^CQ_LOG2`` entries at ``CQ_BASE``, both 64-byte
+aligned. Software writes descriptors at the tail and then writes the new tail
+(a free-running 32-bit count) to offset 0 of the tenant's doorbell page
+(``s_axi_db`` address ``0x1000*t``). The block reads descriptors from
+``SQ_HEAD`` onward and publishes ``SQ_HEAD`` as it fetches them. Completion
+entries are written at ``CQ_TAIL`` in descriptor order per tenant. While
+``CQ_TAIL - CQ_HEAD`` equals the ring size, the tenant's next completion waits
+and only that tenant is held back. Software consumes entries and writes
+``CQ_HEAD``. A doorbell read returns the last tail written. Other offsets of
+the page read 0 and ignore writes. The doorbell slave answers OKAY.
+
+Interleave
+----------
+
+Host table descriptor ``n`` names a region of the 256-entry pattern table
+starting at ``pattern_base`` with ``2^k`` entries. For index ``i`` the entry
+``E = pattern[pattern_base + (i mod 2^k)]`` gives the destination (channel,
+rank), its ``ordinal`` and ``count``, the number of the region's entries that
+name that destination. The local row is ``(i >> k) * count + ordinal``.
+Ordinals count from 0 in ascending entry order within the region for each
+destination. ``pattern_base + 2^k`` must not exceed 256. An index whose entry
+is not valid aborts its bag with cause bounds.
+
+Host registers
+--------------
+
+APB registers are 32 bits, at byte addresses. A read of an unmapped address
+returns 0 with ``pslverr`` low. ``pready`` may be low for wait states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields (reset value)
+   * - 0x0000
+     - ``CTRL``
+     - [0] enable (0)
+   * - 0x0004
+     - ``STATUS``
+     - [0] idle, [1] link up on every populated rank, read-only
+   * - 0x0008
+     - ``IRQ_STATUS``
+     - [15:0] completion posted for tenant ``t``, [31:16] error logged for
+       tenant ``t``, write 1 to clear
+   * - 0x000C
+     - ``IRQ_ENABLE``
+     - same bits (0)
+   * - 0x0010
+     - ``POLL_INTERVAL``
+     - [15:0] cycles between status polls of a rank with work (16)
+   * - 0x0014
+     - ``TIMEOUT``
+     - cycles from bag end to partial read before abort, 0 disables (0)
+   * - 0x0018
+     - ``CHANNEL_MASK``
+     - [11:0] populated channels, [23:12] channels with a second rank (0)
+   * - 0x001C
+     - ``RANK_REG_CTRL``
+     - [4:0] destination ``2*channel + rank``, [8] write, [9] go (self
+       clearing), [31] busy
+   * - 0x0020
+     - ``RANK_REG_ADDR``
+     - [15:0] rank register address
+   * - 0x0024
+     - ``RANK_REG_WDATA``
+     - write data
+   * - 0x0028
+     - ``RANK_REG_RDATA``
+     - read data of the last finished indirect read
+   * - 0x002C
+     - ``STALE_DROPS``
+     - chunks dropped by the tag check, read-only
+   * - 0x0400 + 4e
+     - ``PATTERN[e]``
+     - [0] valid, [4:1] channel, [5] rank, [15:8] ordinal, [24:16] count
+   * - 0x0800 + 8n
+     - ``HTABLE_CFG[n]``
+     - [0] valid, [7:4] owner, [11:8] format, [24:16] dim
+   * - 0x0804 + 8n
+     - ``HTABLE_MAP[n]``
+     - [7:0] pattern base, [11:8] ``k``
+   * - 0x1000 + 0x100t
+     - ``TCFG[t]``
+     - [0] enable, [1] teardown (write 1), [7:4] weight 1 to 15 (1)
+   * - 0x1004 + 0x100t
+     - ``TSTATUS[t]``
+     - [0] teardown done, [1] idle, read-only
+   * - 0x1008 + 0x100t
+     - ``MERGE_QUOTA[t]``
+     - [8:0] merge slots (0)
+   * - 0x100C + 0x100t
+     - ``RANK_QUOTA[t]``
+     - [5:0] rank slots per rank (0)
+   * - 0x1010 + 0x100t
+     - ``MBX_CREDITS[t]``
+     - [7:0] mailbox depth of the tenant at every rank (0)
+   * - 0x1014 + 0x100t
+     - ``PREFETCH[t]``
+     - [8:0] base, [24:16] size, in 64-byte lines of the 32 KiB buffer (0)
+   * - 0x1018 + 0x100t
+     - ``AXI_RD_CAP[t]``
+     - [5:0] reads outstanding (0)
+   * - 0x1020, 0x1024 + 0x100t
+     - ``SQ_BASE_LO``, ``SQ_BASE_HI``
+     - submission ring base
+   * - 0x1028 + 0x100t
+     - ``SQ_LOG2``
+     - [4:0] ring size (0)
+   * - 0x102C + 0x100t
+     - ``SQ_HEAD``
+     - descriptors fetched, read-only
+   * - 0x1030 + 0x100t
+     - ``SQ_TAIL``
+     - last doorbell value, read-only
+   * - 0x1040, 0x1044 + 0x100t
+     - ``CQ_BASE_LO``, ``CQ_BASE_HI``
+     - completion ring base
+   * - 0x1048 + 0x100t
+     - ``CQ_LOG2``
+     - [4:0] ring size (0)
+   * - 0x104C + 0x100t
+     - ``CQ_HEAD``
+     - entries consumed, written by software
+   * - 0x1050 + 0x100t
+     - ``CQ_TAIL``
+     - entries posted, read-only
+   * - 0x1060 + 0x100t
+     - ``ERR_COUNT[t]``
+     - errors logged, read-only
+   * - 0x1064 + 0x100t
+     - ``ERR_LAST[t]``
+     - [3:0] cause, [15:8] merge slot, [31:16] low bits of the bag number
+   * - 0x1068 + 0x100t
+     - ``ERR_CAUSES[t]``
+     - bit ``c`` set once cause ``c`` was logged, write 1 to clear
+   * - 0x1070 + 0x100t
+     - ``BAGS_DONE[t]``
+     - vectors written, read-only
+   * - 0x1074 + 0x100t
+     - ``BAGS_ABORTED[t]``
+     - bags aborted, read-only
+
+``include/cnmp_regs.h`` lists the same map for software.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - Detected in
+     - Effect
+   * - 1
+     - bounds: local row at or past the table's row count, or an invalid
+       pattern entry
+     - rank address generator, host splitter
+     - no read for that row, bag poisoned and aborted at the host
+   * - 2
+     - owner: table not valid or owned by another tenant
+     - rank address generator, host descriptor check
+     - as bounds
+   * - 3
+     - uncorrectable ECC error in a beat
+     - rank read return
+     - burst poisoned, bag aborted at the host
+   * - 4
+     - timeout: partial not read in ``TIMEOUT`` cycles after bag end
+     - host channel port
+     - abort sent to the rank, bag aborted
+   * - 5
+     - AXI read error
+     - host descriptor fetch
+     - descriptor completes with status 3, no bag dispatched after it
+   * - 6
+     - AXI write error
+     - host merge
+     - bag counted as aborted
+   * - 7
+     - decreasing offsets
+     - host splitter
+     - bag aborted
+   * - 8
+     - bag over 65,535 indices
+     - host splitter
+     - bag aborted
+   * - 9
+     - tenant teardown
+     - host registers
+     - every bag of the tenant aborted
+   * - 10
+     - malformed descriptor (op, format, dim, table, alignment, owner)
+     - host descriptor fetch
+     - descriptor completes with status 2
+   * - 11
+     - rank protocol error (no room, quota, unknown slot)
+     - rank mailbox
+     - packet dropped, counted
+   * - 12
+     - link start (host or rank reset)
+     - host channel port
+     - bags with state at that rank aborted
+   * - 13
+     - abort-marked bag end from the splitter
+     - rank
+     - chunks of the slot flagged
+
+A single-bit ECC error is corrected and counted in ``ERR_ECC_CORR`` of the
+tenant whose row it hit. An aborted bag's vector is not written. Every cause
+is logged against the tenant that owns the bag and no other.
