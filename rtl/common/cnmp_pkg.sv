@@ -419,4 +419,155 @@ package cnmp_pkg;
     logic [3:0] pattern_log2;  // region of 2^k entries, k from 0 to 8
   } host_table_t;
 
+  // HOST CONFIGURATION
+  typedef struct packed {
+    logic enable;
+    logic [15:0] poll_interval;
+    logic [31:0] timeout;
+    logic [NUM_CHANNELS-1:0] channel_mask;
+    logic [NUM_CHANNELS-1:0] second_rank_mask;
+  } host_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+    logic teardown;
+    logic [WEIGHT_W-1:0] weight;
+    logic [8:0] merge_quota;
+    logic [QUOTA_W-1:0] rank_quota;
+    logic [CREDIT_W-1:0] mbx_credits;
+    logic [8:0] pf_base;  // 64-byte lines of the prefetch buffer
+    logic [8:0] pf_size;
+    logic [5:0] axi_rd_cap;
+    logic [AXI_ADDR_W-1:0] sq_base;
+    logic [4:0] sq_log2;
+    logic [AXI_ADDR_W-1:0] cq_base;
+    logic [4:0] cq_log2;
+    logic [31:0] cq_head;
+  } host_tenant_cfg_t;
+
+  // HOST INTERNAL: DESCRIPTOR FETCH TO SPLITTER
+  typedef enum logic [1:0] {
+    ITEM_DESC = 2'd0,  // descriptor accepted or refused
+    ITEM_BAG  = 2'd1,  // bag start
+    ITEM_IDX  = 2'd2,  // up to four indices of the open bag
+    ITEM_END  = 2'd3   // descriptor fully dispatched
+  } item_kind_e;
+
+  typedef struct packed {
+    logic [23:0] pad;
+    logic [AXI_ADDR_W-1:0] out_ptr;
+    logic [31:0] bags;
+    logic [31:0] desc_index;
+    logic [15:0] tag;
+    logic [DIM_W-1:0] dim;
+    logic [TABLE_W-1:0] table_id;
+    logic det;
+    fmt_e fmt;
+    op_e op;
+  } desc_info_t;
+
+  typedef struct packed {
+    logic [192-32-17-1:0] pad;
+    logic [16:0] length;  // offset difference, past 65,535 the bag aborts
+    logic [31:0] number;  // bag number within the descriptor
+  } bag_info_t;
+
+  typedef struct packed {
+    item_kind_e kind;
+    logic error;  // refused descriptor, bad bag, or AXI read error
+    cause_e cause;
+    logic [2:0] count;  // ITEM_IDX pairs, 1 to 4
+    logic last;  // ITEM_IDX holds the bag's last index
+    logic [3:0][INDEX_W-1:0] index;
+    logic [3:0][FP32_W-1:0] weight;
+    logic [191:0] info;  // desc_info_t or bag_info_t
+  } host_item_t;
+
+  // HOST INTERNAL: SPLITTER TO CHANNEL PORTS
+  typedef enum logic [1:0] {
+    ENTRY_ROW   = 2'd0,  // one index entry
+    ENTRY_END   = 2'd1,  // end-only packet of a bag
+    ENTRY_CLOSE = 2'd2   // close the open packet of the rank, sent short
+  } entry_kind_e;
+
+  typedef struct packed {
+    entry_kind_e kind;
+    logic rank;
+    logic [TENANT_W-1:0] tenant;
+    logic [RSLOT_W-1:0] rank_slot;
+    logic [MSLOT_W-1:0] merge_slot;
+    logic [GEN_W-1:0] gen;
+    logic [TABLE_W-1:0] table_id;
+    logic weighted;
+    logic det;
+    logic pkt_first;  // opens a packet, its credit already reserved
+    logic pkt_last;  // closes the packet after this entry
+    logic bag_first;  // first packet of the bag at this rank
+    logic bag_last;  // the packet closed here is the bag's last at this rank
+    logic abort_bag;
+    logic [LROW_W-1:0] local_row;
+    logic [FP32_W-1:0] weight;
+  } host_entry_t;
+
+  // HOST INTERNAL: SPLITTER TO MERGE
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic [MSLOT_W-1:0] merge_slot;
+    logic [GEN_W-1:0] gen;
+    logic desc_slot;  // which of the tenant's two descriptors in progress
+    logic [31:0] bag;
+    logic [BAG_LEN_W-1:0] length;
+    op_e op;
+    logic det;
+    logic [DIM_W-1:0] dim;
+    logic [AXI_ADDR_W-1:0] out_addr;  // out_ptr + 4*bag*dim
+  } bag_start_t;
+
+  typedef struct packed {
+    logic [MSLOT_W-1:0] merge_slot;
+    logic [NUM_DEST-1:0] sources;  // destinations that hold a partial
+    logic empty;
+    logic abort_bag;
+    cause_e cause;
+  } bag_end_t;
+
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic desc_slot;
+    logic [15:0] tag;
+    logic [31:0] desc_index;
+    logic [31:0] bags;  // bags dispatched, counted at ITEM_END
+    cpl_status_e status;
+    cause_e cause;
+  } desc_track_t;
+
+  // HOST INTERNAL: CHANNEL PORTS TO MERGE
+  typedef struct packed {
+    logic [DEST_W-1:0] source;  // 2*channel + rank
+    rsp_hdr_t hdr;
+    logic [PAYLOAD_W-1:0] payload;
+  } host_chunk_t;
+
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic [MSLOT_W-1:0] merge_slot;
+    logic [GEN_W-1:0] gen;
+    logic [DEST_W-1:0] source;
+    cause_e cause;
+  } host_abort_report_t;
+
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic [MSLOT_W-1:0] merge_slot;
+    logic [GEN_W-1:0] gen;
+    logic [NUM_DEST-1:0] sources;  // unread sources to fence
+  } host_abort_t;
+
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    cause_e cause;
+    logic [MSLOT_W-1:0] merge_slot;
+    logic [15:0] bag;
+  } host_err_t;
+
 endpackage
