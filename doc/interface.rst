@@ -340,9 +340,11 @@ Host to rank header (``pkt_hdr_t``)
 An instruction's payload holds ``count`` entries. Weighted entry ``k`` (0 to 7)
 is ``{weight[31:0], local_row[31:0]}`` in bits ``[64k+63:64k]``. Unweighted
 entry ``k`` (0 to 15) is ``local_row`` in bits ``[32k+31:32k]``. A packet with
-``count`` 0 must have ``last`` set (an end-only packet). Every packet of a bag
-at a rank carries the same tenant, slot, merge slot, generation, table and
-flags.
+``count`` 0 must have ``last`` set (an end-only packet). A packet that breaks
+either count rule is dropped as a protocol error. Every packet of a bag at a
+rank carries the same tenant, slot, merge slot, generation, table and flags.
+Every burst of a row is read, including bursts that hold only padding, so an
+uncorrectable error anywhere in the row poisons it.
 
 Read request (``pkt_rd_req_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -457,8 +459,9 @@ Credits, slots and ordering
   bag. The slot must be free and the tenant must hold fewer open slots than
   its ``slot_quota``, otherwise the packet is dropped and the tenant's
   protocol error counter counts it. A packet without ``first`` for a slot that
-  is not open for that tenant is dropped and counted the same way, and so is a
-  packet that finds no room in its tenant's FIFO.
+  is not open for that tenant, or whose ``last`` packet has already arrived,
+  is dropped and counted the same way, and so is a packet that finds no room
+  in its tenant's FIFO. These checks are made on arrival.
 * Rows enter the bag in packet order and entry order. Row ``j`` of the bag at
   this rank (from 0) goes to accumulator copy ``j mod 4``.
 * A default-mode slot becomes complete once the rows of its ``last`` packet
@@ -466,13 +469,17 @@ Credits, slots and ordering
   complete slot, in any order and any number of times. Reading chunk ``dim/16
   - 1`` frees the slot. A chunk read of a slot that is not complete returns an
   empty response.
-* A deterministic slot holds terms, one per row in index order. ``term_avail``
-  counts terms ready to read. A chunk read returns chunk ``c`` of the head
+* A deterministic slot holds terms, one per row in index order, in a FIFO of
+  ``1024 / dim`` places (4 terms at dim 256, 64 at dim 16). A row is admitted
+  only when its term has a place. ``term_avail`` counts terms ready to read. A chunk read returns chunk ``c`` of the head
   term, and reading chunk ``dim/16 - 1`` pops it. The slot is free once the
   term of the last row has been popped. ``slot_complete`` is set while
   ``term_avail`` is nonzero.
-* A slot whose ``last`` packet arrives with no row (end-only) and holds no
-  row reads as +0.0 in every chunk.
+* A default-mode slot whose bag brought no row (only an end-only packet)
+  reads as +0.0 in every chunk. A deterministic slot with no row becomes free
+  once its end-only packet is handled and has nothing to read.
+* A chunk read with ``chunk`` at or past ``dim/16`` returns an empty
+  response and changes nothing.
 * Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows of it not
   yet read from DRAM are discarded, later instruction packets of it are
   discarded until the one with ``last``, and the slot becomes free once that
@@ -482,7 +489,10 @@ Credits, slots and ordering
   ``tenant_idle`` then rises. The host sends nothing more for the tenant until
   its teardown is done.
 * Reset rank (``epoch``) discards every FIFO, aborts every slot, and sets the
-  status epoch to the packet's ``epoch``. The credit counters keep counting.
+  status epoch to the packet's ``epoch``. The credit counters keep counting,
+  and registers and error counters keep their values.
+* Packets discarded by abort slot, abort tenant or reset rank count in
+  ``credits`` and are not protocol errors.
   The host assigns epochs by incrementing and skipping 0, so a rank that has
   been reset shows an epoch other than the one the host assigned.
 * Register write sets ``reg_addr`` to ``reg_data``. Register read makes
@@ -626,7 +636,8 @@ from byte 0. Bytes past the elements and the parameters are ignored.
 
 ``R`` is the row size in bytes. Every add, multiply and dequantization is IEEE
 binary32 with round to nearest even. Subnormals are kept. Every NaN result is
-0x7FC00000, and NaN inputs are never passed through unchanged.
+0x7FC00000, and NaN inputs are never passed through unchanged. A NaN element
+reads as 0x7FC00000 even where no arithmetic touches it.
 
 * Unpack gives ``x``. For INT rows ``x = scale*q + bias`` with one rounding.
   FP16 scale and bias convert to FP32 exactly first.

@@ -1,0 +1,552 @@
+Centaury-NMP verification
+=========================
+
+We verify the block from the interface specification and the top-level ports
+only. One transaction-level reference model predicts every result, and every
+test compares the design against it or against an independent
+implementation, never against the design itself. The rank engine gets its
+own top-level testbench, because its DRAM scheduler, fairness and numerics
+are the hardest part of the block. The system testbench joins the host merge
+reducer to real rank engines. Unit testbenches exist only for the units whose
+corner cases the top level reaches too rarely. Every test is self-checking,
+runs on fixed seeds with assertions on, and prints ``TEST PASSED`` only after
+every check has run.
+
+Testbenches
+-----------
+
+The rank testbench instantiates ``cnmp_rank_top`` with these task-driven
+models:
+
+* a host DDR5 controller model that writes packets, issues status and chunk
+  reads, grants and closes windows and injects ECC errors on read data;
+* two DRAM device models, one per subchannel, that check every timing rule
+  and the window rule and return Hsiao-coded data from a ``cnmp_dram_image``.
+
+The system testbench instantiates ``cnmp_host_top`` with an AXI4 memory with
+random backpressure and error injection, APB and doorbell models, and
+controller models joined to real rank engines on a programmable subset of
+channels.
+
+Both testbenches feed every packet and register access to the reference
+model as it is issued and check every response, output vector and completion
+entry with the model's check functions. Bound checker modules assert the
+invariants of the requirements (each index read once and added once, no
+command outside a window or against a timing parameter, no read outside the
+tenant's table, no quota exceeded).
+
+Reference model
+---------------
+
+The reference model is one SystemVerilog package, ``cnmp_model_pkg``
+(``dv/model/cnmp_model_pkg.sv``), written from the interface specification.
+It works at transaction level: it applies every packet, register write and
+descriptor in arrival order and predicts what the ports must show once that
+work has been handled. FP32 arithmetic goes through DPI-C to C ``float``
+(``dv/model/cnmp_model_dpi.c``), because Verilator promotes ``shortreal`` to
+``double``. The C file is compiled with ``-O2 -ffp-contract=off`` so that no
+multiply and add are fused behind our back, and never with ``-ffast-math``
+or ``-march=native``.
+
+A testbench builds with ``rtl/common/cnmp_pkg.sv``,
+``dv/model/cnmp_model_pkg.sv`` and ``dv/model/cnmp_model_dpi.c`` and imports
+both packages. Every check function returns an empty string on a match and
+otherwise a message naming the stimulus, the expected value and the value
+seen.
+
+FP32 helpers
+~~~~~~~~~~~~
+
+Values are FP32 bit patterns (``fp32_t``, 32 bits). Every result that is a
+NaN is 0x7FC00000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``fp32_t fp32_add(fp32_t a, fp32_t b)``
+     - ``a + b``, one rounding
+   * - ``fp32_t fp32_mul(fp32_t a, fp32_t b)``
+     - ``a * b``, one rounding
+   * - ``fp32_t fp32_dequant(fp32_t scale, int unsigned q, fp32_t bias)``
+     - ``scale*q + bias`` with one rounding (``fmaf``)
+   * - ``fp32_t fp16_to_fp32(logic [15:0] h)``, ``fp32_t bf16_to_fp32(logic [15:0] b)``
+     - exact conversion
+   * - ``fp32_t fp32_div_len(fp32_t sum, int unsigned len)``
+     - ``sum / len`` correctly rounded, +0.0 for ``len`` 0
+   * - ``real fp32_to_real(fp32_t a)``
+     - the value as a double
+   * - ``fp32_t fp32_canon(fp32_t a)``, ``bit fp32_is_nan(fp32_t a)``, ``bit fp32_is_inf(fp32_t a)``
+     - NaN handling
+   * - ``fp32_vec_t row_decode(fmt_e fmt, int unsigned dim, int unsigned row_bytes, byte_vec_t row)``
+     - elements ``x`` of one row
+   * - ``real_vec_t row_decode_real(...)``, same arguments
+     - elements before the dequantization rounding, for the float64 reference
+   * - ``fp32_vec_t chain_terms(cnmp_term_q terms, int unsigned dim)``
+     - index-order FP32 chain
+   * - ``fp32_vec_t fold_terms(cnmp_term_q terms, int unsigned dim)``
+     - four copies fed in index order and folded as ``(c0 + c1) + (c2 + c3)``
+
+``fp32_vec_t`` and ``real_vec_t`` are dynamic arrays, ``byte_vec_t`` is a
+dynamic array of bytes with row byte 0 first, and ``line_t`` is 512 bits with
+byte ``k`` at bits ``[8k+7:8k]``.
+
+Memory images
+~~~~~~~~~~~~~
+
+``cnmp_dram_image`` holds one rank's DRAM, sparse, keyed by burst address
+(27 bits, 64 bytes per burst). Unwritten bursts read as zero.
+
+* ``void write_burst(int unsigned addr, line_t data)``, ``line_t read_burst(int unsigned addr)``
+* ``void write_bytes(int unsigned burst_addr, byte_vec_t data)``,
+  ``byte_vec_t read_bytes(int unsigned burst_addr, int unsigned count)``
+
+``cnmp_axi_image`` holds host memory as sparse bytes keyed by a 64-bit
+address. Unwritten bytes read as zero.
+
+* ``write8``, ``read8``, ``write32``, ``read32``, ``write64``, ``read64``,
+  ``write_line``, ``read_line`` (64 bytes at any address), ``written``
+
+Rank model
+~~~~~~~~~~
+
+``cnmp_rank_model`` models one ``cnmp_rank_top``. Its constructor takes the
+DRAM image (a new one is made when none is given).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Use
+   * - ``void reset()``
+     - ``rst_n`` of the rank, every register to its reset value
+   * - ``void write_packet(pkt_hdr_t hdr, line_t payload, bit no_room = 0)``
+     - applies one packet in arrival order; ``no_room`` states that the
+       testbench forced the tenant's FIFO full for this packet
+   * - ``void set_burst_ecc(int unsigned burst_addr, int unsigned corrected_beats, bit uncorrectable)``, ``void clear_burst_ecc(int unsigned burst_addr)``
+     - ECC errors injected on every read of a burst from now on
+   * - ``void reg_write(logic [15:0] addr, logic [31:0] data)``, ``logic [31:0] reg_read(logic [15:0] addr)``
+     - register access without a packet, for set-up and prediction
+   * - ``logic [31:0] reg_read_min(logic [15:0] addr)``
+     - lowest value an error counter can read after aborted rows
+   * - ``int unsigned burst_address(int unsigned table_id, logic [31:0] local_row, int unsigned burst)``
+     - burst address of a row's burst
+   * - ``void burst_location(int unsigned addr, output bit subch, output logic [2:0] bg, output logic [1:0] bank, output logic [15:0] row, output logic [4:0] col)``
+     - the address map under the current ``col_bits``
+   * - ``byte_vec_t read_row(int unsigned table_id, logic [31:0] local_row)``, ``void write_row(...)``
+     - row bytes through the table descriptor
+   * - ``cnmp_term make_term(tenant, table_id, local_row, bit weighted, fp32_t weight, int unsigned dim, ...)``
+     - the term of one row with its poison and cause
+   * - ``status_t status()``
+     - status once every packet has been handled and every FIFO has drained
+   * - ``string check_status(status_t seen)``
+     - compares a status payload with ``status()``
+   * - ``bit chunk_expect(int unsigned rank_slot, int unsigned chunk, output rsp_hdr_t hdr, output line_t payload)``
+     - one legal response (the fold of index-order copies, or the head term);
+       returns 0 for an empty response
+   * - ``string check_response(pkt_rd_req_t req, rsp_hdr_t hdr, line_t payload, bit settled = 1)``
+     - checks one response and applies the read (a last chunk frees a
+       default slot or pops a term); with ``settled`` clear an empty
+       response to a slot that may still be filling is accepted
+   * - ``int unsigned terms_left(int unsigned rank_slot)``, ``int unsigned open_slots(logic [3:0] tenant)``
+     - slot queries
+   * - ``slots[32]``, ``tables[64]``, ``tenant_cfg[16]``, ``credits[16]``, ``epoch``, ``notes``
+     - model state; ``notes`` lists stimulus that the specification leaves
+       undefined, and dropped packets
+
+Each slot (``cnmp_rank_slot``) holds the tags of its first packet and the
+list of its terms in index order. A term (``cnmp_term``) holds its position,
+destination, local row, weight, poison flag and cause, the elements ``x``, the
+FP32 term ``p`` and the float64 product ``exact``. Row ``j`` of the slot goes
+to copy ``j mod 4``.
+
+A default-mode chunk is checked element by element against the float64 sum
+of the slot's terms, with the bound ``(n+1)*2^-24*sum(|w*x|) + (n+1)*2^-150``
+where ``n`` is the slot's row count. A value equal bit for bit to
+``fold_terms`` is also accepted, which covers the cases where the bound alone
+is too tight (overflow of a partial sum). Infinities and NaN are order
+independent and are checked exactly. A deterministic term is compared bit
+for bit. Tags, ``term``, ``term_seq`` (deterministic only), ``error`` and
+``cause`` are compared exactly, with the freedoms listed under model
+readings.
+
+System model
+~~~~~~~~~~~~
+
+``cnmp_system_model`` models ``cnmp_host_top`` together with the rank
+engines behind it. It holds the AXI image ``mem`` and one
+``cnmp_rank_model`` per destination in ``ranks[2*channel + rank]``, whose
+tables and DRAM images give the rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Use
+   * - ``void reset()``
+     - host ``rst_n``; the rank models keep their state
+   * - ``void apb_write(logic [15:0] addr, logic [31:0] data)``, ``logic [31:0] apb_read(logic [15:0] addr)``
+     - host registers, with indirect rank register access through
+       ``RANK_REG_CTRL``
+   * - ``void doorbell(int unsigned tenant, logic [31:0] tail)``
+     - a doorbell write
+   * - ``int unsigned fetch(int unsigned tenant)``
+     - predicts every descriptor from ``SQ_HEAD`` to ``SQ_TAIL`` and appends
+       it to ``expected[tenant]``; returns the count
+   * - ``cnmp_desc_expect predict_descriptor(int unsigned tenant, desc_t desc, int unsigned desc_index)``
+     - prediction for one descriptor
+   * - ``bit map_index(int unsigned table_id, logic [31:0] index, output int unsigned dest, output logic [31:0] local_row)``
+     - the interleave; returns the pattern entry's valid bit
+   * - ``cnmp_packet_q bag_packets(cnmp_desc_expect e, int unsigned bag, int unsigned rank_slot, int unsigned merge_slot, int unsigned gen)``
+     - instruction packets of one bag in a fixed packing, for driving rank models
+   * - ``void note_bag_abort(cnmp_desc_expect e, int unsigned bag, cause_e cause)``, ``void note_axi_read_error(cnmp_desc_expect e)``
+     - aborts that the testbench causes (timeout, teardown, AXI errors, link start)
+   * - ``string check_output(cnmp_desc_expect e, int unsigned bag, fp32_vec_t seen)``
+     - one output vector
+   * - ``string check_outputs(cnmp_desc_expect e, cnmp_axi_image image, fp32_t fill)``
+     - every vector of a descriptor in an image prefilled with ``fill``;
+       aborted bags must still hold ``fill``
+   * - ``string check_completion(cnmp_desc_expect e, cpl_t seen)``
+     - one completion entry
+
+``cnmp_desc_expect`` holds the descriptor, ``desc_index``, the completion
+address ``cpl_addr`` and ``phase``, the refusal and AXI error flags and one
+``cnmp_bag_expect`` per bag. Its ``completion()`` gives the expected
+``cpl_t``. A ``cnmp_bag_expect`` holds the bag's first index position,
+length, abort flag, first cause and cause mask, the terms in index order, the
+deterministic value ``det_value`` (index-order chain, through the MEAN
+division) and ``sum_ref``, the float64 reference with its bound and one value
+reachable in default mode (per-rank folds merged in order of first index).
+In default mode the bound uses the bag length as ``n``, and MEAN divides the
+sum and the bound by the bag length.
+
+Model readings
+~~~~~~~~~~~~~~
+
+Where the specification leaves a choice, the model takes the reading below
+and accepts nothing wider. Each one must be confirmed or corrected in the
+interface specification.
+
+* A NaN element of an FP32, FP16 or BF16 row is returned as 0x7FC00000, even
+  in a term that passes through no arithmetic.
+* Every burst of a row is read, so an uncorrectable beat in a burst that holds
+  neither elements nor parameters still poisons the row.
+* ECC injection is tied to a burst address and applies to every read of it.
+* The first cause of a bag is the cause of its first poisoned row in index
+  order, then the abort mark. Because bounds and ECC errors are found at
+  different pipeline points, the check accepts any cause that occurred in
+  the bag. A deterministic term must be flagged if it or an earlier term is
+  poisoned, must be clean if the bag has no poison, and may be either
+  otherwise. Data of a flagged default-mode partial or a poisoned term is not
+  compared.
+* ``term_seq`` is compared for deterministic terms only. The other fields of
+  status and empty responses are not compared.
+* The ownership and slot checks of an instruction packet are made in arrival
+  order. A packet without ``first`` for a slot whose ``last`` has been seen is
+  dropped as a protocol error. Abort slot for a slot that is free or belongs
+  to another tenant does nothing.
+* Packets discarded by abort slot, abort tenant or reset rank count in
+  ``credits``, and none of them counts as a protocol error. Reset rank keeps
+  every register and error counter.
+* A deterministic bag with no row at a rank frees its slot at its ``last``
+  packet and has nothing to read. A default-mode one reads as +0.0.
+* The chunk count of a slot is ``dim/16`` of its table when the first packet
+  arrives, and at least one.
+* ``term_avail`` at rest is the smaller of the terms left and the term
+  capacity of a slot, ``1024/dim``.
+* The default-mode bound adds ``(n+1)*2^-150`` for rounding in the subnormal
+  range, and a result of infinity or NaN is accepted when
+  ``sum(|w*x|)`` reaches the FP32 maximum. For MEAN the sum and the bound are
+  divided by the bag length.
+* A refused descriptor reports ``first_cause`` 10 (malformed), also when the
+  table owner is wrong, and counts every bag in ``bags_aborted``.
+  ``wgt_ptr`` alignment is checked for WSUM only.
+* ``desc_index`` is the ring position, ``SQ_HEAD`` modulo the ring size.
+* The completion ``first_cause`` is the cause of the aborted bag with the
+  lowest number. The check accepts the cause of any aborted bag of the
+  descriptor, because aborts are found out of bag order.
+* After an AXI read error, only ``bags_written + bags_aborted = bags`` is
+  checked.
+
+Golden vectors
+--------------
+
+``dv/scripts/gen_golden.py`` writes fixed cases into
+``dv/tests/cases/golden/``, one text file per case plus ``index.txt``. It
+needs Python 3.11 with NumPy, softfloatpy and ml-dtypes. It decodes FP16 and
+BF16 through NumPy and ml-dtypes, does every FP32 operation in softfloatpy
+(round to nearest even, NaN results made canonical), and sums the float64
+reference with NumPy in index order. It also checks that every index-order
+chain lies inside the default-mode bound. Rerun it with no arguments from
+the repository root after any change. The test ``model_golden_fresh`` runs
+the script into ``build/`` and fails unless its output equals the committed
+files, so it also needs those Python packages.
+
+Each case is one descriptor. Its file holds the host table descriptor and
+pattern entries, the rank table descriptors, the DRAM bursts of every
+destination, injected ECC errors, the descriptor and its index, offset and
+weight arrays, the decoded elements of every row, and per bag the abort flag
+and cause, the index-order FP32 chain, the float64 sum and bound, the fold of
+index-order copies per destination, and the completion fields. Vectors are
+written one 16-element chunk per line, element ``16c+k`` at bits
+``[32k+31:32k]`` of the hex value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Content
+   * - ``r1_one_rank_det``, ``r1_two_ranks_det``, ``r1_one_rank_default``, ``r1_two_ranks_default``
+     - design review R1: element 0 of five rows is 1.0 and four times
+       2^-24. The chain gives 0x3F800000 and the fold on one rank
+       0x3F800001.
+   * - ``fp32_sum_one_rank``, ``fp16_wsum_two_ranks_det``, ``bf16_mean_four_ranks`` (and ``_det``)
+     - FP formats, every op, empty bags and repeated indices
+   * - ``int8_wsum_uneven_det``, ``int8_sum_two_bursts``, ``int4_sum_one_rank``, ``int4_wsum_three_bursts_det``
+     - INT formats with their scale and bias, an interleave region where one
+       destination owns two entries, rows across the subchannel bit
+   * - ``fp32_mean_full_row_det``
+     - dim 256 on 1 KiB rows
+   * - ``fp32_wsum_long_bag``
+     - 400 indices with cancellation, the bound at its tightest
+   * - ``fp32_specials_*``, ``fp16_specials_det``, ``bf16_specials_det``, ``int4_param_specials_det``
+     - NaN (signaling and quiet), infinities, subnormals, -0.0, overflow
+       and NaN scale or bias
+   * - ``aborts_sum``
+     - decreasing offsets, a bag over 65,535 indices, an invalid pattern
+       entry, a local row past the rank's bound, a table of another tenant
+   * - ``ecc_last_burst_det``
+     - an uncorrectable error in the last burst of a deterministic bag, and
+       corrected beats
+
+``model_golden`` (``dv/model/tb_model_golden.sv``) loads every case into a
+``cnmp_system_model`` and checks the row decode, the predicted bags,
+vectors, float64 sums, bounds and completion against the golden values. It
+then sends each bag's packets to the rank models, reads every partial and
+term back, chains the terms in index order as the merge does, and checks the
+result and the slot status. Every check function is also fed a wrong value
+(one ulp off in deterministic mode, just outside the bound in default mode,
+a wrong tag, flag, credit or completion field) and must reject it.
+``model_rank`` (``dv/model/tb_model_rank.sv``) checks the rank model's
+protocol rules against values typed from the specification: reset values,
+register packets, the address map, drops, end-only bags, abort slot, abort
+tenant, reset rank and deterministic term order.
+
+Test plan
+---------
+
+The status column says what exists now. Only ``model_golden``,
+``model_golden_fresh`` and ``model_rank`` have been run against this plan,
+and all three pass. Unit tests
+under ``dv/unit/`` exist for the FP library, the common library, the tenant
+scheduler, the DRAM scheduler and the reduction datapath, and are listed
+where they measure a target.
+
+Rank level
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+     - Status
+   * - ``rank_smoke``
+     - one tenant, one FP32 table, bags of 1 to 8 rows, window always open,
+       every chunk checked by the model
+     - not written
+   * - ``rank_formats``
+     - every format, dim 16 to 256, rows of 64 B to 1 KiB, SUM and WSUM,
+       default and deterministic, random windows
+     - not written
+   * - ``rank_det_order``
+     - deterministic bags whose rows return out of order across subchannels,
+       terms bit-exact and in index order, term FIFO filled to capacity
+     - not written
+   * - ``rank_one_row_bags``
+     - one-row bags split across subchannels with the other subchannel's
+       read queue full (R2); assertion that no burst is added to a slot that
+       is not active
+     - not written
+   * - ``rank_full_rate``
+     - both subchannels at full bus rate with one- and two-row bags and
+       concurrent chunk reads (R3, R6); no beat dropped, 70% target held
+     - not written
+   * - ``rank_window``
+     - random grant and close, close in the middle of a 1 KiB row, close
+       with banks open and with none; last command within 48 cycles, every
+       bank closed, bursts of one row across two windows
+     - not written
+   * - ``rank_ecc``
+     - single-bit errors in every beat position, double-bit errors in a
+       parameter burst and in a bag's last burst in deterministic mode;
+       counters and flags
+     - not written
+   * - ``rank_errors``
+     - bounds and owner failures, packets without room, quota overrun,
+       unknown slot, depth 0; drops and counters, other tenants unaffected
+     - not written
+   * - ``rank_abort``
+     - abort slot before, during and after the last packet and against an
+       issued chunk read; abort tenant with rows in flight; slots free only
+       after reads drain
+     - not written
+   * - ``rank_reset``
+     - reset rank and ``rst_n`` under traffic, epoch, credit counters that
+       keep counting, clean status before new work, random initial state
+     - not written
+   * - ``rank_bus_busy``, ``rank_fairness``, ``rank_first_burst``
+     - the targets below
+     - not written
+
+System level
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+     - Status
+   * - ``sys_smoke``
+     - one tenant, one channel, one rank, SUM on FP32
+     - not written
+   * - ``sys_r1``
+     - the R1 bag in deterministic SUM on one rank and split over two ranks,
+       bit-exact against the golden cases (R1)
+     - not written
+   * - ``sys_random``
+     - random descriptors of every op, format and mode over 16 tenants and
+       programmable channels, empty bags and repeated indices, AXI
+       backpressure; deterministic bit-exact, default inside the bound
+     - not written
+   * - ``sys_throughput``
+     - all 12 channels populated, indices per cycle and merge chunks per
+       cycle reported against the design points (R5)
+     - not written
+   * - ``sys_mid_bag_switch``
+     - a tenant's index read held back mid-bag with a second tenant active on
+       the same channel (R7)
+     - not written
+   * - ``sys_axi_read_error``
+     - AXI read error in the middle of a 20,000-index bag; every slot and
+       credit returned, completion status 3 (R8)
+     - not written
+   * - ``sys_teardown``
+     - tenant torn down with bags in flight on every channel; only that
+       tenant's bags abort, teardown completes (R8)
+     - not written
+   * - ``sys_stale_partial``
+     - merge quota 1, an out-of-range index in a bag whose other rank has its
+       window held closed, then 20 more bags; a partial from a timed-out
+       generation arriving after its slot is reused is dropped (R9)
+     - not written
+   * - ``sys_link_start``
+     - host reset under traffic and one rank reset under traffic, each
+       followed by correct new descriptors (R10)
+     - not written
+   * - ``sys_ecc_det``
+     - an uncorrectable error in a deterministic bag's last burst; only that
+       bag aborts
+     - not written
+   * - ``sys_errors``
+     - malformed descriptors, decreasing offsets, a bag over 65,535 indices,
+       invalid pattern entries, timeouts, AXI write errors, full completion
+       ring; completion entries and error logs
+     - not written
+
+Corner cases and design review rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covered by
+   * - Window closing in the middle of a 1 KiB row
+     - ``rank_window``
+   * - Empty bags, bags that repeat an index
+     - golden cases (``model_golden``), ``rank_formats``, ``sys_random``
+   * - Uncorrectable error in a bag's last burst in deterministic mode
+     - golden case ``ecc_last_burst_det``, ``rank_ecc``, ``sys_ecc_det``
+   * - Partial of a timed-out generation arriving after its slot is reused
+     - ``sys_stale_partial``
+   * - Tenant torn down with bags in flight on every channel
+     - ``sys_teardown``
+   * - R1
+     - golden R1 cases (``model_golden``, passing), ``rank_det_order``, ``sys_r1``, ``sys_random``
+   * - R2
+     - ``rank_one_row_bags``
+   * - R3
+     - ``rank_full_rate``
+   * - R4
+     - ``rank_first_burst``
+   * - R5
+     - ``sys_throughput``
+   * - R6
+     - ``rank_full_rate``, ``rank_bus_busy``
+   * - R7
+     - ``sys_mid_bag_switch``
+   * - R8
+     - ``sys_axi_read_error``, ``sys_teardown``
+   * - R9
+     - ``sys_stale_partial``, protocol model
+   * - R10
+     - ``sys_link_start``, ``rank_reset``, protocol model
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured by
+   * - Each subchannel's data bus busy at least 70% of 200,000 cycles on
+       random indices over 16 tables of 256-byte BF16 rows with a window open
+     - ``rank_bus_busy`` (top level, not written); ``rank_dram_sched_perf``
+       at unit level
+   * - Burst share within 3 points of weight share in every 65,536-cycle
+       window, four backlogged tenants at 1:2:4:8
+     - ``rank_fairness`` (not written); ``rank_sched_fair`` at unit level
+   * - First burst of a new tenant within 1,500 cycles with 15 others
+       backlogged, for BF16, INT4 and the one-bank case
+     - ``rank_first_burst`` (not written); ``rank_sched_first_pick`` and
+       ``rank_sched_first_pick_int4`` at unit level
+   * - Last command within 48 cycles of a close request with the default
+       timing set, every bank closed
+     - ``rank_window`` (not written); ``rank_dram_sched_window`` at unit
+       level
+   * - Deterministic results bit-exact against index-order FP32, default
+       results within ``(n+1)*2^-24*sum(|w*x|)`` of the float64 sum
+     - ``model_golden`` for the model (passing), ``rank_formats``,
+       ``rank_det_order``, ``sys_r1`` and ``sys_random`` for the design
+
+Cover points
+------------
+
+Coverage work must reach every point below in the rank and system tests.
+
+* Every format with every op, in both modes, at dim 16 and 256, with rows of
+  64 B and 1 KiB, and INT rows whose parameters sit in a later burst.
+* Bag length 0, 1, 4, 5 and over 64 at a rank, so that one to four copies
+  and a copy wrap are touched, and bags spread over 1, 2 and 24 ranks.
+* Repeated index in one bag, and the same row in two tenants' bags.
+* Deterministic term FIFO full at every dim, and ``term_avail`` at zero with
+  the slot still open.
+* Every cause code from 1 to 13 in a completion entry or error log.
+* A window close in the middle of a row, with open banks and with none, and
+  a close sampled in the cycle an ACT is selected.
+* A corrected error in each of the 16 beat positions, and an uncorrectable
+  error in a parameter burst, a last burst and a poisoned row's only burst.
+* Wrap of the credit counter (256), the generation (16), the epoch (skipping
+  0), the submission ring and the completion ring with its phase flip.
+* Slot quota reached, mailbox FIFO full, tenant with depth 0, and a chunk
+  read of a slot that is not complete.
+* Abort slot against an issued chunk read, the abort of a bag against its
+  last chunk, and two chunks for one merge chunk in one cycle.
+* AXI R and B backpressure, ``rresp`` and ``bresp`` errors, and a full
+  completion ring holding back only its own tenant.
+* NaN (signaling and quiet), infinities, subnormal inputs and results, -0.0
+  and overflow in a partial sum.
