@@ -234,6 +234,11 @@ Reduction and result
      - res, rd
      - the head term of a deterministic slot was read out
 
+An aborted slot ends with an abort end marker from the decoder once nothing of
+the bag is left queued. The reduction completes it like any other slot, and
+the result unit then frees it with ``res_slots_free_valid`` without waiting
+for a chunk read, because the host never reads an aborted slot.
+
 Accumulator reads from the result unit take priority over the reduction's own
 read-modify-write, and they see every add of a complete slot, including adds
 still in the write-back buffer.
