@@ -1,0 +1,298 @@
+RAM wrappers, FIFOs and arbiters
+================================
+
+Every block in both tops builds its storage, queues and arbitration from the modules below. They
+take plain parameters and import no package, so they can be reused and tested on their own. All of
+them run on ``clk`` and, where they hold control state, reset on the active-low asynchronous
+``rst_n``.
+
+RAM wrappers
+------------
+
+Every RAM in the design is an instance of ``cnmp_ram_1rw`` or ``cnmp_ram_1r1w``. Two files carry
+each module under the same name and ports. The behavioral model in ``rtl/common/ram_model/`` is
+used for simulation, lint and elaboration. The ASAP7 version in ``syn/asap7/ram/`` is used for
+synthesis. Contents are never reset, so valid state must be held in reset flops by the user.
+
+.. list-table:: ``cnmp_ram_1rw #(WIDTH, DEPTH)``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``in_en``
+     - in
+     - 1
+     - access this cycle
+   * - ``in_we``
+     - in
+     - 1
+     - the access is a write
+   * - ``in_addr``
+     - in
+     - ``$clog2(DEPTH)``
+     - word address
+   * - ``in_wdata``
+     - in
+     - ``WIDTH``
+     - write data
+   * - ``out_rdata``
+     - out
+     - ``WIDTH``
+     - read data, valid the cycle after ``in_en && !in_we`` and held until the next read
+
+.. list-table:: ``cnmp_ram_1r1w #(WIDTH, DEPTH)``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``in_re``
+     - in
+     - 1
+     - read this cycle
+   * - ``in_raddr``
+     - in
+     - ``$clog2(DEPTH)``
+     - read address
+   * - ``out_rdata``
+     - out
+     - ``WIDTH``
+     - read data, valid the cycle after ``in_re`` and held until the next read
+   * - ``in_we``
+     - in
+     - 1
+     - write this cycle
+   * - ``in_waddr``
+     - in
+     - ``$clog2(DEPTH)``
+     - write address
+   * - ``in_wdata``
+     - in
+     - ``WIDTH``
+     - write data
+
+A read of the address written in the same cycle returns the old word. ``DEPTH`` must be at least
+2, and an address at or above ``DEPTH`` is an error that the bound checker reports.
+
+ASAP7 mapping
+~~~~~~~~~~~~~
+
+An array of 4,096 bits or less stays in flops, because the flow refuses a larger memory
+(``SYNTH_MEMORY_MAX_BITS``). A larger array is tiled onto macros by generate. We pick the macro that
+needs the fewest tiles and, among those, the one with the fewest unused bits. Width tiles share the
+address, and depth tiles are selected by the upper address bits. The row of the last read is
+registered and selects the read data the cycle after the read.
+
+The macro models drive undefined data after any cycle without a read, which is the conservative
+reading of the fakeram views. The wrapper therefore keeps the last read word in a ``WIDTH``-bit
+register and returns it while no new read has been made. Note that this register costs ``WIDTH``
+flops per RAM and adds a 2:1 mux after the macro output.
+
+.. list-table:: Tiling of the sizes in the design
+   :header-rows: 1
+
+   * - RAM
+     - Port type
+     - Depth x width
+     - Macros
+   * - Host merge slot bank
+     - 1rw
+     - 256 x 512
+     - 2 x ``fakeram7_256x256``
+   * - Rank accumulator bank
+     - 1rw
+     - 256 x 1024
+     - 4 x ``fakeram7_256x256``
+   * - Rank return buffer
+     - 1r1w
+     - 128 x 512
+     - 8 x ``fakeregfile_128x64``
+   * - Rank mailbox
+     - 1r1w
+     - 128 x 640
+     - 10 x ``fakeregfile_128x64``
+   * - Host order trace
+     - 1r1w
+     - 1024 x 80
+     - 16 x ``fakeregfile_128x64`` (8 deep, 2 wide)
+   * - Host prefetch buffer
+     - 1r1w
+     - 512 x 512
+     - 32 x ``fakeregfile_128x64`` (4 deep, 8 wide)
+
+The register-file macros are written with the mask at all ones. ``syn/asap7/ram.f`` lists the
+wrapper sources, ``syn/asap7/ram_models.f`` the macro models, and ``syn/asap7/ram/macros.mk`` the
+macros with their LEF and Liberty files for the flow configuration. The synthesis front end replaces
+each model by the Liberty view of its macro.
+
+FIFOs
+-----
+
+``cnmp_fifo_flop`` and ``cnmp_fifo_ram`` have the same ports and behave the same at them. Both are
+show-ahead, so ``out_data`` is the oldest entry while ``out_valid`` is asserted. ``in_ready`` is
+asserted exactly when fewer than ``DEPTH`` entries are held, and ``out_valid`` exactly when at least
+one is held. A push and a pop can happen in the same cycle except when the FIFO is full, where the
+push waits one cycle.
+
+.. list-table:: ``cnmp_fifo_flop #(WIDTH, DEPTH)`` and ``cnmp_fifo_ram #(WIDTH, DEPTH)``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and asynchronous reset
+   * - ``in_valid``, ``in_ready``
+     - in, out
+     - 1
+     - push handshake
+   * - ``in_data``
+     - in
+     - ``WIDTH``
+     - pushed entry
+   * - ``out_valid``, ``out_ready``
+     - out, in
+     - 1
+     - pop handshake
+   * - ``out_data``
+     - out
+     - ``WIDTH``
+     - oldest entry
+   * - ``out_count``
+     - out
+     - ``$clog2(DEPTH+1)``
+     - entries held, including one pushed or popped last cycle
+
+``cnmp_fifo_flop`` keeps its entries in flops and reads ``out_data`` through a ``DEPTH``:1 mux. It
+accepts any ``DEPTH`` from 1.
+
+``cnmp_fifo_ram`` keeps its entries in a ``cnmp_ram_1r1w`` of ``DEPTH`` words (``DEPTH`` of 2 or
+more) and presents them from a two-entry output buffer. A push goes straight to the buffer when the
+RAM holds nothing older and the buffer has room. Otherwise it is written to the RAM, and a read is
+issued whenever the RAM holds an entry and the buffer can take the word one cycle later. A word
+landing from the RAM and a bypassed push can enter the buffer in the same cycle, the RAM word first.
+With these rules the output buffer is never empty while an entry is held, so the FIFO moves one
+entry per cycle in steady state.
+
+Arbiters and priority encoder
+-----------------------------
+
+.. list-table:: ``cnmp_arb_rr #(N)`` and ``cnmp_arb_wrr #(N, WEIGHT_W)``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and asynchronous reset
+   * - ``in_req``
+     - in
+     - ``N``
+     - requests
+   * - ``in_weight``
+     - in
+     - ``N`` x ``WEIGHT_W``
+     - grants per turn, weighted arbiter only
+   * - ``in_advance``
+     - in
+     - 1
+     - the current grant is used this cycle
+   * - ``out_grant``
+     - out
+     - ``N``
+     - one-hot grant, combinational from ``in_req`` and the state
+   * - ``out_grant_idx``
+     - out
+     - ``$clog2(N)``
+     - index of the grant
+   * - ``out_valid``
+     - out
+     - 1
+     - some request is granted
+
+The grant is always given when any request is present, and the state moves only when
+``in_advance`` is asserted with ``out_valid``. The round-robin arbiter grants the first requester
+after the last used grant. The weighted arbiter gives each requester a turn of up to its weight in
+used grants, as long as it keeps requesting. A turn ends when the weight is used up or the holder
+drops its request, and the next turn goes to the first requester after the holder. A weight of zero
+is served as a weight of one.
+
+``cnmp_prio_enc #(N)`` returns the index of the lowest set bit of ``in_req`` with ``out_valid``. It
+is a balanced tree of ``$clog2(N)`` 2:1 levels, and both arbiters use two of them, one over the
+requests after the pointer and one over all requests.
+
+Reset synchronizer
+------------------
+
+``cnmp_rst_sync`` has ports ``clk``, ``in_rst_n`` and ``out_rst_n``. The output is asserted
+asynchronously with ``in_rst_n`` and released two clock edges after ``in_rst_n`` is released.
+
+Checkers
+--------
+
+``rtl/common/chk/cnmp_common_bind.sv`` binds the checkers below into every instance. They are
+listed in ``rtl/chk.f`` and are compiled into every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Properties
+   * - ``cnmp_fifo_chk``
+     - both FIFOs
+     - no push when full, no pop when empty, count steps by push minus pop, ready unless full,
+       valid unless empty, ``out_data`` stable while ``out_valid && !out_ready``
+   * - ``cnmp_fifo_ram_chk``
+     - ``cnmp_fifo_ram``
+     - reads only from a non-empty RAM, room for every landing word, count equals RAM plus
+       in-flight plus buffer entries
+   * - ``cnmp_arb_chk``
+     - both arbiters
+     - grant one-hot and requested, valid exactly when a request is present, index matches the
+       grant, a held request waits at most ``N-1`` used grants (round robin) or
+       ``(N-1)(2^WEIGHT_W-1)`` (weighted)
+   * - ``cnmp_ram_chk``
+     - both RAM wrappers
+     - addresses in range and known on every access
+
+Tests
+-----
+
+The unit tests are in ``dv/unit/lib`` and run under ``make test`` with random initial state. The
+FIFO, arbiter and encoder tests run on seeds 1 and 7, and the RAM test on seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Coverage
+   * - ``lib_fifo``
+     - both FIFOs at depths 1 to 64 against a reference queue, changing valid and ready densities
+       (bursts, stalls, full and empty), with resets under traffic
+   * - ``lib_arb``
+     - both arbiters at 1 to 16 requesters against a reference model, changing request and advance
+       densities, weights changing during turns and including zero, resets under traffic
+   * - ``lib_prio_enc``
+     - exhaustive for widths 1 to 13, random sparse values at 16, 24, 32, 33, 48 and 64
+   * - ``lib_ram``
+     - the testbench runs once on the behavioral RAMs and once on the ASAP7 tiling with the macro
+       models, at the six sizes above and at flop-mapped and ragged sizes, checking every read
+       against a reference array, and the two read-data traces must match

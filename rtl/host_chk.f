@@ -1,0 +1,1 @@
+// Host bound checkers and bind files, after rtl/chk.f

@@ -1,0 +1,27 @@
+// Simulation model of the fakeram_256x64 single-port SRAM macro.
+module fakeram_256x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  localparam int Depth = 256;
+
+  logic [63:0] mem[Depth];
+
+  // The output is undefined after a cycle without a read, write cycles included.
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
