@@ -1,1 +1,7 @@
 // Host bound checkers and bind files, after rtl/chk.f
+rtl/host/chk/cnmp_host_splitter_chk.sv
+rtl/host/chk/cnmp_host_sp_bind.sv
+rtl/host/chk/cnmp_host_chan_port_chk.sv
+rtl/host/chk/cnmp_host_cp_bind.sv
+rtl/host/chk/cnmp_host_merge_chk.sv
+rtl/host/chk/cnmp_host_mg_bind.sv

@@ -1,0 +1,300 @@
+Rank engine control units
+=========================
+
+Mailbox, decoder, scheduler and slots
+-------------------------------------
+
+The front of the rank engine is three modules. ``cnmp_rank_mailbox`` takes
+packets from the packet port, keeps the per-tenant instruction FIFOs in one
+shared RAM and contains the decoder (``cnmp_rank_decoder``), which turns the
+head packet of a picked tenant into rows. ``cnmp_rank_sched`` picks the tenant
+of every row by deficit round robin. ``cnmp_rank_slots`` holds the state of
+the 32 bag slots. ``cnmp_rank_top`` wires the three together with the
+signals listed at the end of this section. Their other ports are exactly
+those of the rank unit interfaces, plus ``clk``, ``rst_n``,
+``regs_tenant_cfg``, ``regs_tables`` and ``ctl_rank_pkt_wr_*``.
+
+.. code-block:: text
+
+   ctl_rank_pkt_wr -> input reg -> checks -> packet RAM 128 x 640
+                                    |   ^            | one read per row
+                          open, abort   quota, state v
+                                    v   |          decoder -> row FIFO -> mbx_ag_row
+                                    slots            ^ pick   | ready, cost
+                                                     sched <--+
+                                                       ^ rq and rb credit returns
+
+Write side
+~~~~~~~~~~
+
+A packet is registered on arrival and handled in the next cycle, so every
+check sees the effects of the packet before it. An instruction packet is
+accepted when all of these hold, and is otherwise dropped:
+
+* ``count`` is at most 16 (8 when weighted), and a packet with ``count`` 0
+  has ``last``.
+* A ``first`` packet finds its slot free and its tenant under
+  ``slot_quota``. A packet without ``first`` finds the slot open for its
+  tenant and not yet closed by a ``last`` packet.
+* The tenant's FIFO has room.
+
+A dropped packet counts one protocol error for its tenant
+(``mbx_regs_proto_err_*``, registered) and one credit. A packet for a slot
+that is open but aborted is also dropped and credited, but it is not an
+error, and its ``last`` closes the bag. An accepted ``first`` packet opens
+the slot with the tags of its header.
+
+The FIFOs share one ``cnmp_ram_1r1w`` of 128 entries of header and payload.
+Tenant ``t`` owns entries ``mbx_base`` to ``mbx_base + mbx_depth - 1``, with
+head, tail and count in flops. An empty FIFO restarts at its base, so a
+region moved while the tenant is idle takes effect at the next packet. Beside
+each RAM entry a 16-bit flop entry holds what the read side must know
+without reading the RAM: slot, count, ``last`` and the row cost
+(``row_bursts`` of the table, 1 if the table has 0). Each tenant also has a
+copy of its head entry, loaded on a push into an empty FIFO or from the flop
+entry after the head on a pop.
+
+Credits count modulo 256 every packet that leaves a FIFO (popped, discarded
+or flushed) and every packet dropped on arrival. A flush adds the whole count
+at once.
+
+Control packets act in the cycle they are handled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Action
+   * - Register write, register read
+     - ``mbx_regs_wr_valid`` or ``mbx_regs_rd_valid`` with
+       ``mbx_regs_addr`` and ``mbx_regs_wdata`` from the header
+   * - Abort slot
+     - the slot table marks the slot aborted if it is open for the
+       packet's tenant, otherwise nothing happens
+   * - Abort tenant
+     - the tenant's FIFO is flushed, every open slot of the tenant is
+       marked aborted and closed
+   * - Reset rank
+     - ``mbx_res_epoch`` takes the packet's epoch (0 out of reset), every
+       FIFO is flushed, every open slot is marked aborted and closed
+
+Decoder
+~~~~~~~
+
+The decoder reads the RAM once per row. A pick of tenant ``t`` reads the
+entry at ``t``'s head in the same cycle, and in the next cycle the row is
+built from the header and entry ``row_idx[t]`` of the payload and written to
+a 4-entry row FIFO that drives ``mbx_ag_row_*``. Because the head copy and
+the row index are in flops, the pick of the last row of a packet pops it at
+once, and the next pick of the same tenant reads the following packet. There
+is therefore no bubble at packet boundaries and no prefetch buffer is
+needed. A pick is allowed only while the row FIFO has room for the row in
+the read stage and the new one (``mbx_sched_room``), so the FIFO never
+refuses a row.
+
+The pick is the latest signal in the cycle. Every tenant can be picked only
+as one of the scheduler's two candidates (``sched_mbx_cand_tenant``), so the
+decoder and the FIFOs prepare the read address, row index, slot, copy number
+and the flop entry after the head for both candidates, and the pick selects
+one of them. Each FIFO also computes its next count and pointers for both a
+pop and no pop, and the pop chooses between them.
+
+Row fields follow the packet. ``copy`` is a per-slot row count modulo 4,
+cleared when the slot opens. ``end_mark`` is set on the last entry of a
+``last`` packet. An end-only packet gives one row with ``marker`` and
+``end_mark`` set, at a cost of 0 read queue entries and 1 return buffer
+entry.
+
+Aborts
+~~~~~~
+
+The head of a tenant whose slot is aborted is not offered to the scheduler.
+It is discarded instead, one packet per cycle over all tenants, without a
+pick and without credit being reserved. Rows picked before the abort still
+leave in order.
+
+An aborted bag must still end in the reduction so that the slot completes
+only after its reads have drained. If the bag's end mark has not left yet,
+the decoder sends an abort marker of its own (``marker``, ``end_mark`` and
+``abort_bag`` set, ``copy`` 0) once the bag is closed and none of its packets
+is still queued. A bag is closed by its ``last`` packet (accepted or dropped
+on arrival), or at once by abort tenant and reset rank. A per-slot count of
+queued packets keeps the marker behind every packet of the bag, so no old
+packet can reach a later bag of the same slot. The marker is offered to the
+scheduler as a head row of the slot's tenant, ahead of its FIFO, and costs 1
+return buffer entry.
+
+The slot table frees an aborted slot on ``res_slots_free_valid``. The
+result unit must therefore free a slot that is aborted once the reduction
+reports it complete (``rd_res_complete``), since the host reads no chunk of
+an aborted slot. That rule is not part of the rank unit interfaces yet.
+
+Scheduler
+~~~~~~~~~
+
+The scheduler runs deficit round robin over the tenants with a head row
+(``mbx_sched_ready``). The cost of a row is its ``rb_cost`` in bursts (1 for
+a marker) and a tenant's quantum is ``2 * weight`` (a weight of 0 counts as
+1). A turn starts by adding the quantum to the tenant's deficit, and the
+tenant is picked while its deficit covers its head row. A tenant that has no
+head row loses its deficit. The deficit of a tenant whose turn ends is at
+most 15 plus 30, so it fits in 6 bits.
+
+Only two tenants are candidates in a cycle: the turn holder and the next
+turn holder, which is found one cycle ahead from flops by two 16-bit
+priority encoders over a rotated request vector. A pick is one of these two,
+and a turn can end and the next one pick in the same cycle. After a turn
+change the next turn holder is recomputed, so two turn changes are at least
+two cycles apart.
+
+A tenant whose head row becomes ready is marked new and takes the next turn
+ahead of the round order, without moving the round position. It can take
+such an early turn only once until the round position has passed it again,
+so a tenant that empties and refills often cannot keep taking turns ahead of
+the others.
+
+A pick also needs credit. The scheduler counts free entries of both read
+queues (48 each) and the return buffer (128). A row fits when each of the
+three counts is at least its cost plus one reserved entry for every other
+tenant with a head row. A pick takes ``rq_cost`` from both read queue counts
+and ``rb_cost`` from the return buffer count. ``ds_sched_rq_free``,
+``rr_sched_rb_free`` and ``ag_sched_ret`` give entries back. The turn
+holder keeps its turn while its row does not fit, so that shares follow the
+weights when the queues are the bottleneck.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Picks per cycle
+     - at most 1
+   * - Pick to row on ``mbx_ag_row``
+     - 2 cycles
+   * - Longest turn
+     - 45 bursts (quantum 30, carried deficit 15)
+   * - Bursts of others before a new tenant's first pick
+     - at most one turn plus the row picked while its arrival is seen
+
+Slot table
+~~~~~~~~~~
+
+``cnmp_rank_slots`` holds ``slot_state_t`` for each slot and the open count
+of each tenant. A slot opens on ``mbx_slots_open_valid`` and frees on
+``res_slots_free_valid``, which also clears ``aborted``. The open count
+drives ``slots_mbx_quota_ok`` and, with ``mbx_slots_fifo_empty``,
+``slots_res_tenant_idle``. ``slots_rd_open_*`` is a registered copy of the
+open, one cycle after the slot state changes. A slot is free in
+``slots_res_free`` exactly when it is not active.
+
+Checkers
+~~~~~~~~
+
+The bound checkers assert that no FIFO overflows or underflows, that the
+count steps by pushes and pops, that a head pointer stays in its region,
+that every pick is of a ready tenant with room and fits its credit, that the
+credit counts never pass capacity, that deficits stay bounded, that the open
+count of each tenant equals its active slots and never passes its quota, and
+that the row stream holds while valid and not ready.
+
+Verification
+~~~~~~~~~~~~
+
+The scheduler testbench (``dv/unit/rank_sched``) drives the scheduler from
+a model of backlogged tenants and of the address generator, read queues and
+reduction, and computes its expected figures from the rules above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``rank_sched_fair``
+     - weights 1:2:4:8 on 4-burst rows, queues slower than the stream, every
+       tenant's burst share within 0.03 of its weight share in every
+       65,536-cycle window (sampled every 1,024 cycles)
+   * - ``rank_sched_fair_mixed``
+     - the same on rows of 1, 3, 8 and 16 bursts
+   * - ``rank_sched_first_pick``
+     - 15 tenants at weight 15 backlogged and a sixteenth arriving 40
+       times, first pick within 1,500 cycles and after at most 30 plus twice
+       the row cost bursts of the others
+   * - ``rank_sched_first_pick_int4``
+     - the same with the return buffer freed once every four cycles
+   * - ``rank_sched_rate``
+     - one tenant of one-burst rows is picked in at least 95% of cycles
+   * - ``rank_sched_rate_turns``
+     - the same for 16 tenants at weight 1, with a turn change every two
+       picks
+
+Every test also checks that no pick is made without a row or room and that
+the model's own count of reserved entries never passes a capacity.
+
+Signals between the three modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``mbx_sched_ready``
+     - 16
+     - mbx, sched
+     - tenant has a row or marker at its head
+   * - ``mbx_sched_cost``
+     - 16 x ``row_cost_t``
+     - mbx, sched
+     - cost of that head row
+   * - ``mbx_sched_room``
+     - 1
+     - mbx, sched
+     - the decoder can take a pick this cycle
+   * - ``sched_mbx_pick_valid``, ``sched_mbx_pick_tenant``
+     - 1, 4
+     - sched, mbx
+     - one row of this tenant, costs reserved
+   * - ``sched_mbx_cand_tenant``
+     - 2 x 4
+     - sched, mbx
+     - the turn holder (0) and the next turn holder (1), from flops
+   * - ``sched_mbx_pick_cand``
+     - 1
+     - sched, mbx
+     - the pick is of candidate 1
+   * - ``slots_state``
+     - 32 x ``slot_state_t``
+     - slots, mbx
+     - the same net as toward res and rd
+   * - ``slots_mbx_quota_ok``
+     - 16
+     - slots, mbx
+     - tenant holds fewer open slots than its ``slot_quota``
+   * - ``mbx_slots_open_valid``, ``mbx_slots_open_slot``,
+       ``mbx_slots_open_state``
+     - 1, 5, ``slot_state_t``
+     - mbx, slots
+     - a first packet was accepted, open the slot with these tags
+   * - ``mbx_slots_abort_slot_valid``
+     - 1
+     - mbx, slots
+     - abort slot ``mbx_slots_abort_slot`` if open for
+       ``mbx_slots_abort_tenant``
+   * - ``mbx_slots_abort_tenant_valid``
+     - 1
+     - mbx, slots
+     - abort every open slot of ``mbx_slots_abort_tenant``
+   * - ``mbx_slots_abort_all_valid``
+     - 1
+     - mbx, slots
+     - reset rank, abort every open slot
+   * - ``mbx_slots_abort_slot``, ``mbx_slots_abort_tenant``
+     - 5, 4
+     - mbx, slots
+     - arguments of the abort
+   * - ``mbx_slots_fifo_empty``
+     - 16
+     - mbx, slots
+     - same value as ``mbx_res_fifo_empty``

@@ -1,0 +1,190 @@
+Rank result packer and registers
+================================
+
+The result packer (``cnmp_rank_result``) answers the read requests of the
+packet port, and the register block (``cnmp_rank_regs``) holds the rank
+configuration and the per-tenant error counters. Both sit in
+``cnmp_rank_top``, which contains only the unit instances and the nets
+between them.
+
+Result pipeline
+---------------
+
+Every read request, status or chunk, takes the same pipeline, so responses
+leave in request order with a fixed latency of 13 cycles and no arbitration.
+The host keeps at most 8 reads in flight, and one request can enter per
+cycle, so one chunk response per cycle is sustained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - s0
+     - request on the port, snapshot pushed for a status read
+   * - s1
+     - slot lookup, readiness, range and last-chunk test, staging hit test
+   * - s2
+     - accumulator read, term pop and slot free seen by the reduction and slot
+       table
+   * - s5
+     - accumulator data back, operand select, staging load
+   * - s6 to s11
+     - two levels of three-stage FP32 adders
+   * - s12
+     - response register loaded, visible in the next cycle
+
+The status payload is captured in the request cycle and held in an 8-entry
+snapshot queue until its response leaves. A packet written in the same cycle
+as the read is therefore not seen, as the packet port requires, and the
+payload does not travel down the pipeline. ``slot_complete`` shows a
+default-mode slot from completion until its last chunk is read, and a
+deterministic slot while it has terms.
+
+The decision in s1 is the single point where per-slot state of the unit is
+read and written, so back-to-back reads of one slot need no bypass. A slot
+whose last chunk has been read is marked done until the slot table lowers
+``active``, so a repeated read in the next cycles gets an empty response.
+
+Chunk reads
+-----------
+
+A chunk read of a default-mode slot returns a chunk only if the slot is
+active, not aborted, complete and not yet freed, and the chunk is below
+``dim/16``. Any other chunk read gets ``RSP_EMPTY`` with ``rank_id`` and
+``rank_slot``. Reading chunk ``dim/16 - 1`` sends ``res_slots_free`` one cycle
+after the decision.
+
+The slot table holds no table or dim, so the unit records the table of each
+slot from the row stream (``mbx_ag_row`` as it is accepted by the address
+generator) and takes ``dim`` from that table descriptor. Every row of a bag,
+the end-only marker included, carries the bag's table, and a slot gets no row
+of a new bag before it has been freed.
+
+Tags come from ``slots_state`` (tenant, merge slot, generation, mode),
+``regs_cfg.rank_id``, the request (slot, chunk) and ``rd_res_error`` and
+``rd_res_cause`` of the slot. A status read or an empty response carries only
+the fields that the response header table lists for it.
+
+Deterministic terms
+-------------------
+
+A deterministic slot holds its terms in a ring of 64 halves (16 FP32 each)
+over the four copies. The reduction gives the ring position of the head term
+in ``rd_res_term_head``, read as copy (bits 5:4), word (bits 3:1) and half
+(bit 0). Chunk ``c`` of the head term is at position ``head + c`` modulo 64, so
+a term of ``dim/16`` halves may wrap from copy 3 back to copy 0. The fold
+passes that half through with the other copies at -0.0.
+
+A chunk read returns a term only while the slot is active, not aborted and
+has a term ready. Reading chunk ``dim/16 - 1`` pops the head term through
+``res_rd_term_pop_*``, and if the slot is complete and this was its last
+term, it also frees the slot. ``term_seq`` counts the pops of the slot since
+it was opened.
+
+The reduction applies a pop in the cycle it sees ``res_rd_term_pop_valid``,
+so its head and count lag the decision by two cycles. The decision stage
+adds the pop of the previous cycle back in, which lets a read of the next term
+follow the popping read in the very next cycle. The status snapshot subtracts
+the pops of the two latest decisions from ``term_avail`` in the same way. The
+bound checker asserts the lag.
+
+Signals beyond the unit interfaces
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From, to
+     - Use
+   * - ``mbx_ag_row_valid``, ``mbx_ag_row``, ``ag_mbx_row_ready``
+     - 1, ``row_req_t``, 1
+     - mbx and ag, res
+     - table of each slot's bag, for its ``dim``
+   * - ``rd_res_term_head``
+     - 32 x 6
+     - rd, res
+     - ring position of the head term of each deterministic slot
+
+Fold
+----
+
+Chunk ``c`` is half ``c mod 2`` of accumulator word ``c/2``. The fold
+(``cnmp_rank_res_fold``) adds the 16 lanes of that half as ``(c0 + c1) +
+(c2 + c3)`` with 48 instances of ``cnmp_fp32_add``. A copy that the bag did not
+touch enters as -0.0. Under round to nearest even ``x + (-0.0)`` equals ``x``
+for every ``x``, signed zeros and subnormals included, and every NaN held in
+an accumulator is already the canonical one, so this gives exactly the result
+of skipping the copy. A lone copy passes unchanged, and ``c0`` with ``c2``
+gives ``c0 + c2``. A slot completed with no copy touched uses +0.0 for every
+operand and reads as +0.0.
+
+Staging
+-------
+
+Every accumulator read loads all four copies of the word into a staging
+register when its data returns. The unit keeps the slot and word of the
+latest read as the staging tag, and a chunk read that matches the tag takes
+its data from staging in s5 instead of reading the accumulators. Because the
+accumulator latency is fixed, staging in s5 always holds the word of the
+latest read issued before the hit, so the tag needs no per-read bookkeeping.
+The tag is dropped when its slot stops being readable or its last chunk is
+read. Reading chunks ``2w`` and ``2w+1`` in either order therefore costs one
+accumulator read. A term read leaves the tag invalid, so deterministic slots
+never hit in staging, because the reduction may still be writing the other
+half of the word.
+
+Registers
+---------
+
+``cnmp_rank_regs`` decodes the register map of the interface specification
+from ``mbx_regs_*``. A write updates the addressed flops in the next cycle, and
+a write to a read-only or unmapped address is dropped. A read is finished in
+the cycle after ``mbx_regs_rd_valid``, when ``regs_res_rd_seq`` increments and
+``regs_res_rd_addr`` and ``regs_res_rd_data`` take the register, so the status
+shows it well within the 8 cycles allowed. Addresses that are not a multiple
+of 4 are unmapped.
+
+The error counters are 32 bits and wrap. Each event input is registered once,
+and each of the four kinds has one adder shared by the 16 tenants, so a
+counter changes two cycles after its event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Event
+     - Step
+   * - ``ERR_ECC_CORR[t]``
+     - ``rr_regs_ecc_corr_valid``
+     - ``rr_regs_ecc_corr_count``
+   * - ``ERR_ECC_UNCORR[t]``
+     - ``rr_regs_ecc_uncorr_valid``
+     - 1
+   * - ``ERR_BOUNDS[t]``
+     - ``ag_regs_bounds_err_valid``
+     - 1
+   * - ``ERR_PROTOCOL[t]``
+     - ``mbx_regs_proto_err_valid``
+     - 1
+
+Checks
+------
+
+The bound checkers assert the following.
+
+* Responses come in request order, each within 32 cycles of its request.
+* No more than 8 reads are outstanding, and the status snapshot queue never
+  overflows.
+* A chunk response is given only for a slot that had a partial or a term to
+  read when the request arrived.
+* Accumulator data returns exactly 3 cycles after each read.
+* A pop finds a term, and the reduction moves the head by ``dim/16`` halves
+  in the cycle after it sees the pop.
+* A slot free follows a chunk read of the same slot two cycles earlier.
+* A register read finishes in the next cycle, an unmapped read returns 0, and
+  configuration changes only on a mapped write.
+* Error counters change only after an event, and a corrected-ECC event adds
+  its beat count.

@@ -1,0 +1,51 @@
+// Binds the mailbox, scheduler and slot table checkers.
+bind cnmp_rank_mailbox cnmp_rank_mailbox_chk u_mailbox_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_tenant_cfg      (regs_tenant_cfg),
+    .count_q              (count_q),
+    .head_ptr_q           (head_ptr_q),
+    .push                 (push),
+    .pick_pop             (pick_pop),
+    .discard_pop          (discard_pop),
+    .flush                (flush),
+    .wr_accept            (wr_accept),
+    .wr_drop              (wr_drop),
+    .mbx_sched_ready      (mbx_sched_ready),
+    .mbx_sched_room       (mbx_sched_room),
+    .sched_mbx_pick_valid (sched_mbx_pick_valid),
+    .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
+    .read_valid_q         (u_decoder.read_valid_q),
+    .row_fifo_in_ready    (u_decoder.row_fifo_in_ready),
+    .mbx_ag_row_valid     (mbx_ag_row_valid),
+    .ag_mbx_row_ready     (ag_mbx_row_ready),
+    .mbx_ag_row           (mbx_ag_row)
+);
+
+bind cnmp_rank_sched cnmp_rank_sched_chk u_sched_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mbx_sched_ready      (mbx_sched_ready),
+    .mbx_sched_room       (mbx_sched_room),
+    .sched_mbx_pick_valid (sched_mbx_pick_valid),
+    .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
+    .pick_cur             (pick_cur),
+    .pick_nxt             (pick_nxt),
+    .pick_cost            (pick_cost),
+    .rq_free_q            (rq_free_q),
+    .rb_free_q            (rb_free_q),
+    .deficit_q            (deficit_q)
+);
+
+bind cnmp_rank_slots cnmp_rank_slots_chk u_slots_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_tenant_cfg      (regs_tenant_cfg),
+    .state_q              (state_q),
+    .open_count_q         (open_count_q),
+    .mbx_slots_open_valid (mbx_slots_open_valid),
+    .mbx_slots_open_slot  (mbx_slots_open_slot),
+    .mbx_slots_open_tenant(mbx_slots_open_state.tenant),
+    .res_slots_free_valid (res_slots_free_valid),
+    .res_slots_free_slot  (res_slots_free_slot)
+);

@@ -1,0 +1,86 @@
+// FIFO, pick and row stream checks of the mailbox and decoder.
+module cnmp_rank_mailbox_chk
+  import cnmp_pkg::*;
+(
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input rank_tenant_cfg_t [NUM_TENANTS-1:0]                  regs_tenant_cfg,
+    input logic             [NUM_TENANTS-1:0][MBX_DEPTH_W-1:0] count_q,
+    input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] head_ptr_q,
+    input logic             [NUM_TENANTS-1:0]                  push,
+    input logic             [NUM_TENANTS-1:0]                  pick_pop,
+    input logic             [NUM_TENANTS-1:0]                  discard_pop,
+    input logic             [NUM_TENANTS-1:0]                  flush,
+    input logic                                                wr_accept,
+    input logic                                                wr_drop,
+    input logic             [NUM_TENANTS-1:0]                  mbx_sched_ready,
+    input logic                                                mbx_sched_room,
+    input logic                                                sched_mbx_pick_valid,
+    input logic             [   TENANT_W-1:0]                  sched_mbx_pick_tenant,
+    input logic                                                read_valid_q,
+    input logic                                                row_fifo_in_ready,
+    input logic                                                mbx_ag_row_valid,
+    input logic                                                ag_mbx_row_ready,
+    input row_req_t                                            mbx_ag_row
+);
+
+  localparam int LimitWidth = MBX_DEPTH_W + 1;
+
+  // FIFO OCCUPANCY
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
+    logic [MBX_DEPTH_W-1:0] depth;
+    logic [ LimitWidth-1:0] limit;
+
+    assign depth = regs_tenant_cfg[t].mbx_depth;
+    assign limit = LimitWidth'(regs_tenant_cfg[t].mbx_base) + LimitWidth'(depth);
+
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[t] <= depth);
+
+    a_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) push[t] |-> count_q[t] < depth);
+
+    a_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pick_pop[t] || discard_pop[t]) |-> count_q[t] != '0);
+
+    a_one_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) !(pick_pop[t] && discard_pop[t]));
+
+    a_head_in_region :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[t] != '0) |->
+        (head_ptr_q[t] >= regs_tenant_cfg[t].mbx_base) && (LimitWidth'(head_ptr_q[t]) < limit));
+
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !flush[t] |=> count_q[t] == $past(
+        count_q[t]
+    ) + MBX_DEPTH_W'($past(
+        push[t]
+    )) - MBX_DEPTH_W'($past(
+        pick_pop[t] || discard_pop[t]
+    )));
+
+    a_flush_empties :
+    assert property (@(posedge clk) disable iff (!rst_n) flush[t] |=> count_q[t] == '0);
+  end
+
+  a_accept_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_accept && wr_drop));
+
+  // PICKS
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_mbx_pick_valid |-> mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
+
+  a_row_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> row_fifo_in_ready);
+
+  // ROW STREAM
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mbx_ag_row_valid && !ag_mbx_row_ready) |=> mbx_ag_row_valid && $stable(
+      mbx_ag_row
+  ));
+
+endmodule

@@ -1,0 +1,108 @@
+// Assertions on the reduction: slot activity, outstanding counts, hazards and read latency.
+module cnmp_rank_reduce_chk
+  import cnmp_pkg::*;
+#(
+    parameter int OUTSTANDING_W,
+    parameter int WORD_W,
+    parameter int HALVES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Intake
+    input logic                         rr_rd_valid,
+    input logic                         rd_rr_ready,
+    input logic        [   RSLOT_W-1:0] burst_slot,
+    input slot_state_t [RANK_SLOTS-1:0] slots_state,
+
+    // Slot counts
+    input logic [RANK_SLOTS-1:0][OUTSTANDING_W-1:0] outstanding,
+    input logic [RANK_SLOTS-1:0][ TERM_COUNT_W-1:0] term_avail,
+    input logic                                     ag_rd_slot_alloc_valid,
+    input logic [   RSLOT_W-1:0]                    ag_rd_slot_alloc_slot,
+    input logic                                     slots_rd_open_valid,
+    input logic [   RSLOT_W-1:0]                    slots_rd_open_slot,
+    input logic                                     done_valid,
+    input logic                                     done_last,
+    input logic [   RSLOT_W-1:0]                    done_slot,
+    input logic                                     res_rd_term_pop_valid,
+    input logic [   RSLOT_W-1:0]                    res_rd_term_pop_slot,
+
+    // Read-modify-write gap: the step in the add stage and the two steps after it
+    input logic                                                        add_valid,
+    input logic                                                        add_read,
+    input logic [RSLOT_W+COPY_W+WORD_W-1:0]                            add_addr,
+    input logic [               HALVES-1:0]                            add_halves,
+    input logic [                      1:0]                            next_valid,
+    input logic [                      1:0][RSLOT_W+COPY_W+WORD_W-1:0] next_addr,
+    input logic [                      1:0][               HALVES-1:0] next_halves,
+
+    // Lane pipeline alignment
+    input logic             step_mul_valid,
+    input logic             step_add_valid,
+    input logic             step_done_valid,
+    input logic [LANES-1:0] deq_valid,
+    input logic [LANES-1:0] mul_valid,
+    input logic [LANES-1:0] lane_add_valid,
+
+    // Accumulator port
+    input logic res_busy,
+    input logic acc_rd_valid,
+    input logic res_rd_acc_rd_valid,
+    input logic rd_res_acc_rd_valid
+);
+
+  // SLOTS
+  a_burst_slot_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rr_rd_valid && rd_rr_ready |-> slots_state[burst_slot].active);
+
+  a_outstanding_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_last |-> outstanding[done_slot] != '0);
+
+  a_outstanding_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ag_rd_slot_alloc_valid |-> outstanding[ag_rd_slot_alloc_slot] != '1);
+
+  a_open_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slots_rd_open_valid |-> outstanding[slots_rd_open_slot] == '0
+          && !(ag_rd_slot_alloc_valid && ag_rd_slot_alloc_slot == slots_rd_open_slot));
+
+  a_pop_available_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_rd_term_pop_valid |-> term_avail[res_rd_term_pop_slot] != '0);
+
+  // HAZARDS
+  for (genvar ahead = 0; ahead < 2; ahead++) begin : g_gap
+    a_read_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        add_valid && add_read && next_valid[ahead] && next_addr[ahead] == add_addr
+        |-> (next_halves[ahead] & add_halves) == '0);
+  end
+
+  // LANES
+  a_dequant_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid == {LANES{step_mul_valid}});
+
+  a_mul_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) mul_valid == {LANES{step_add_valid}});
+
+  a_add_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_add_valid == {LANES{step_done_valid}});
+
+  // ACCUMULATOR PORT
+  a_read_not_during_result :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_rd_valid |-> !res_busy);
+
+  a_result_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_rd_acc_rd_valid |-> ##3 rd_res_acc_rd_valid);
+
+  a_result_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_res_acc_rd_valid |-> $past(
+      res_rd_acc_rd_valid, 3
+  ));
+
+endmodule

@@ -1,0 +1,46 @@
+// Binds the result and register checkers.
+bind cnmp_rank_result cnmp_rank_result_chk u_result_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ctl_rank_pkt_rd_valid (ctl_rank_pkt_rd_valid),
+    .ctl_rank_pkt_rd_req   (ctl_rank_pkt_rd_req),
+    .rank_ctl_pkt_rsp_valid(rank_ctl_pkt_rsp_valid),
+    .rank_ctl_pkt_rsp_hdr  (rank_ctl_pkt_rsp_hdr),
+    .slots_state           (slots_state),
+    .rd_res_complete       (rd_res_complete),
+    .rd_res_term_avail     (rd_res_term_avail),
+    .rd_res_term_head      (rd_res_term_head),
+    .res_rd_acc_rd_valid   (res_rd_acc_rd_valid),
+    .res_rd_acc_rd_word    (res_rd_acc_rd_word),
+    .rd_res_acc_rd_valid   (rd_res_acc_rd_valid),
+    .res_slots_free_valid  (res_slots_free_valid),
+    .res_slots_free_slot   (res_slots_free_slot),
+    .pop_valid_q           (pop_valid_q),
+    .pop_slot_q            (pop_slot_q),
+    .pop_len_q             (pop_len_q),
+    .status_push_s0        (status_push_s0),
+    .status_ready          (status_ready),
+    .status_valid          (status_valid),
+    .status_count          (status_count)
+);
+
+bind cnmp_rank_regs cnmp_rank_regs_chk u_regs_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .mbx_regs_wr_valid       (mbx_regs_wr_valid),
+    .mbx_regs_rd_valid       (mbx_regs_rd_valid),
+    .mbx_regs_addr           (mbx_regs_addr),
+    .rr_regs_ecc_corr_valid  (rr_regs_ecc_corr_valid),
+    .rr_regs_ecc_uncorr_valid(rr_regs_ecc_uncorr_valid),
+    .ag_regs_bounds_err_valid(ag_regs_bounds_err_valid),
+    .mbx_regs_proto_err_valid(mbx_regs_proto_err_valid),
+    .rr_regs_ecc_corr_tenant (rr_regs_ecc_corr_tenant),
+    .rr_regs_ecc_corr_count  (rr_regs_ecc_corr_count),
+    .regs_cfg                (regs_cfg),
+    .regs_tenant_cfg         (regs_tenant_cfg),
+    .regs_tables             (regs_tables),
+    .regs_res_rd_seq         (regs_res_rd_seq),
+    .regs_res_rd_addr        (regs_res_rd_addr),
+    .regs_res_rd_data        (regs_res_rd_data),
+    .err_count_q             (err_count_q)
+);

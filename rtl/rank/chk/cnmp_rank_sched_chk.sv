@@ -1,0 +1,61 @@
+// Credit and pick checks of the tenant scheduler.
+module cnmp_rank_sched_chk
+  import cnmp_pkg::*;
+#(
+    localparam int RqFreeWidth  = $clog2(RQ_ENTRIES + 1),
+    localparam int RbFreeWidth  = $clog2(RB_ENTRIES + 1),
+    localparam int DeficitWidth = 6
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic      [NUM_TENANTS-1:0]                   mbx_sched_ready,
+    input logic                                          mbx_sched_room,
+    input logic                                          sched_mbx_pick_valid,
+    input logic      [   TENANT_W-1:0]                   sched_mbx_pick_tenant,
+    input logic                                          pick_cur,
+    input logic                                          pick_nxt,
+    input row_cost_t                                     pick_cost,
+    input logic      [  NUM_SUBCH-1:0][ RqFreeWidth-1:0] rq_free_q,
+    input logic      [RbFreeWidth-1:0]                   rb_free_q,
+    input logic      [NUM_TENANTS-1:0][DeficitWidth-1:0] deficit_q
+);
+
+  localparam int DeficitLimit = 2 * (2 ** ROW_BURSTS_W - 1);
+
+  // ONE PICK PER CYCLE
+  a_one_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_cur && pick_nxt));
+
+  a_pick_backlogged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_mbx_pick_valid |-> mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
+
+  // CREDITS
+  for (genvar q = 0; q < NUM_SUBCH; q++) begin : g_rq
+    a_rq_capacity :
+    assert property (@(posedge clk) disable iff (!rst_n) rq_free_q[q] <= RqFreeWidth'(RQ_ENTRIES));
+
+    a_rq_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_mbx_pick_valid |-> rq_free_q[q] >= RqFreeWidth'(pick_cost.rq_cost));
+  end
+
+  a_rb_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_free_q <= RbFreeWidth'(RB_ENTRIES));
+
+  a_rb_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_mbx_pick_valid |-> rb_free_q >= RbFreeWidth'(pick_cost.rb_cost));
+
+  // DEFICITS
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_deficit
+    a_deficit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        deficit_q[t] <= DeficitWidth'(DeficitLimit));
+
+    a_idle_no_deficit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !mbx_sched_ready[t] |=> (deficit_q[t] == '0) || mbx_sched_ready[t]);
+  end
+
+endmodule

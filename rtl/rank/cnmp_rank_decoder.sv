@@ -1,0 +1,330 @@
+// Expands the picked tenant's head packet into one row per cycle.
+module cnmp_rank_decoder
+  import cnmp_pkg::*;
+  import cnmp_rank_mbx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // FIFO HEADS
+    input logic       [NUM_TENANTS-1:0]                mbx_dec_nonempty,
+    input logic       [NUM_TENANTS-1:0][MBX_IDX_W-1:0] mbx_dec_head_ptr,
+    input mbx_entry_t [NUM_TENANTS-1:0]                mbx_dec_head,
+    input logic       [NUM_TENANTS-1:0]                mbx_dec_flush,
+    input logic                                        mbx_dec_open_valid,
+    input logic       [    RSLOT_W-1:0]                mbx_dec_open_slot,
+    input logic       [ RANK_SLOTS-1:0]                mbx_dec_closed,
+    input logic       [ RANK_SLOTS-1:0]                mbx_dec_queued,
+
+    // SLOT TABLE
+    input slot_state_t [RANK_SLOTS-1:0] slots_state,
+
+    // POPS
+    output logic [NUM_TENANTS-1:0] dec_mbx_pop,
+    output logic                   dec_mbx_discard_valid,
+    output logic [   TENANT_W-1:0] dec_mbx_discard_tenant,
+
+    // PACKET RAM
+    output logic                 dec_ram_re,
+    output logic [MBX_IDX_W-1:0] dec_ram_raddr,
+    input  logic [MBX_RAM_W-1:0] ram_dec_rdata,
+
+    // SCHEDULER
+    output logic      [NUM_TENANTS-1:0]               mbx_sched_ready,
+    output row_cost_t [NUM_TENANTS-1:0]               mbx_sched_cost,
+    output logic                                      mbx_sched_room,
+    input  logic                                      sched_mbx_pick_valid,
+    input  logic      [   TENANT_W-1:0]               sched_mbx_pick_tenant,
+    input  logic      [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
+    input  logic                                      sched_mbx_pick_cand,
+
+    // ROW STREAM
+    output logic     mbx_ag_row_valid,
+    output row_req_t mbx_ag_row,
+    input  logic     ag_mbx_row_ready
+);
+
+  localparam int RowFifoDepth = 4;
+  localparam int RowFifoCountWidth = $clog2(RowFifoDepth + 1);
+  localparam int EntryIdxWidth = $clog2(PLAIN_ENTRIES);
+  localparam int WeightedIdxWidth = $clog2(WEIGHTED_ENTRIES);
+
+  // ABORT MARKERS
+  // An aborted bag whose end mark has not left gets an end-only marker of its own, so the
+  // reduction still completes the slot once its reads drain. The marker waits until the bag
+  // is closed and none of its packets is queued.
+  logic [RANK_SLOTS-1:0] end_sent_q;
+  logic [RANK_SLOTS-1:0] marker_due;
+  logic [RSLOT_W-1:0] marker_due_slot;
+  logic marker_due_valid;
+  logic [NUM_TENANTS-1:0] marker_here_q;  // one-hot tenant of the waiting marker
+  logic [RSLOT_W-1:0] marker_slot_q;
+  logic pick_marker;
+
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      marker_due[s] = slots_state[s].active && slots_state[s].aborted && mbx_dec_closed[s] &&
+          !mbx_dec_queued[s] && !end_sent_q[s];
+    end
+  end
+
+  cnmp_prio_enc #(
+      .N(RANK_SLOTS)
+  ) u_marker_enc (
+      .in_req   (marker_due),
+      .out_idx  (marker_due_slot),
+      .out_valid(marker_due_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_here_q <= '0;
+      marker_slot_q <= '0;
+    end else if (pick_marker) begin
+      marker_here_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        marker_here_q[t] <= marker_due_valid &&
+            (slots_state[marker_due_slot].tenant == TENANT_W'(t));
+      end
+      marker_slot_q <= marker_due_slot;
+    end
+  end
+
+  // HEAD STATE
+  logic [NUM_TENANTS-1:0][EntryIdxWidth-1:0] row_idx_q;
+  logic [NUM_TENANTS-1:0] head_aborted;
+  logic [NUM_TENANTS-1:0] last_row;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      head_aborted[t] = mbx_dec_nonempty[t] && slots_state[mbx_dec_head[t].rank_slot].aborted;
+      last_row[t] = (mbx_dec_head[t].count == '0) ||
+          (COUNT_W'(row_idx_q[t]) == mbx_dec_head[t].count - 1'b1);
+      mbx_sched_ready[t] = marker_here_q[t] || (mbx_dec_nonempty[t] && !head_aborted[t]);
+      if (marker_here_q[t] || (mbx_dec_head[t].count == '0)) begin
+        mbx_sched_cost[t].rq_cost = '0;
+        mbx_sched_cost[t].rb_cost = ROW_BURSTS_W'(1);
+      end else begin
+        mbx_sched_cost[t].rq_cost = mbx_dec_head[t].bursts;
+        mbx_sched_cost[t].rb_cost = mbx_dec_head[t].bursts;
+      end
+    end
+  end
+
+  // DISCARD
+  // Queued packets of an aborted slot leave one per cycle without a scheduler pick.
+  cnmp_prio_enc #(
+      .N(NUM_TENANTS)
+  ) u_discard_enc (
+      .in_req   (head_aborted),
+      .out_idx  (dec_mbx_discard_tenant),
+      .out_valid(dec_mbx_discard_valid)
+  );
+
+  // CANDIDATES
+  // Everything a pick needs is prepared for both scheduler candidates from flops, and the
+  // pick only selects between them late in the cycle.
+  logic [1:0] cand_marker;
+  logic [1:0] cand_end_only;
+  logic [1:0] cand_end_mark;
+  logic [1:0] cand_det;
+  logic [1:0][RSLOT_W-1:0] cand_slot;
+  logic [1:0][EntryIdxWidth-1:0] cand_idx;
+  logic [1:0][MBX_IDX_W-1:0] cand_raddr;
+  logic [1:0][COPY_W-1:0] cand_copy;
+  logic [RANK_SLOTS-1:0][COPY_W-1:0] copy_q;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      logic [TENANT_W-1:0] tenant;
+
+      tenant = sched_mbx_cand_tenant[c];
+      cand_marker[c] = marker_here_q[tenant];
+      cand_end_only[c] = (mbx_dec_head[tenant].count == '0);
+      cand_end_mark[c] = cand_marker[c] || (mbx_dec_head[tenant].last && last_row[tenant]);
+      cand_slot[c] = cand_marker[c] ? marker_slot_q : mbx_dec_head[tenant].rank_slot;
+      cand_idx[c] = row_idx_q[tenant];
+      cand_raddr[c] = mbx_dec_head_ptr[tenant];
+      cand_copy[c] = copy_q[cand_slot[c]];
+      cand_det[c] = slots_state[cand_slot[c]].det;
+    end
+  end
+
+  // PICK
+  logic pick_sel;
+  logic pick_row;
+  logic pick_end_only;
+  logic pick_end_mark;
+  logic [RSLOT_W-1:0] pick_slot;
+  logic [NUM_TENANTS-1:0] pick_tenant_hit;
+
+  assign pick_sel = sched_mbx_pick_cand;
+  assign pick_marker = sched_mbx_pick_valid && cand_marker[pick_sel];
+  assign pick_row = sched_mbx_pick_valid && !cand_marker[pick_sel];
+  assign pick_end_only = cand_end_only[pick_sel];
+  assign pick_end_mark = sched_mbx_pick_valid && cand_end_mark[pick_sel];
+  assign pick_slot = cand_slot[pick_sel];
+
+  assign dec_ram_re = pick_row;
+  assign dec_ram_raddr = cand_raddr[pick_sel];
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      pick_tenant_hit[t] = sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t)) &&
+          !marker_here_q[t];
+      dec_mbx_pop[t] = pick_tenant_hit[t] && last_row[t];
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_row_idx
+    logic discarded;
+
+    assign discarded = dec_mbx_discard_valid && (dec_mbx_discard_tenant == TENANT_W'(t));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_idx_q[t] <= '0;
+      end else if (mbx_dec_flush[t] || discarded || dec_mbx_pop[t]) begin
+        row_idx_q[t] <= '0;
+      end else if (pick_tenant_hit[t]) begin
+        row_idx_q[t] <= row_idx_q[t] + 1'b1;
+      end
+    end
+  end
+
+  // PER-SLOT ROW COUNT AND END MARK
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_q <= '0;
+      end_sent_q <= '0;
+    end else begin
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        if (mbx_dec_open_valid && (mbx_dec_open_slot == RSLOT_W'(s))) begin
+          copy_q[s] <= '0;
+          end_sent_q[s] <= 1'b0;
+        end else if (pick_slot == RSLOT_W'(s)) begin
+          if (pick_row && !pick_end_only) begin
+            copy_q[s] <= copy_q[s] + 1'b1;
+          end
+          if (pick_end_mark) begin
+            end_sent_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // READ STAGE
+  logic read_valid_q;
+  logic read_marker_q;  // no row to read
+  logic read_synthetic_q;  // abort marker with no packet
+  logic read_end_mark_q;
+  logic read_det_q;
+  logic [TENANT_W-1:0] read_tenant_q;
+  logic [RSLOT_W-1:0] read_slot_q;
+  logic [EntryIdxWidth-1:0] read_idx_q;
+  logic [COPY_W-1:0] read_copy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= sched_mbx_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_mbx_pick_valid) begin
+      read_marker_q <= pick_marker || pick_end_only;
+      read_synthetic_q <= pick_marker;
+      read_end_mark_q <= pick_end_mark;
+      read_det_q <= cand_det[pick_sel];
+      read_tenant_q <= sched_mbx_pick_tenant;
+      read_slot_q <= pick_slot;
+      read_idx_q <= cand_idx[pick_sel];
+      read_copy_q <= cand_copy[pick_sel];
+    end
+  end
+
+  // ROW COMPOSE
+  logic [TABLE_W-1:0] read_table_id;
+  logic read_weighted_pkt;
+  logic read_det_pkt;
+  logic read_abort_bag;
+  logic [PLAIN_ENTRIES-1:0][LROW_W-1:0] read_plain;
+  weighted_entry_t [WEIGHTED_ENTRIES-1:0] read_weighted;
+  weighted_entry_t read_entry;
+  row_req_t read_row;
+
+  // The RAM keeps the whole header, and only the bag fields are read back.
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    pkt_hdr_t read_hdr;
+    // verilator lint_on UNUSEDSIGNAL
+
+    read_hdr = ram_dec_rdata[MBX_RAM_W-1-:HDR_W];
+    read_table_id = read_hdr.table_id;
+    read_weighted_pkt = read_hdr.weighted;
+    read_det_pkt = read_hdr.det;
+    read_abort_bag = read_hdr.abort_bag;
+  end
+  assign read_plain = ram_dec_rdata[PAYLOAD_W-1:0];
+  assign read_weighted = ram_dec_rdata[PAYLOAD_W-1:0];
+
+  always_comb begin
+    if (read_marker_q) begin
+      read_entry = '0;
+    end else if (read_weighted_pkt) begin
+      read_entry = read_weighted[read_idx_q[WeightedIdxWidth-1:0]];
+    end else begin
+      read_entry = '{weight: '0, local_row: read_plain[read_idx_q]};
+    end
+  end
+
+  always_comb begin
+    read_row = '0;
+    read_row.tenant = read_tenant_q;
+    read_row.rank_slot = read_slot_q;
+    read_row.local_row = read_entry.local_row;
+    read_row.weight = read_entry.weight;
+    read_row.copy = read_copy_q;
+    read_row.end_mark = read_end_mark_q;
+    read_row.marker = read_marker_q;
+    if (read_synthetic_q) begin
+      read_row.det = read_det_q;
+      read_row.abort_bag = 1'b1;
+    end else begin
+      read_row.det = read_det_pkt;
+      read_row.table_id = read_table_id;
+      read_row.weighted = read_weighted_pkt;
+      read_row.abort_bag = read_abort_bag;
+    end
+  end
+
+  // ROW FIFO
+  // A pick is taken only with room for its row and for the row one stage ahead of it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic row_fifo_in_ready;  // always high by the room rule, checked by assertion
+  // verilator lint_on UNUSEDSIGNAL
+  logic [RowFifoCountWidth-1:0] row_fifo_count;
+
+  cnmp_fifo_flop #(
+      .WIDTH($bits(row_req_t)),
+      .DEPTH(RowFifoDepth)
+  ) u_row_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid_q),
+      .in_ready (row_fifo_in_ready),
+      .in_data  (read_row),
+      .out_valid(mbx_ag_row_valid),
+      .out_ready(ag_mbx_row_ready),
+      .out_data (mbx_ag_row),
+      .out_count(row_fifo_count)
+  );
+
+  assign mbx_sched_room = (row_fifo_count + RowFifoCountWidth'(read_valid_q)) <
+      RowFifoCountWidth'(RowFifoDepth);
+
+endmodule

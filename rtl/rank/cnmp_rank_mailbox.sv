@@ -1,0 +1,469 @@
+// Packet write side of the rank engine with per-tenant FIFOs in one shared RAM.
+module cnmp_rank_mailbox
+  import cnmp_pkg::*;
+  import cnmp_rank_mbx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    input rank_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg,
+    input rank_table_t      [ NUM_TABLES-1:0] regs_tables,
+
+    // PACKET PORT
+    input logic                     ctl_rank_pkt_wr_valid,
+    input pkt_hdr_t                 ctl_rank_pkt_wr_hdr,
+    input logic     [PAYLOAD_W-1:0] ctl_rank_pkt_wr_payload,
+
+    // REGISTERS
+    output logic                  mbx_regs_wr_valid,
+    output logic                  mbx_regs_rd_valid,
+    output logic [REG_ADDR_W-1:0] mbx_regs_addr,
+    output logic [REG_DATA_W-1:0] mbx_regs_wdata,
+    output logic                  mbx_regs_proto_err_valid,
+    output logic [  TENANT_W-1:0] mbx_regs_proto_err_tenant,
+
+    // SCHEDULER
+    output logic      [NUM_TENANTS-1:0]               mbx_sched_ready,
+    output row_cost_t [NUM_TENANTS-1:0]               mbx_sched_cost,
+    output logic                                      mbx_sched_room,
+    input  logic                                      sched_mbx_pick_valid,
+    input  logic      [   TENANT_W-1:0]               sched_mbx_pick_tenant,
+    input  logic      [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
+    input  logic                                      sched_mbx_pick_cand,
+
+    // SLOT TABLE
+    input  slot_state_t [ RANK_SLOTS-1:0] slots_state,
+    input  logic        [NUM_TENANTS-1:0] slots_mbx_quota_ok,
+    output logic                          mbx_slots_open_valid,
+    output logic        [    RSLOT_W-1:0] mbx_slots_open_slot,
+    output slot_state_t                   mbx_slots_open_state,
+    output logic                          mbx_slots_abort_slot_valid,
+    output logic                          mbx_slots_abort_tenant_valid,
+    output logic                          mbx_slots_abort_all_valid,
+    output logic        [    RSLOT_W-1:0] mbx_slots_abort_slot,
+    output logic        [   TENANT_W-1:0] mbx_slots_abort_tenant,
+    output logic        [NUM_TENANTS-1:0] mbx_slots_fifo_empty,
+
+    // ROW STREAM
+    output logic     mbx_ag_row_valid,
+    output row_req_t mbx_ag_row,
+    input  logic     ag_mbx_row_ready,
+
+    // STATUS
+    output logic [NUM_TENANTS-1:0][CREDIT_W-1:0] mbx_res_credits,
+    output logic [NUM_TENANTS-1:0]               mbx_res_fifo_empty,
+    output logic [    EPOCH_W-1:0]               mbx_res_epoch
+);
+
+  localparam int LimitWidth = MBX_DEPTH_W + 1;
+
+  // INPUT REGISTER
+  logic wr_valid_q;
+  pkt_hdr_t wr_hdr_q;
+  logic [PAYLOAD_W-1:0] wr_payload_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= ctl_rank_pkt_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_rank_pkt_wr_valid) begin
+      wr_hdr_q <= ctl_rank_pkt_wr_hdr;
+      wr_payload_q <= ctl_rank_pkt_wr_payload;
+    end
+  end
+
+  // PACKET DECODE
+  logic [TENANT_W-1:0] wr_tenant;
+  logic [RSLOT_W-1:0] wr_slot;
+  logic is_instr;
+  logic is_reg_wr;
+  logic is_reg_rd;
+  logic is_abort_slot;
+  logic is_abort_tenant;
+  logic is_reset;
+
+  assign wr_tenant = wr_hdr_q.tenant;
+  assign wr_slot = wr_hdr_q.rank_slot;
+  assign is_instr = wr_valid_q && (wr_hdr_q.pkt_type == PKT_INSTR);
+  assign is_reg_wr = wr_valid_q && (wr_hdr_q.pkt_type == PKT_REG_WR);
+  assign is_reg_rd = wr_valid_q && (wr_hdr_q.pkt_type == PKT_REG_RD);
+  assign is_abort_slot = wr_valid_q && (wr_hdr_q.pkt_type == PKT_ABORT_SLOT);
+  assign is_abort_tenant = wr_valid_q && (wr_hdr_q.pkt_type == PKT_ABORT_TENANT);
+  assign is_reset = wr_valid_q && (wr_hdr_q.pkt_type == PKT_RESET_RANK);
+
+  // FIFO STATE
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] head_ptr_q;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] tail_ptr_q;
+  logic [NUM_TENANTS-1:0][MBX_DEPTH_W-1:0] count_q;
+  mbx_entry_t [NUM_TENANTS-1:0] head_entry_q;
+  mbx_entry_t entry_q[MBX_ENTRIES];
+  logic [NUM_TENANTS-1:0] nonempty;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base;
+  logic [NUM_TENANTS-1:0][LimitWidth-1:0] limit;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] head_next_ptr;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] tail_next_ptr;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base_next_ptr;
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_region
+    logic [LimitWidth-1:0] head_step;
+    logic [LimitWidth-1:0] tail_step;
+    logic [LimitWidth-1:0] base_step;
+
+    assign base[t] = regs_tenant_cfg[t].mbx_base;
+    assign limit[t] = LimitWidth'(regs_tenant_cfg[t].mbx_base) +
+        LimitWidth'(regs_tenant_cfg[t].mbx_depth);
+    assign nonempty[t] = (count_q[t] != '0);
+    assign head_step = LimitWidth'(head_ptr_q[t]) + 1'b1;
+    assign tail_step = LimitWidth'(tail_ptr_q[t]) + 1'b1;
+    assign head_next_ptr[t] = (head_step == limit[t]) ? base[t] : head_step[MBX_IDX_W-1:0];
+    assign tail_next_ptr[t] = (tail_step == limit[t]) ? base[t] : tail_step[MBX_IDX_W-1:0];
+    assign base_step = LimitWidth'(base[t]) + 1'b1;
+    assign base_next_ptr[t] = (base_step == limit[t]) ? base[t] : base_step[MBX_IDX_W-1:0];
+  end
+
+  // ARRIVAL CHECKS
+  logic wr_slot_active;
+  logic wr_slot_aborted;
+  logic [TENANT_W-1:0] wr_slot_tenant;
+  logic [MBX_DEPTH_W-1:0] wr_count;
+  logic [MBX_DEPTH_W-1:0] wr_depth;
+  logic [COUNT_W-1:0] wr_max_entries;
+  logic wr_form_ok;
+  logic wr_open_for_tenant;
+  logic wr_slot_ok;
+  logic wr_room;
+  logic wr_discard;
+  logic wr_accept;
+  logic wr_drop;
+  logic wr_proto_err;
+  logic wr_open;
+  logic wr_close;
+  logic [ROW_BURSTS_W-1:0] wr_row_bursts;
+  mbx_entry_t wr_entry;
+  logic [MBX_IDX_W-1:0] wr_addr;
+  logic [RANK_SLOTS-1:0] bag_closed_q;
+  logic [RANK_SLOTS-1:0][MBX_DEPTH_W-1:0] slot_queued_q;
+  logic [RANK_SLOTS-1:0] slot_queued;
+
+  assign wr_slot_active = slots_state[wr_slot].active;
+  assign wr_slot_aborted = slots_state[wr_slot].aborted;
+  assign wr_slot_tenant = slots_state[wr_slot].tenant;
+  assign wr_count = count_q[wr_tenant];
+  assign wr_depth = regs_tenant_cfg[wr_tenant].mbx_depth;
+  assign wr_max_entries = wr_hdr_q.weighted ? COUNT_W'(WEIGHTED_ENTRIES) : COUNT_W'(PLAIN_ENTRIES);
+  assign wr_form_ok = (wr_hdr_q.count <= wr_max_entries) &&
+      ((wr_hdr_q.count != '0) || wr_hdr_q.last);
+  assign wr_open_for_tenant = wr_slot_active && (wr_slot_tenant == wr_tenant) &&
+      !bag_closed_q[wr_slot];
+  assign wr_slot_ok = wr_hdr_q.first ? (!wr_slot_active && slots_mbx_quota_ok[wr_tenant])
+                                     : wr_open_for_tenant;
+  assign wr_room = (wr_count < wr_depth);
+
+  // Packets of an aborted bag are still counted into credits, and only its last closes it.
+  assign wr_discard = is_instr && wr_form_ok && !wr_hdr_q.first && wr_open_for_tenant &&
+      wr_slot_aborted;
+  assign wr_accept = is_instr && wr_form_ok && wr_slot_ok && !wr_discard && wr_room;
+  assign wr_drop = is_instr && !wr_accept;
+  assign wr_proto_err = wr_drop && !wr_discard;
+  assign wr_open = wr_accept && wr_hdr_q.first;
+  assign wr_close = (wr_accept || wr_discard) && wr_hdr_q.last;
+
+  // Row cost looked up once per packet
+  always_comb begin
+    wr_row_bursts = regs_tables[wr_hdr_q.table_id].row_bursts;
+    if (wr_row_bursts == '0) begin
+      wr_row_bursts = ROW_BURSTS_W'(1);
+    end
+  end
+
+  assign wr_entry = '{
+          rank_slot: wr_slot,
+          count: wr_hdr_q.count,
+          last: wr_hdr_q.last,
+          bursts: wr_row_bursts
+      };
+  assign wr_addr = (wr_count == '0) ? base[wr_tenant] : tail_ptr_q[wr_tenant];
+
+  // PUSH, POP AND FLUSH
+  logic [NUM_TENANTS-1:0] dec_mbx_pop;
+  logic dec_mbx_discard_valid;
+  logic [TENANT_W-1:0] dec_mbx_discard_tenant;
+  logic [NUM_TENANTS-1:0] push;
+  logic [NUM_TENANTS-1:0] pick_pop;
+  logic [NUM_TENANTS-1:0] discard_pop;
+  logic [NUM_TENANTS-1:0] pop;
+  logic [NUM_TENANTS-1:0] flush;
+  logic [NUM_TENANTS-1:0] drop;
+  mbx_entry_t [1:0] cand_next_entry;
+  mbx_entry_t pop_next_entry;
+  mbx_entry_t discard_next_entry;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      push[t] = wr_accept && (wr_tenant == TENANT_W'(t));
+      drop[t] = wr_drop && (wr_tenant == TENANT_W'(t));
+      pick_pop[t] = dec_mbx_pop[t];
+      discard_pop[t] = dec_mbx_discard_valid && (dec_mbx_discard_tenant == TENANT_W'(t));
+      pop[t] = pick_pop[t] || discard_pop[t];
+      flush[t] = is_reset || (is_abort_tenant && (wr_tenant == TENANT_W'(t)));
+    end
+  end
+
+  // The entry after the head is fetched for both scheduler candidates, so a pick only
+  // selects between two ready values.
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      cand_next_entry[c] = entry_q[head_next_ptr[sched_mbx_cand_tenant[c]]];
+    end
+  end
+
+  assign pop_next_entry = cand_next_entry[sched_mbx_pick_cand];
+  assign discard_next_entry = entry_q[head_next_ptr[dec_mbx_discard_tenant]];
+
+  // Next state is prepared for both pop outcomes and selected by the late pop.
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_fifo
+    logic [MBX_DEPTH_W-1:0] count_stay;
+    logic [MBX_DEPTH_W-1:0] count_pop;
+    logic empty_stay;
+    logic empty_pop;
+    logic [MBX_IDX_W-1:0] head_stay;
+    logic [MBX_IDX_W-1:0] head_pop;
+    logic [MBX_IDX_W-1:0] tail_stay;
+    logic [MBX_IDX_W-1:0] tail_pop;
+    logic [MBX_IDX_W-1:0] tail_pushed;
+
+    assign count_stay = count_q[t] + MBX_DEPTH_W'(push[t]);
+    assign count_pop = count_q[t] + MBX_DEPTH_W'(push[t]) - 1'b1;
+    assign empty_stay = (count_q[t] == '0) && !push[t];
+    assign empty_pop = (count_q[t] == MBX_DEPTH_W'(1)) && !push[t];
+    assign tail_pushed = (count_q[t] == '0) ? base_next_ptr[t] : tail_next_ptr[t];
+
+    // An empty FIFO restarts at its base, so a region moved while idle takes effect.
+    assign head_stay = ((count_q[t] == '0) || empty_stay) ? base[t] : head_ptr_q[t];
+    assign tail_stay = empty_stay ? base[t] : (push[t] ? tail_pushed : tail_ptr_q[t]);
+    assign head_pop = empty_pop ? base[t] : head_next_ptr[t];
+    assign tail_pop = empty_pop ? base[t] : (push[t] ? tail_next_ptr[t] : tail_ptr_q[t]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[t] <= '0;
+        head_ptr_q[t] <= '0;
+        tail_ptr_q[t] <= '0;
+      end else if (flush[t]) begin
+        count_q[t] <= '0;
+        head_ptr_q[t] <= base[t];
+        tail_ptr_q[t] <= base[t];
+      end else if (pop[t]) begin
+        count_q[t] <= count_pop;
+        head_ptr_q[t] <= head_pop;
+        tail_ptr_q[t] <= tail_pop;
+      end else if (push[t]) begin
+        count_q[t] <= count_stay;
+        head_ptr_q[t] <= head_stay;
+        tail_ptr_q[t] <= tail_stay;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pick_pop[t]) begin
+        head_entry_q[t] <= (count_q[t] == MBX_DEPTH_W'(1)) ? wr_entry : pop_next_entry;
+      end else if (discard_pop[t]) begin
+        head_entry_q[t] <= (count_q[t] == MBX_DEPTH_W'(1)) ? wr_entry : discard_next_entry;
+      end else if (push[t] && (count_q[t] == '0)) begin
+        head_entry_q[t] <= wr_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_accept) begin
+      entry_q[wr_addr] <= wr_entry;
+    end
+  end
+
+  // CREDITS
+  logic [NUM_TENANTS-1:0][CREDIT_W-1:0] credits_q;
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_credit
+    logic [CREDIT_W-1:0] credits_stay;
+    logic [CREDIT_W-1:0] credits_pop;
+
+    assign credits_stay = credits_q[t] + CREDIT_W'(drop[t]);
+    assign credits_pop  = credits_stay + 1'b1;
+
+    // A flushed FIFO returns every queued packet, including one popped in the same cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credits_q[t] <= '0;
+      end else if (flush[t]) begin
+        credits_q[t] <= credits_q[t] + CREDIT_W'(count_q[t]);
+      end else if (pop[t]) begin
+        credits_q[t] <= credits_pop;
+      end else if (drop[t]) begin
+        credits_q[t] <= credits_stay;
+      end
+    end
+  end
+
+  // BAG STATE
+  logic [RSLOT_W-1:0] pop_slot;
+  logic [RSLOT_W-1:0] discard_slot;
+  logic [RANK_SLOTS-1:0] owner_flush;
+
+  assign pop_slot = head_entry_q[sched_mbx_cand_tenant[sched_mbx_pick_cand]].rank_slot;
+  assign discard_slot = head_entry_q[dec_mbx_discard_tenant].rank_slot;
+
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      owner_flush[s] = slots_state[s].active && flush[slots_state[s].tenant];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bag_closed_q <= '0;
+    end else begin
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        if (wr_open && (wr_slot == RSLOT_W'(s))) begin
+          bag_closed_q[s] <= wr_hdr_q.last;
+        end else if ((wr_close && (wr_slot == RSLOT_W'(s))) || owner_flush[s]) begin
+          bag_closed_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Packets of each slot still queued, so an abort marker never overtakes them.
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot_queued
+    logic added;
+    logic removed;
+
+    assign added = wr_accept && (wr_slot == RSLOT_W'(s));
+    assign removed = ((dec_mbx_pop != '0) && (pop_slot == RSLOT_W'(s))) ||
+        (dec_mbx_discard_valid && (discard_slot == RSLOT_W'(s)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_queued_q[s] <= '0;
+      end else if (owner_flush[s]) begin
+        slot_queued_q[s] <= '0;
+      end else if (added != removed) begin
+        slot_queued_q[s] <= added ? slot_queued_q[s] + 1'b1 : slot_queued_q[s] - 1'b1;
+      end
+    end
+
+    assign slot_queued[s] = (slot_queued_q[s] != '0);
+  end
+
+  // EPOCH
+  logic [EPOCH_W-1:0] epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (is_reset) begin
+      epoch_q <= wr_hdr_q.epoch;
+    end
+  end
+
+  // PROTOCOL ERRORS
+  logic proto_err_valid_q;
+  logic [TENANT_W-1:0] proto_err_tenant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proto_err_valid_q  <= 1'b0;
+      proto_err_tenant_q <= '0;
+    end else begin
+      proto_err_valid_q <= wr_proto_err;
+      if (wr_proto_err) begin
+        proto_err_tenant_q <= wr_tenant;
+      end
+    end
+  end
+
+  // PACKET RAM
+  logic dec_ram_re;
+  logic [MBX_IDX_W-1:0] dec_ram_raddr;
+  logic [MBX_RAM_W-1:0] ram_dec_rdata;
+
+  cnmp_ram_1r1w #(
+      .WIDTH(MBX_RAM_W),
+      .DEPTH(MBX_ENTRIES)
+  ) u_ram (
+      .clk      (clk),
+      .in_re    (dec_ram_re),
+      .in_raddr (dec_ram_raddr),
+      .out_rdata(ram_dec_rdata),
+      .in_we    (wr_accept),
+      .in_waddr (wr_addr),
+      .in_wdata ({wr_hdr_q, wr_payload_q})
+  );
+
+  // DECODER
+  cnmp_rank_decoder u_decoder (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mbx_dec_nonempty      (nonempty),
+      .mbx_dec_head_ptr      (head_ptr_q),
+      .mbx_dec_head          (head_entry_q),
+      .mbx_dec_flush         (flush),
+      .mbx_dec_open_valid    (wr_open),
+      .mbx_dec_open_slot     (wr_slot),
+      .mbx_dec_closed        (bag_closed_q),
+      .mbx_dec_queued        (slot_queued),
+      .slots_state           (slots_state),
+      .dec_mbx_pop           (dec_mbx_pop),
+      .dec_mbx_discard_valid (dec_mbx_discard_valid),
+      .dec_mbx_discard_tenant(dec_mbx_discard_tenant),
+      .dec_ram_re            (dec_ram_re),
+      .dec_ram_raddr         (dec_ram_raddr),
+      .ram_dec_rdata         (ram_dec_rdata),
+      .mbx_sched_ready       (mbx_sched_ready),
+      .mbx_sched_cost        (mbx_sched_cost),
+      .mbx_sched_room        (mbx_sched_room),
+      .sched_mbx_pick_valid  (sched_mbx_pick_valid),
+      .sched_mbx_pick_tenant (sched_mbx_pick_tenant),
+      .sched_mbx_cand_tenant (sched_mbx_cand_tenant),
+      .sched_mbx_pick_cand   (sched_mbx_pick_cand),
+      .mbx_ag_row_valid      (mbx_ag_row_valid),
+      .mbx_ag_row            (mbx_ag_row),
+      .ag_mbx_row_ready      (ag_mbx_row_ready)
+  );
+
+  // OUTPUTS
+  assign mbx_regs_wr_valid = is_reg_wr;
+  assign mbx_regs_rd_valid = is_reg_rd;
+  assign mbx_regs_addr = wr_hdr_q.reg_addr;
+  assign mbx_regs_wdata = wr_hdr_q.reg_data;
+  assign mbx_regs_proto_err_valid = proto_err_valid_q;
+  assign mbx_regs_proto_err_tenant = proto_err_tenant_q;
+
+  assign mbx_slots_open_valid = wr_open;
+  assign mbx_slots_open_slot = wr_slot;
+  assign mbx_slots_open_state = '{
+          active: 1'b1,
+          tenant: wr_tenant,
+          merge_slot: wr_hdr_q.merge_slot,
+          gen: wr_hdr_q.gen,
+          det: wr_hdr_q.det,
+          aborted: 1'b0
+      };
+  assign mbx_slots_abort_slot_valid = is_abort_slot;
+  assign mbx_slots_abort_tenant_valid = is_abort_tenant;
+  assign mbx_slots_abort_all_valid = is_reset;
+  assign mbx_slots_abort_slot = wr_slot;
+  assign mbx_slots_abort_tenant = wr_tenant;
+  assign mbx_slots_fifo_empty = ~nonempty;
+
+  assign mbx_res_credits = credits_q;
+  assign mbx_res_fifo_empty = ~nonempty;
+  assign mbx_res_epoch = epoch_q;
+
+endmodule
