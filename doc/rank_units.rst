@@ -121,6 +121,15 @@ inside the mailbox unit's own files. Toward the rest of the rank:
      - mbx, res
      - status fields
 
+The mailbox, decoder, scheduler and slot table also exchange signals among
+themselves (the scheduler's candidates and pick, the slot table's quota check
+and aborts). They are listed in the design note of those units. The window
+controller and the two DRAM schedulers likewise share an open level, an
+activate enable, a PREA request and the schedulers' PREA readiness.
+
+The result unit records the table of each slot from the row stream
+(``mbx_ag_row``) and takes the slot's ``dim`` from ``regs_tables``.
+
 The scheduler reserves, when it picks a row, ``rq_cost`` entries in both read
 queues and ``rb_cost`` return buffer entries (``row_bursts`` and
 ``row_bursts`` for a row, 0 and 1 for an end-only marker). The address
@@ -233,6 +242,11 @@ Reduction and result
      - 1, 5
      - res, rd
      - the head term of a deterministic slot was read out
+   * - ``rd_res_term_head``
+     - 32 x 6
+     - rd, res
+     - position of each deterministic slot's head term in 16-FP32 units
+       (copy, word, half), applied one cycle after a pop
 
 An aborted slot ends with an abort end marker from the decoder once nothing of
 the bag is left queued. The reduction completes it like any other slot, and

@@ -64,6 +64,7 @@ package cnmp_pkg;
   localparam int ACC_WORD_W = 1024;  // 32 FP32 per accumulator word
   localparam int ACC_WORDS_PER_COPY = 8;  // 256 FP32
   localparam int ACC_BANK_DEPTH = 256;
+  localparam int ACC_RD_LATENCY = 3;  // accumulator read for the result unit
 
   // DRAM
   localparam int NUM_SUBCH = 2;
