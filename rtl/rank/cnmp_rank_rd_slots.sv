@@ -6,12 +6,13 @@ module cnmp_rank_rd_slots
     input logic clk,
     input logic rst_n,
 
-    input logic               slots_rd_open_valid,
-    input logic [RSLOT_W-1:0] slots_rd_open_slot,
-    input logic               ag_rd_slot_alloc_valid,
-    input logic [RSLOT_W-1:0] ag_rd_slot_alloc_slot,
-    input logic               res_rd_term_pop_valid,
-    input logic [RSLOT_W-1:0] res_rd_term_pop_slot,
+    input logic                  slots_rd_open_valid,
+    input logic [   RSLOT_W-1:0] slots_rd_open_slot,
+    input logic                  ag_rd_slot_alloc_valid,
+    input logic [   RSLOT_W-1:0] ag_rd_slot_alloc_slot,
+    input logic                  res_rd_term_pop_valid,
+    input logic [   RSLOT_W-1:0] res_rd_term_pop_slot,
+    input logic [RANK_SLOTS-1:0] slots_active,
 
     // Lookup for the burst in hand
     input  logic [     RSLOT_W-1:0] step_slots_slot,
@@ -110,6 +111,8 @@ module cnmp_rank_rd_slots
           end
           if (done_here && pipe_slots_done_end_mark) begin
             end_seen_q[slot] <= 1'b1;
+          end else if (!slots_active[slot]) begin
+            end_seen_q[slot] <= 1'b0;
           end
           if (done_here && pipe_slots_done_poison) begin
             error_q[slot] <= 1'b1;
@@ -147,9 +150,11 @@ module cnmp_rank_rd_slots
   end
 
   // OUTPUTS
+  // A freed slot drops its end mark at once, so a new bag on it never shows the old
+  // completion in the cycles before its open notice arrives.
   always_comb begin
     for (int slot = 0; slot < RANK_SLOTS; slot++) begin
-      rd_res_complete[slot] = end_seen_q[slot] && (outstanding_q[slot] == '0);
+      rd_res_complete[slot] = slots_active[slot] && end_seen_q[slot] && (outstanding_q[slot] == '0);
     end
   end
 

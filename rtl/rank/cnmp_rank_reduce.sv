@@ -239,6 +239,14 @@ module cnmp_rank_reduce
   );
 
   // SLOT STATE
+  logic [RANK_SLOTS-1:0] slots_active;
+
+  always_comb begin
+    for (int slot = 0; slot < RANK_SLOTS; slot++) begin
+      slots_active[slot] = slots_state[slot].active;
+    end
+  end
+
   cnmp_rank_rd_slots u_slots (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -248,6 +256,7 @@ module cnmp_rank_reduce
       .ag_rd_slot_alloc_slot   (ag_rd_slot_alloc_slot),
       .res_rd_term_pop_valid   (res_rd_term_pop_valid),
       .res_rd_term_pop_slot    (res_rd_term_pop_slot),
+      .slots_active            (slots_active),
       .step_slots_slot         (step_slots_slot),
       .step_slots_bank         (step_slots_bank),
       .step_slots_word         (step_slots_word),

@@ -1,0 +1,257 @@
+Rank memory path
+================
+
+The memory side of the rank engine turns rows into DRAM reads. The address
+generator (``cnmp_rank_addr_gen``) checks each row against its table, splits
+it into 64-byte bursts and gives every burst a return buffer entry. Each
+subchannel has its own DRAM scheduler (``cnmp_rank_dram_sched``), which holds
+the bursts in a 48-entry read queue and issues ACT, RD and PRE under the
+timing set. The window controller (``cnmp_rank_window``) is shared by both
+schedulers and runs the ownership handshake with the host controller.
+
+.. code-block:: text
+
+   mbx_ag_row -> S1 row -> S2 table -> S3 check, offset -> S4 addresses -> splitter
+                                                                     |  alloc (rr, rd)
+                                                                     v  one cycle later
+                        ag_ds_req[0] -> dram_sched[0] -> rank_dram_cmd[0]
+                        ag_ds_req[1] -> dram_sched[1] -> rank_dram_cmd[1]
+                                           ^  open, ACT allowed, PREA request
+                                           |  PREA ready, PREA issued
+                                        window <-> ctl_rank_win_*
+
+Sub-modules are ``cnmp_rank_ds_bank_timer`` (bank state and timing counters)
+and ``cnmp_rank_ds_oldest`` (oldest-entry pick from an age matrix).
+
+Address generator
+-----------------
+
+The generator is a four-stage row pipeline in front of a burst splitter. Every
+stage advances when the next one is free, so the row stream is accepted at one
+row per cycle while the splitter keeps up.
+
+* S1 registers the row request.
+* S2 registers the table descriptor, read from ``regs_tables`` by table id.
+* S3 checks owner, validity and bounds, and computes ``local_row *
+  row_bursts``.
+* S4 adds the base, giving the first and the last burst address of the row.
+* The splitter emits one allocation per cycle while ``rr_ag_free_valid`` is
+  high. The burst address is incremented, not recomputed, and mapped with the
+  registered ``col_bits``.
+
+Every allocation drives ``ag_rr_alloc_valid`` and ``ag_rd_slot_alloc_valid``
+in the same cycle. A data burst reaches its read queue one cycle later, so its
+return buffer entry is always taken first. INT8 and INT4 rows emit their last
+burst first with ``param_burst`` set, then bursts 0 to ``row_bursts - 2`` with
+``param_idx`` naming the entry of the parameter burst. The end mark goes on the
+last allocation of the row.
+
+A row is refused with ``CAUSE_OWNER`` when the table is not valid, has another
+owner, or has ``row_bursts`` outside 1 to 16, and with ``CAUSE_BOUNDS`` when
+``local_row`` is not below ``rows``. A refused row sends one poisoned marker
+allocation and one ``ag_regs_bounds_err`` pulse. An end-only row sends one
+marker allocation. A row with ``abort_bag`` set has every allocation poisoned
+with ``CAUSE_ABORT``.
+
+Unused reservations go back on ``ag_sched_ret`` one cycle after the allocation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Allocation
+     - ``rq0``
+     - ``rq1``
+     - ``rb``
+   * - burst on subchannel 0
+     - 0
+     - 1
+     - 0
+   * - burst on subchannel 1
+     - 1
+     - 0
+     - 0
+   * - refused row
+     - ``n``
+     - ``n``
+     - ``n - 1``
+   * - end-only marker
+     - nothing returned
+     -
+     -
+
+Here ``n`` is ``row_bursts``, or 1 for a table with ``row_bursts`` 0, which is
+what the mailbox reserved for the row.
+
+DRAM scheduler
+--------------
+
+Read queue
+~~~~~~~~~~
+
+The queue is 48 entries of flops. An entry holds bank (bank group and bank),
+row, column and return buffer index, plus a valid bit and a hit bit that is set
+while the entry's row is open in its bank. The hit bit is kept up to date by
+the commands, so no comparator sits on the select path. An ACT sets it for
+every entry of that bank and row, PRE and PREA clear it, and a new entry
+compares against the bank state and the command issued in its own cycle.
+
+A new entry goes to the lowest free index. Two 48 x 48 flop matrices are
+rewritten in the row and column of the new entry: an age matrix (which other
+entries are older) and a same-bank matrix. We keep full matrices rather than
+the triangle because the row and column updates are then plain vector
+operations.
+
+Selection and issue
+~~~~~~~~~~~~~~~~~~~
+
+Selection takes two stages.
+
+#. Select. From flops only, two one-hot picks are made with the age matrix and
+   registered with the chosen entry's fields. The RD pick is the oldest hit
+   whose bank, bank group and subchannel allow an RD in the next cycle. The
+   ACT/PRE pick is the oldest miss whose bank can take an ACT (bank closed) or
+   a PRE (bank open, no waiting hit or hit cap reached) in the next cycle.
+#. Issue. Both picks are checked again against the live state, because the
+   command issued in the select cycle was not visible to the select. The RD
+   goes first. The ACT or PRE issues when no RD does.
+
+Timing readiness is therefore computed as "legal next cycle if nothing issues
+now" for the select and "legal now" for the issue. With tCCD_S of 2 this
+lets an RD issue every other cycle, with ACT and PRE in the cycles between.
+
+PREA takes priority over everything while the window controller requests it.
+
+Row-hit cap
+~~~~~~~~~~~
+
+Each entry has a registered flag that an older entry of its bank waits for
+another row. Every RD issued with that flag counts for its bank. After four,
+the bank takes no more RDs and may be precharged even with hits waiting, so the
+older request is opened next. ACT, PRE and PREA clear the count.
+
+Timing counters
+~~~~~~~~~~~~~~~
+
+``cnmp_rank_ds_bank_timer`` holds, per bank, down-counters for tRCD, tRAS and
+the next ACT (tRC after ACT, tRP after PRE or PREA, whichever ends later), per
+bank group tCCD_L and tRRD_L, and per subchannel tCCD_S, tRRD_S and four tFAW
+counters, one per ACT of the last four. A counter is loaded with ``t - 1`` and
+reaches zero exactly ``t`` cycles after the command. The timing set is taken
+from a registered copy of ``regs_cfg.timing`` (reset value ``DEFAULT_TIMING``).
+
+Window controller
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Released
+     - Schedulers
+   * - idle
+     - 1
+     - nothing issues
+   * - open
+     - 0
+     - every command, ACT while close is low
+   * - closing
+     - 0
+     - RD and PRE, PREA once both subchannels report every open bank past tRAS
+   * - tRP wait
+     - 0
+     - nothing issues
+   * - drain
+     - 1
+     - nothing issues, waiting for grant to drop
+
+Released falls in the cycle after grant is first sampled and rises ``t_rp``
+cycles after the PREA, which both subchannels issue in the same cycle. The ACT
+enable is gated with the raw ``ctl_rank_win_close`` input, because no ACT may
+issue in the cycle in which close is first sampled. This makes a short
+combinational path from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
+Unissued entries stay in the queues for the next window.
+
+Signals between the schedulers and the window controller:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``win_ds_open``
+     - 2
+     - the subchannel may issue this cycle
+   * - ``win_ds_act_allow``
+     - 2
+     - ACT allowed (open and close low)
+   * - ``win_ds_prea_req``
+     - 2
+     - issue PREA this cycle
+   * - ``ds_win_prea_ready``
+     - 2
+     - every open bank has met tRAS
+   * - ``ds_win_prea_issued``
+     - 2
+     - PREA issued this cycle
+
+Checkers
+--------
+
+Bound checkers (``rtl/rank/chk``, bound by ``cnmp_rank_mem_bind.sv``) assert:
+
+* address generator: row stream stable while valid and not ready, every data
+  burst allocated before it is queued and queued once, at most one queue
+  request per cycle, refused rows send a poisoned marker;
+* DRAM scheduler: no request to a full queue, one command per cycle, no
+  command outside the window, no ACT without the ACT enable, no RD to a closed
+  bank or another row, tRCD, tRAS (PRE and PREA), tRC, tRP, tCCD_S/L,
+  tRRD_S/L and tFAW from their own reference counters;
+* window controller: no ACT enable from the cycle close is sampled, PREA only
+  after tRAS on both subchannels and once per close, released ``t_rp`` cycles
+  after the later PREA, and the last command within 48 cycles of close with the
+  default timing set.
+
+Verification and results
+------------------------
+
+The unit testbench (``dv/unit/rank_dram_sched``) drives both schedulers and
+the window controller with a request stream that reserves each row in both
+queues before it enters, as the tenant scheduler does. Its timing and window
+checker is written from the interface specification, section "DRAM command
+and data ports", and does not use the RTL counters. It also checks that every
+request issues exactly once at its own address and open row, and that no bank
+serves more than four hits while an older request to it waits for another row.
+
+``make test TESTS_FILTER=rank_dram_sched`` runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Result
+   * - ``rank_dram_sched_perf``
+     - random 256-byte BF16 rows over 16 tables, window open for 200,000
+       cycles, default timing
+     - data bus busy 93.9% (subchannel 0) and 94.5% (subchannel 1),
+       target 70%
+   * - ``rank_dram_sched_window``
+     - random rows, windows of 30 to 3,000 cycles, default timing, one run
+       with a reset under traffic
+     - 57, 66 and 34 windows, worst close to last command 17 cycles, target
+       48
+   * - ``rank_dram_sched_hot``
+     - rows of 1 to 16 bursts on 3 to 8 banks and 2 to 3 rows, default and
+       random timing sets
+     - every rule and the hit cap hold
+
+One scheduler synthesized alone (stock OpenROAD flow synthesis, ASAP7 RVT)
+has 55,930 cells and 7,663 um2, 39% of it flops. OpenSTA at the slow corner,
+before placement, with 300 ps input and output delays, gives a worst setup
+slack of 532 ps at 1,876 ps. The worst path runs from ``win_ds_act_allow``
+through the ACT/PRE pick into its candidate register. Placement and routing
+were not run.
+
+The address generator has no unit testbench of its own. It is covered by the
+rank engine tests.
