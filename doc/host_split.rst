@@ -1,0 +1,191 @@
+Bag splitter
+============
+
+The splitter (``cnmp_host_splitter``) takes the items of one tenant at a time
+from descriptor fetch, maps up to four indices per cycle through the
+interleave, decides every packet boundary and hands entries to the channel
+ports with their mailbox credit already taken. It also starts and ends every
+bag at the merge. Its ports are those of the host unit interfaces that begin
+or end in ``sp``.
+
+Pipeline
+--------
+
+An item moves through five stages, all advanced by one enable. The commit
+stage holds the enable low while it waits, so the stages never collapse
+bubbles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - s0
+     - ``cnmp_host_sp_sel``
+     - picks the tenant, pops its head item, reserves rank and merge slots
+   * - s1
+     - ``cnmp_host_sp_map``
+     - pattern entry of each index, ``index >> k``, table lookup, bag times
+       ``dim/16``
+   * - s2
+     - ``cnmp_host_sp_map``
+     - local row partial products, output address, table mask in 16 groups
+   * - s3
+     - ``cnmp_host_sp_map``
+     - local row, table mask
+   * - s4
+     - ``cnmp_host_sp_pack``
+     - packet state, channel queue pushes, merge records
+
+The local row ``(index >> k) * count + ordinal`` is built from the nine bits
+of ``count`` as two shifted sums, bits 0 to 4 in s2 and bits 5 to 8 added with
+the ordinal in s3. The output address ``out_ptr + 4*bag*dim`` is formed as
+``(bag * dim/16) << 6``, a sum of five shifted copies of the bag number.
+
+Twelve channel queues (``cnmp_host_sp_queue``, eight entries each) take up to
+four pushes per cycle and give one entry per cycle to their channel port.
+Every entry enters a queue only after its packet's credit has been taken.
+
+Tenant selection
+----------------
+
+A head item is ready when the resources it may need are free:
+
+* ``ITEM_BAG`` needs a merge slot within ``MERGE_QUOTA`` and, unless the bag is
+  empty, refused or under teardown, a free rank slot within ``RANK_QUOTA`` at
+  every destination of the table's region. The slots are reserved at s0. The
+  first index of the bag for a destination turns its reservation into a slot
+  from that rank's pool, and the bag end returns the rest.
+* ``ITEM_IDX`` needs, at every destination of the region, an up link and
+  ``held + inflight + 2 <= MBX_CREDITS``. An item opens at most one packet per
+  destination, counting its bag end, and one credit per tenant and rank is
+  kept back for an end-only packet.
+* ``ITEM_DESC`` and ``ITEM_END`` are always ready. A tenant's next
+  ``ITEM_BAG`` waits until its descriptor has committed, because the table
+  mask is written there.
+
+The weighted arbiter (``cnmp_arb_wrr``) counts bags, advancing only on an item
+that ends one. A tenant in the middle of a bag keeps the splitter while its
+next item is ready. When it stalls, the arbiter moves on, and the first item
+of another tenant at s4 closes every open packet first (design review R7).
+When no tenant is ready, s0 sends a close token for the stalled tenant, so its
+open packets are sent and their credits can return, and an abort token for a
+tenant under teardown that has a bag open.
+
+Because the checks cover every destination of the region rather than those
+the item touches, a tenant with a wide table is held back by its most loaded
+rank. We chose this over a replay buffer for items that fail late.
+
+Packets
+-------
+
+Packet state is kept only for the tenant that last pushed rows, since every
+other tenant's packets were closed when it lost the splitter. A row entry
+opens a packet (``pkt_first``, one credit) when none is open at its rank, and
+the packet closes after 8 weighted or 16 plain entries. ``bag_first`` is set on
+the entry that opens the bag's first packet at a rank.
+
+At the last index, a row that is the bag's last at its rank carries
+``pkt_last`` and ``bag_last``. The cycle after, the bag end puts an
+``ENTRY_CLOSE`` with ``bag_last`` on each other open packet and an
+``ENTRY_END`` (one credit) on each touched rank without one, and sends
+``sp_mg_bag_end`` with the touched ranks as sources. The bag end takes a cycle
+of its own, and so does a close on a tenant switch.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - ``ITEM_DESC`` with ``error``
+     - ``sp_mg_desc`` with ``CPL_DESC`` and the item's cause
+   * - ``ITEM_BAG`` with ``error``, or a length over 65,535
+     - bag start, then bag end with ``abort_bag`` (item cause or
+       ``CAUSE_BAG_LEN``)
+   * - ``ITEM_BAG`` of length 0
+     - bag start, then bag end with ``empty``
+   * - ``ITEM_IDX`` with ``error``
+     - bag aborted with the item's cause
+   * - invalid pattern entry
+     - bag aborted with ``CAUSE_BOUNDS``, no row of the item sent
+   * - index to a rank whose link is down, or link lost after a slot was
+       taken there
+     - bag aborted with ``CAUSE_LINK``
+   * - teardown
+     - open bag aborted with ``CAUSE_TEARDOWN``, later bags start and end
+       aborted
+   * - ``ITEM_END`` with ``error``
+     - ``sp_mg_desc`` with ``CPL_AXI``
+
+An aborted bag is ended at once. Every touched rank gets its last packet with
+``abort_bag``, and the later items of the bag are discarded.
+
+Nothing is sent to a rank whose link is down. An entry already queued for a
+rank whose link goes down is dropped at the queue head, and the open bags that
+had taken a slot there end aborted with ``CAUSE_LINK`` without a last packet
+to that rank. Credits and the slot pool of a rank are reset when its link comes
+up, and returns for a rank whose link is down are dropped. ``MBX_CREDITS``
+must be at least 2, because one credit per rank is held back.
+
+Descriptor records
+------------------
+
+``desc_slot`` toggles per tenant at every descriptor, refused ones included.
+``sp_mg_desc`` at ``ITEM_END`` counts every ``ITEM_BAG`` of the descriptor.
+
+Not yet built
+-------------
+
+* The deterministic order trace. ``sp_mg_trace_valid`` is driven to zero and
+  ``mg_sp_trace_full`` is not used.
+* A bag end in the same cycle as the last index when the queues have room.
+
+Checks and tests
+----------------
+
+``cnmp_host_splitter_chk`` asserts that every packet and end-only packet takes
+a credit and that a credit is taken only for one, that no credit count
+exceeds ``MBX_CREDITS`` or goes below zero, that no channel queue overflows,
+that nothing is pushed to a rank whose link is down, that rank slot picks find
+a reserved free slot, that neither quota is exceeded, and that every bag
+started is ended exactly once.
+
+The unit testbench in ``dv/unit/host_splitter`` models descriptor fetch,
+the channel ports and the merge, and predicts every local row, weight,
+destination and bag end from the interleave rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+   * - ``host_splitter_basic``
+     - one tenant, SUM and WSUM over 24 ranks, empty bags
+   * - ``host_splitter_random``
+     - six tenants, every table, small credits and quotas, fetch gaps,
+       refused descriptors
+   * - ``host_splitter_errors``
+     - bad offsets, long bag, AXI error mid-bag, invalid pattern entry
+   * - ``host_splitter_stall``
+     - one tenant's credits held back while another shares its ranks
+   * - ``host_splitter_rate``
+     - long bags over 24 ranks with ready channel ports, index rate
+   * - ``host_splitter_teardown``
+     - teardown of a tenant in the middle of a bag
+   * - ``host_splitter_link``
+     - two ranks lose their link under traffic, one for 400 cycles and one
+       for 40
+   * - ``host_splitter_credit``
+     - two credits per rank and none returned, then teardown in the middle
+       of the bag
+   * - ``host_splitter_reset``
+     - reset under random traffic, then the basic traffic
+
+Each test runs on seeds 1 and 7 with random initial state. The rate test
+measured 3.56 and 3.60 indices per cycle over bags of up to 512 indices, where
+four is the design point. The loss comes from the bag end cycle and from
+channel queues that fill when several lanes of an item go to one channel.

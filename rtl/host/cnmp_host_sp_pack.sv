@@ -1,0 +1,649 @@
+// Splitter commit: bag state, packet boundaries, bag ends and the merge interface.
+module cnmp_host_sp_pack
+  import cnmp_pkg::*;
+  import cnmp_host_sp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the teardown request is used here.
+    input host_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // PIPELINE
+    input  logic                                            map_pack_valid_s4,
+    input  sp_commit_item_t                                 map_pack_item_s4,
+    output logic                                            pipe_advance,
+    output logic                                            pack_sel_retire_valid,
+    output logic            [   TENANT_W-1:0]               pack_sel_retire_tenant,
+    output logic                                            pack_sel_desc_done_valid,
+    output logic            [   TENANT_W-1:0]               pack_sel_desc_done_tenant,
+    output sp_desc_t        [NUM_TENANTS-1:0]               pack_map_desc,
+    output logic            [NUM_TENANTS-1:0][NUM_DEST-1:0] pack_table_mask,
+    output logic            [NUM_TENANTS-1:0]               pack_tenant_busy,
+
+    // RESOURCES
+    output logic                             pack_slots_valid,
+    output logic [TENANT_W-1:0]              pack_slots_tenant,
+    output logic [NUM_DEST-1:0]              pack_slots_pick_mask,
+    output logic [NUM_DEST-1:0]              pack_slots_credit_mask,
+    output logic [NUM_DEST-1:0]              pack_slots_unreserve_mask,
+    input  logic [NUM_DEST-1:0][RSLOT_W-1:0] slots_pack_pick_slot,
+    input  logic [NUM_DEST-1:0]              slots_link_up,
+    input  logic [NUM_DEST-1:0]              slots_pack_link_fall,
+
+    // CHANNEL QUEUES
+    output sp_push_t [NUM_CHANNELS-1:0][      SP_LANES-1:0] pack_queue_push,
+    input  logic     [NUM_CHANNELS-1:0][SP_QUEUE_CNT_W-1:0] queue_pack_free,
+
+    // MERGE
+    input  logic                      mg_sp_slot_valid,
+    input  logic        [MSLOT_W-1:0] mg_sp_slot,
+    input  logic        [  GEN_W-1:0] mg_sp_gen,
+    output logic                      sp_mg_slot_take,
+    output logic                      sp_mg_bag_start_valid,
+    output bag_start_t                sp_mg_bag_start,
+    output logic                      sp_mg_bag_end_valid,
+    output bag_end_t                  sp_mg_bag_end,
+    output logic                      sp_mg_desc_valid,
+    output desc_track_t               sp_mg_desc
+);
+
+  localparam int CountWidth = 5;  // entries in the open packet, up to 16
+
+  // TENANT STATE
+  sp_desc_t [NUM_TENANTS-1:0] desc_q;
+  logic [NUM_TENANTS-1:0] desc_slot_q;
+  logic [NUM_TENANTS-1:0][31:0] bags_q;  // bags started for the descriptor
+  logic [NUM_TENANTS-1:0] bag_open_q;
+  logic [NUM_TENANTS-1:0][MSLOT_W-1:0] mslot_q;
+  logic [NUM_TENANTS-1:0][GEN_W-1:0] gen_q;
+  logic [NUM_TENANTS-1:0][NUM_DEST-1:0] bag_res_q;  // reserved at selection
+  logic [NUM_TENANTS-1:0][NUM_DEST-1:0] touched_q;  // rank slot picked
+  logic [NUM_TENANTS-1:0][NUM_DEST-1:0] lost_q;  // link went down after the pick
+  logic [NUM_TENANTS-1:0][NUM_DEST-1:0][RSLOT_W-1:0] rslot_q;
+
+  // PACKET STATE
+  // Packets are open only for the tenant that last pushed rows, because every other tenant's
+  // packets were closed when it lost the splitter.
+  logic [TENANT_W-1:0] pkt_tenant_q;
+  logic [NUM_DEST-1:0] open_q;
+  logic [NUM_DEST-1:0][CountWidth-1:0] count_q;
+
+  // BAG END
+  logic end_valid_q;
+  logic [TENANT_W-1:0] end_tenant_q;
+  logic end_abort_q;
+  logic end_empty_q;
+  cause_e end_cause_q;
+  logic [NUM_DEST-1:0] end_done_q;  // bag_last already carried by a row entry
+
+  // COMMIT ITEM
+  // verilator lint_off UNUSEDSIGNAL
+  // Record views, each read for a few of its fields.
+  sp_commit_item_t item;
+  sp_desc_t desc;
+  desc_info_t desc_info;
+  bag_info_t bag_info;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [TENANT_W-1:0] tenant;
+  logic teardown;
+  logic any_open;
+
+  // LANES
+  logic [SP_LANES-1:0] lane_valid;
+  logic [SP_LANES-1:0] lane_entry_ok;
+  logic [SP_LANES-1:0][DEST_W-1:0] lane_dest;
+  logic [SP_LANES-1:0][3:0] lane_channel;
+  logic [SP_LANES-1:0] lane_new_slot;
+  logic [SP_LANES-1:0] lane_pkt_first;
+  logic [SP_LANES-1:0] lane_pkt_last;
+  logic [SP_LANES-1:0] lane_bag_last;
+  logic [SP_LANES-1:0] lane_open_after;
+  logic [SP_LANES-1:0][CountWidth-1:0] lane_count_after;
+  logic [SP_LANES-1:0][RSLOT_W-1:0] lane_slot;
+  logic [SP_LANES-1:0][SP_LANE_W-1:0] lane_offset;
+  logic [CountWidth-1:0] capacity;
+  logic bad_entry;
+  logic bad_link;
+
+  // PHASES
+  logic end_phase;
+  logic close_phase;
+  logic item_phase;
+  logic item_go;
+  logic item_done;
+  logic end_go;
+  logic close_go;
+  logic rows_ok;  // ITEM_IDX that pushes its rows
+  logic start_end;
+  logic start_abort;
+  logic start_empty;
+  cause_e start_cause;
+  logic close_now;  // push close markers this cycle
+
+  // PUSHES
+  sp_push_t [NUM_CHANNELS-1:0][SP_LANES-1:0] row_push;
+  sp_push_t [NUM_CHANNELS-1:0][SP_LANES-1:0] marker_push;
+  logic [NUM_CHANNELS-1:0] row_room;
+  logic [NUM_CHANNELS-1:0] marker_room;
+  logic [NUM_DEST-1:0] marker_valid;
+  logic [NUM_DEST-1:0] marker_end;  // end-only packet, else a close marker
+  logic [TENANT_W-1:0] marker_tenant;
+  logic end_abort;
+  cause_e end_cause;
+
+  assign item = map_pack_item_s4;
+  assign tenant = item.ctrl.tenant;
+  assign desc = desc_q[tenant];
+  assign desc_info = desc_info_t'(item.info);
+  assign bag_info = bag_info_t'(item.info);
+  assign teardown = regs_tenant_cfg[tenant].teardown;
+  assign any_open = |open_q;
+  assign capacity = desc.weighted ? CountWidth'(WEIGHTED_ENTRIES) : CountWidth'(PLAIN_ENTRIES);
+
+  // LANE CHAIN
+  // Each lane continues the packet state left by the latest earlier lane of its destination.
+  always_comb begin
+    logic [SP_LANES-1:0] new_slot;
+    logic [SP_LANES-1:0] pkt_first;
+    logic [SP_LANES-1:0] pkt_last;
+    logic [SP_LANES-1:0] bag_last;
+    logic [SP_LANES-1:0] open_after;
+    logic [SP_LANES-1:0][CountWidth-1:0] count_after;
+    logic [SP_LANES-1:0][RSLOT_W-1:0] slot;
+    logic [SP_LANES-1:0][SP_LANE_W-1:0] offset;
+
+    open_after = '0;
+    count_after = '0;
+    slot = '0;
+    for (int l = 0; l < SP_LANES; l++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      pattern_entry_t entry;
+      // verilator lint_on UNUSEDSIGNAL
+      entry = item.lane[l].entry;
+      lane_valid[l] = l < int'(item.ctrl.count);
+      lane_dest[l] = DEST_W'({entry.channel, entry.rank});
+      lane_channel[l] = entry.channel;
+      lane_entry_ok[l] = entry.valid && int'(lane_dest[l]) < NUM_DEST;
+    end
+
+    bad_entry = |(lane_valid & ~lane_entry_ok);
+    bad_link  = 1'b0;
+    for (int l = 0; l < SP_LANES; l++) begin
+      if (lane_valid[l] && lane_entry_ok[l] && !slots_link_up[lane_dest[l]]) begin
+        bad_link = 1'b1;
+      end
+    end
+
+    for (int l = 0; l < SP_LANES; l++) begin
+      logic found;
+      int prev;
+      logic later;
+      logic touched_in;
+      logic open_in;
+      logic [CountWidth-1:0] count_in;
+      logic [DEST_W-1:0] d;
+      d = lane_dest[l];
+      found = 1'b0;
+      prev = 0;
+      later = 1'b0;
+      offset[l] = '0;
+      for (int j = 0; j < l; j++) begin
+        if (lane_valid[j] && lane_dest[j] == d) begin
+          found = 1'b1;
+          prev  = j;
+        end
+        if (lane_valid[j] && lane_channel[j] == lane_channel[l]) begin
+          offset[l] = offset[l] + 1'b1;
+        end
+      end
+      for (int j = l + 1; j < SP_LANES; j++) begin
+        if (lane_valid[j] && lane_dest[j] == d) begin
+          later = 1'b1;
+        end
+      end
+      if (found) begin
+        touched_in = 1'b1;
+        open_in = open_after[prev];
+        count_in = count_after[prev];
+        slot[l] = slot[prev];
+      end else begin
+        touched_in = touched_q[tenant][d];
+        open_in = open_q[d] && pkt_tenant_q == tenant;
+        count_in = count_q[d];
+        slot[l] = touched_in ? rslot_q[tenant][d] : slots_pack_pick_slot[d];
+      end
+      new_slot[l] = !touched_in;
+      pkt_first[l] = !open_in;
+      count_after[l] = open_in ? count_in + 1'b1 : CountWidth'(1);
+      bag_last[l] = item.ctrl.last && !later;
+      pkt_last[l] = count_after[l] == capacity || bag_last[l];
+      open_after[l] = !pkt_last[l];
+    end
+
+    lane_new_slot = new_slot;
+    lane_pkt_first = pkt_first;
+    lane_pkt_last = pkt_last;
+    lane_bag_last = bag_last;
+    lane_open_after = open_after;
+    lane_count_after = count_after;
+    lane_slot = slot;
+    lane_offset = offset;
+  end
+
+  // ROW PUSHES
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic [SP_QUEUE_CNT_W-1:0] pushes;
+      pushes = '0;
+      for (int l = 0; l < SP_LANES; l++) begin
+        host_entry_t entry;
+        entry = '0;
+        entry.kind = ENTRY_ROW;
+        entry.rank = item.lane[l].entry.rank;
+        entry.tenant = tenant;
+        entry.rank_slot = lane_slot[l];
+        entry.merge_slot = mslot_q[tenant];
+        entry.gen = gen_q[tenant];
+        entry.table_id = desc.table_id;
+        entry.weighted = desc.weighted;
+        entry.det = desc.det;
+        entry.pkt_first = lane_pkt_first[l];
+        entry.pkt_last = lane_pkt_last[l];
+        entry.bag_first = lane_pkt_first[l] && lane_new_slot[l];
+        entry.bag_last = lane_bag_last[l];
+        entry.local_row = item.lane[l].row;
+        entry.weight = item.lane[l].weight;
+        row_push[c][l].valid = lane_valid[l] && int'(lane_channel[l]) == c;
+        row_push[c][l].offset = lane_offset[l];
+        row_push[c][l].entry = entry;
+        pushes = pushes + SP_QUEUE_CNT_W'(row_push[c][l].valid);
+      end
+      row_room[c] = pushes <= queue_pack_free[c];
+    end
+  end
+
+  // MARKERS
+  // Bag ends put an end marker on every touched destination whose last packet did not end
+  // on a row. Close markers go to every open packet of the tenant that holds them.
+  assign marker_tenant = end_phase ? end_tenant_q : pkt_tenant_q;
+
+  // A bag whose rank went down after it took a slot there cannot complete.
+  assign end_abort = end_abort_q || lost_q[end_tenant_q] != '0;
+  assign end_cause = end_abort_q ? end_cause_q : (end_abort ? CAUSE_LINK : CAUSE_NONE);
+
+  always_comb begin
+    for (int d = 0; d < NUM_DEST; d++) begin
+      if (end_phase) begin
+        marker_valid[d] = touched_q[end_tenant_q][d] && !lost_q[end_tenant_q][d] &&
+            !end_done_q[d] && slots_link_up[d];
+        marker_end[d] = !(open_q[d] && pkt_tenant_q == end_tenant_q);
+      end else begin
+        marker_valid[d] = open_q[d] && slots_link_up[d];
+        marker_end[d]   = 1'b0;
+      end
+    end
+
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic [SP_QUEUE_CNT_W-1:0] pushes;
+      pushes = '0;
+      for (int l = 0; l < SP_LANES; l++) begin
+        marker_push[c][l] = '0;
+      end
+      for (int r = 0; r < RANKS_PER_CHANNEL; r++) begin
+        int d;
+        host_entry_t entry;
+        d = c * RANKS_PER_CHANNEL + r;
+        entry = '0;
+        entry.kind = marker_end[d] ? ENTRY_END : ENTRY_CLOSE;
+        entry.rank = r[0];
+        entry.tenant = marker_tenant;
+        entry.rank_slot = rslot_q[marker_tenant][d];
+        entry.merge_slot = mslot_q[marker_tenant];
+        entry.gen = gen_q[marker_tenant];
+        entry.table_id = desc_q[marker_tenant].table_id;
+        entry.weighted = desc_q[marker_tenant].weighted;
+        entry.det = desc_q[marker_tenant].det;
+        entry.pkt_first = marker_end[d];
+        entry.pkt_last = 1'b1;
+        entry.bag_last = end_phase;
+        entry.abort_bag = end_phase && end_abort;
+        marker_push[c][r].valid = marker_valid[d];
+        marker_push[c][r].offset = (r == 1 && marker_valid[c*RANKS_PER_CHANNEL]) ? SP_LANE_W'(1) : '0;
+        marker_push[c][r].entry = entry;
+        pushes = pushes + SP_QUEUE_CNT_W'(marker_valid[d]);
+      end
+      marker_room[c] = pushes <= queue_pack_free[c];
+    end
+  end
+
+  // PHASE AND ITEM DECISIONS
+  // A bag end and the close of another tenant's packets each take a cycle of their own ahead
+  // of the next item.
+  assign end_phase = end_valid_q;
+  assign close_phase = !end_valid_q && map_pack_valid_s4 && any_open && tenant != pkt_tenant_q;
+  assign item_phase = !end_valid_q && !close_phase && map_pack_valid_s4;
+  assign end_go = end_phase && (&marker_room);
+  assign close_go = close_phase && (&marker_room);
+
+  always_comb begin
+    rows_ok = 1'b0;
+    start_end = 1'b0;
+    start_abort = 1'b0;
+    start_empty = 1'b0;
+    start_cause = CAUSE_NONE;
+    item_go = 1'b1;
+    close_now = 1'b0;
+    case (item.ctrl.op)
+      SP_OP_BAG: begin
+        item_go = mg_sp_slot_valid;
+        if (!item.ctrl.reserved) begin
+          start_end = 1'b1;
+          if (item.ctrl.error) begin
+            start_abort = 1'b1;
+            start_cause = item.ctrl.cause;
+          end else if (bag_info.length > 17'(BAG_LEN_MAX)) begin
+            start_abort = 1'b1;
+            start_cause = CAUSE_BAG_LEN;
+          end else if (bag_info.length == '0) begin
+            start_empty = 1'b1;
+          end else begin
+            start_abort = 1'b1;
+            start_cause = CAUSE_TEARDOWN;
+          end
+        end
+      end
+      SP_OP_IDX: begin
+        if (bag_open_q[tenant]) begin
+          start_end   = 1'b1;
+          start_abort = 1'b1;
+          if (teardown) begin
+            start_cause = CAUSE_TEARDOWN;
+          end else if (item.ctrl.error) begin
+            start_cause = item.ctrl.cause;
+          end else if (lost_q[tenant] != '0 || (!bad_entry && bad_link)) begin
+            start_cause = CAUSE_LINK;
+          end else if (bad_entry) begin
+            start_cause = CAUSE_BOUNDS;
+          end else begin
+            rows_ok = 1'b1;
+            start_end = item.ctrl.last;
+            start_abort = 1'b0;
+            item_go = &row_room;
+          end
+        end
+      end
+      SP_OP_END: begin
+        if (bag_open_q[tenant]) begin
+          start_end   = 1'b1;
+          start_abort = 1'b1;
+          start_cause = item.ctrl.error ? item.ctrl.cause : CAUSE_ABORT;
+        end
+      end
+      SP_OP_CLOSE: begin
+        close_now = any_open && tenant == pkt_tenant_q;
+        item_go   = &marker_room;
+      end
+      SP_OP_ABORT: begin
+        if (bag_open_q[tenant]) begin
+          start_end   = 1'b1;
+          start_abort = 1'b1;
+          start_cause = CAUSE_TEARDOWN;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign item_done = item_phase && item_go;
+  assign pipe_advance = !map_pack_valid_s4 || item_done;
+
+  // OUTPUTS TO SELECTION
+  assign pack_sel_retire_valid = (item_done && !start_end) || end_go;
+  assign pack_sel_retire_tenant = end_phase ? end_tenant_q : tenant;
+  assign pack_sel_desc_done_valid = item_done && item.ctrl.op == SP_OP_DESC;
+  assign pack_sel_desc_done_tenant = tenant;
+  assign pack_map_desc = desc_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      pack_table_mask[t]  = desc_q[t].mask;
+      pack_tenant_busy[t] = bag_open_q[t] || (end_valid_q && int'(end_tenant_q) == t);
+    end
+  end
+
+  // RESOURCE EVENTS
+  always_comb begin
+    pack_slots_valid = 1'b0;
+    pack_slots_tenant = tenant;
+    pack_slots_pick_mask = '0;
+    pack_slots_credit_mask = '0;
+    pack_slots_unreserve_mask = '0;
+    if (end_go) begin
+      pack_slots_valid = 1'b1;
+      pack_slots_tenant = end_tenant_q;
+      pack_slots_credit_mask = marker_valid & marker_end;
+      pack_slots_unreserve_mask = bag_res_q[end_tenant_q] & ~touched_q[end_tenant_q];
+    end else if (item_done && rows_ok) begin
+      pack_slots_valid = 1'b1;
+      for (int l = 0; l < SP_LANES; l++) begin
+        if (lane_valid[l] && lane_new_slot[l]) begin
+          pack_slots_pick_mask[lane_dest[l]] = 1'b1;
+        end
+        if (lane_valid[l] && lane_pkt_first[l]) begin
+          pack_slots_credit_mask[lane_dest[l]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // CHANNEL QUEUE PUSHES
+  always_comb begin
+    pack_queue_push = '0;
+    if (end_go || close_go || (item_done && close_now)) begin
+      pack_queue_push = marker_push;
+    end else if (item_done && rows_ok) begin
+      pack_queue_push = row_push;
+    end
+  end
+
+  // MERGE
+  assign sp_mg_slot_take = item_done && item.ctrl.op == SP_OP_BAG;
+  assign sp_mg_bag_start_valid = sp_mg_slot_take;
+
+  always_comb begin
+    sp_mg_bag_start = '0;
+    sp_mg_bag_start.tenant = tenant;
+    sp_mg_bag_start.merge_slot = mg_sp_slot;
+    sp_mg_bag_start.gen = mg_sp_gen;
+    sp_mg_bag_start.desc_slot = desc_slot_q[tenant];
+    sp_mg_bag_start.bag = bag_info.number;
+    sp_mg_bag_start.length = (bag_info.length > 17'(BAG_LEN_MAX)) ? BAG_LEN_W'(BAG_LEN_MAX) :
+        bag_info.length[BAG_LEN_W-1:0];
+    sp_mg_bag_start.op = desc.op;
+    sp_mg_bag_start.det = desc.det;
+    sp_mg_bag_start.dim = desc.dim;
+    sp_mg_bag_start.out_addr = item.out_addr;
+  end
+
+  assign sp_mg_bag_end_valid = end_go;
+
+  always_comb begin
+    sp_mg_bag_end = '0;
+    sp_mg_bag_end.merge_slot = mslot_q[end_tenant_q];
+    sp_mg_bag_end.sources = touched_q[end_tenant_q];
+    sp_mg_bag_end.empty = end_empty_q;
+    sp_mg_bag_end.abort_bag = end_abort;
+    sp_mg_bag_end.cause = end_cause;
+  end
+
+  always_comb begin
+    sp_mg_desc_valid = 1'b0;
+    sp_mg_desc = '0;
+    sp_mg_desc.tenant = tenant;
+    sp_mg_desc.desc_slot = desc_slot_q[tenant];
+    sp_mg_desc.tag = desc_info.tag;
+    sp_mg_desc.desc_index = desc_info.desc_index;
+    sp_mg_desc.status = CPL_OK;
+    sp_mg_desc.cause = CAUSE_NONE;
+    if (item_done && item.ctrl.op == SP_OP_DESC && item.ctrl.error) begin
+      sp_mg_desc_valid  = 1'b1;
+      sp_mg_desc.status = CPL_DESC;
+      sp_mg_desc.cause  = item.ctrl.cause;
+    end else if (item_done && item.ctrl.op == SP_OP_END) begin
+      sp_mg_desc_valid = 1'b1;
+      sp_mg_desc.tag = desc.tag;
+      sp_mg_desc.desc_index = desc.desc_index;
+      sp_mg_desc.bags = bags_q[tenant];
+      if (item.ctrl.error) begin
+        sp_mg_desc.status = CPL_AXI;
+        sp_mg_desc.cause  = item.ctrl.cause;
+      end
+    end
+  end
+
+  // DESCRIPTOR STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_q <= '0;
+      desc_slot_q <= '0;
+      bags_q <= '0;
+    end else if (item_done) begin
+      if (item.ctrl.op == SP_OP_DESC) begin
+        desc_q[tenant].op <= desc_info.op;
+        desc_q[tenant].det <= desc_info.det;
+        desc_q[tenant].weighted <= desc_info.op == OP_WSUM;
+        desc_q[tenant].dim <= desc_info.dim;
+        desc_q[tenant].table_id <= desc_info.table_id;
+        desc_q[tenant].pattern_base <= item.table_cfg.pattern_base;
+        desc_q[tenant].pattern_log2 <= item.table_cfg.pattern_log2;
+        desc_q[tenant].out_ptr <= desc_info.out_ptr;
+        desc_q[tenant].desc_index <= desc_info.desc_index;
+        desc_q[tenant].tag <= desc_info.tag;
+        desc_q[tenant].mask <= item.ctrl.error ? '0 : item.table_mask;
+        bags_q[tenant] <= '0;
+        if (item.ctrl.error) begin
+          desc_slot_q[tenant] <= !desc_slot_q[tenant];
+        end
+      end
+      if (item.ctrl.op == SP_OP_BAG) begin
+        bags_q[tenant] <= bags_q[tenant] + 1'b1;
+      end
+      if (item.ctrl.op == SP_OP_END) begin
+        desc_slot_q[tenant] <= !desc_slot_q[tenant];
+      end
+    end
+  end
+
+  // BAG STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bag_open_q <= '0;
+      mslot_q <= '0;
+      gen_q <= '0;
+      bag_res_q <= '0;
+      touched_q <= '0;
+      lost_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        for (int d = 0; d < NUM_DEST; d++) begin
+          if (slots_pack_link_fall[d] && touched_q[t][d]) begin
+            lost_q[t][d] <= 1'b1;
+          end
+        end
+      end
+      if (end_go) begin
+        bag_open_q[end_tenant_q] <= 1'b0;
+        bag_res_q[end_tenant_q] <= '0;
+        touched_q[end_tenant_q] <= '0;
+        lost_q[end_tenant_q] <= '0;
+      end
+      if (item_done && item.ctrl.op == SP_OP_BAG) begin
+        bag_open_q[tenant] <= item.ctrl.reserved;
+        mslot_q[tenant] <= mg_sp_slot;
+        gen_q[tenant] <= mg_sp_gen;
+        bag_res_q[tenant] <= item.ctrl.res_mask;
+        touched_q[tenant] <= '0;
+        lost_q[tenant] <= '0;
+      end
+      if (item_done && rows_ok) begin
+        for (int l = 0; l < SP_LANES; l++) begin
+          if (lane_valid[l]) begin
+            touched_q[tenant][lane_dest[l]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (item_done && rows_ok) begin
+      for (int l = 0; l < SP_LANES; l++) begin
+        if (lane_valid[l] && lane_new_slot[l]) begin
+          rslot_q[tenant][lane_dest[l]] <= lane_slot[l];
+        end
+      end
+    end
+  end
+
+  // PACKET STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_tenant_q <= '0;
+      open_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (end_go && end_tenant_q == pkt_tenant_q) begin
+        open_q <= '0;
+      end else if (close_go || (item_done && close_now)) begin
+        open_q <= '0;
+      end else if (item_done && rows_ok) begin
+        pkt_tenant_q <= tenant;
+        for (int l = 0; l < SP_LANES; l++) begin
+          if (lane_valid[l]) begin
+            open_q[lane_dest[l]]  <= lane_open_after[l];
+            count_q[lane_dest[l]] <= lane_count_after[l];
+          end
+        end
+      end
+      for (int d = 0; d < NUM_DEST; d++) begin
+        if (slots_pack_link_fall[d]) begin
+          open_q[d] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // BAG END STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q  <= 1'b0;
+      end_tenant_q <= '0;
+      end_abort_q  <= 1'b0;
+      end_empty_q  <= 1'b0;
+      end_cause_q  <= CAUSE_NONE;
+      end_done_q   <= '0;
+    end else if (end_go) begin
+      end_valid_q <= 1'b0;
+    end else if (item_done && start_end) begin
+      end_valid_q  <= 1'b1;
+      end_tenant_q <= tenant;
+      end_abort_q  <= start_abort;
+      end_empty_q  <= start_empty;
+      end_cause_q  <= start_cause;
+      end_done_q   <= '0;
+      if (rows_ok) begin
+        for (int l = 0; l < SP_LANES; l++) begin
+          if (lane_valid[l] && lane_bag_last[l]) begin
+            end_done_q[lane_dest[l]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
