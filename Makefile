@@ -10,6 +10,8 @@ NPROC := $(shell nproc)
 # USER KNOBS
 TOPS ?= cnmp_rank_top cnmp_host_top
 TEST_TIMEOUT ?= 600
+# Elaboration of the flattened host takes several minutes on a loaded machine.
+ELAB_TIMEOUT ?= 2400
 TEST_JOBS ?= $(NPROC)
 BUILD_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 TESTS_FILTER ?=
@@ -138,7 +140,7 @@ ELAB_LINES = $(foreach t,$(TOPS),$(call manifest_line,elab-$(t),ELAB PASSED,,$(c
 
 elab:
 	$(file >$(call ensure_dir,build/elab)/elab.$(RUN_ID).manifest,$(ELAB_LINES))
-	@$(RUN_CHECKS) build/elab build/elab/elab.$(RUN_ID).manifest
+	@TEST_TIMEOUT=$(ELAB_TIMEOUT) TEST_JOBS=$(TEST_JOBS) bash dv/scripts/run_tests.sh build/elab build/elab/elab.$(RUN_ID).manifest
 
 # PROTOCOL MODELS
 model:

@@ -39,6 +39,13 @@ module cnmp_rank_result
     // verilator lint_on UNUSEDSIGNAL
     input logic     ag_mbx_row_ready,
 
+    // ALLOCATIONS, for the end of an aborted bag
+    input logic     ag_rr_alloc_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the slot, end mark and cause of an allocation are used here.
+    input rb_meta_t ag_rr_alloc_meta,
+    // verilator lint_on UNUSEDSIGNAL
+
     // SLOTS
     input  slot_state_t [ RANK_SLOTS-1:0] slots_state,
     input  logic        [ RANK_SLOTS-1:0] slots_res_free,
@@ -334,6 +341,65 @@ module cnmp_rank_result
     end
   end
 
+  // ABORTED SLOTS
+  // An aborted slot is freed without a chunk read once its abort end marker has been reduced.
+  // A slot that completed before the abort still reads as complete until the marker's
+  // allocation reaches the reduction's count, so the free waits AbortSettle cycles after that
+  // allocation before it trusts rd_res_complete.
+  localparam int AbortSettle = 3;
+  localparam int SettleWidth = $clog2(AbortSettle + 1);
+
+  logic [RANK_SLOTS-1:0] abort_ready;
+  logic [RSLOT_W-1:0] abort_pick_idx;
+  logic abort_pick_valid;
+  logic abort_free;
+
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_abort
+    logic end_seen_q;
+    logic [SettleWidth-1:0] settle_q;
+    logic sent_q;
+    logic marker_now;
+
+    assign marker_now = ag_rr_alloc_valid && ag_rr_alloc_meta.end_mark &&
+        ag_rr_alloc_meta.cause == CAUSE_ABORT && ag_rr_alloc_meta.rank_slot == RSLOT_W'(s);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_seen_q <= 1'b0;
+        settle_q <= '0;
+        sent_q <= 1'b0;
+      end else if (!slots_state[s].active || !slots_state[s].aborted) begin
+        end_seen_q <= 1'b0;
+        settle_q <= '0;
+        sent_q <= 1'b0;
+      end else begin
+        if (marker_now) begin
+          end_seen_q <= 1'b1;
+          settle_q   <= '0;
+        end else if (end_seen_q && settle_q != SettleWidth'(AbortSettle)) begin
+          settle_q <= settle_q + 1'b1;
+        end
+        if (abort_free && abort_pick_idx == RSLOT_W'(s)) begin
+          sent_q <= 1'b1;
+        end
+      end
+    end
+
+    assign abort_ready[s] = slots_state[s].active && slots_state[s].aborted && end_seen_q &&
+        !marker_now && settle_q == SettleWidth'(AbortSettle) && rd_res_complete[s] && !sent_q;
+  end
+
+  cnmp_prio_enc #(
+      .N(RANK_SLOTS)
+  ) u_abort_pick (
+      .in_req   (abort_ready),
+      .out_idx  (abort_pick_idx),
+      .out_valid(abort_pick_valid)
+  );
+
+  // A chunk or term free of the same cycle goes first, the aborted slot waits a cycle.
+  assign abort_free = abort_pick_valid && !(last_s1 || pop_free_s1);
+
   // ACCUMULATOR READ, POP AND SLOT FREE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,7 +413,7 @@ module cnmp_rank_result
       pop_len_q <= '0;
     end else begin
       acc_rd_valid_q <= miss_s1;
-      free_valid_q   <= last_s1 || pop_free_s1;
+      free_valid_q   <= last_s1 || pop_free_s1 || abort_free;
       pop_valid_q    <= pop_s1;
       if (miss_s1) begin
         acc_rd_slot_q <= slot_s1;
@@ -355,6 +421,8 @@ module cnmp_rank_result
       end
       if (last_s1 || pop_free_s1) begin
         free_slot_q <= slot_s1;
+      end else if (abort_free) begin
+        free_slot_q <= abort_pick_idx;
       end
       if (pop_s1) begin
         pop_slot_q <= slot_s1;

@@ -380,6 +380,8 @@ module cnmp_rank_top
       .mbx_ag_row_valid        (mbx_ag_row_valid),
       .mbx_ag_row              (mbx_ag_row),
       .ag_mbx_row_ready        (ag_mbx_row_ready),
+      .ag_rr_alloc_valid       (ag_rr_alloc_valid),
+      .ag_rr_alloc_meta        (ag_rr_alloc_meta),
       .slots_state             (slots_state),
       .slots_res_free          (slots_res_free),
       .slots_res_tenant_idle   (slots_res_tenant_idle),

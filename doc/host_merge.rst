@@ -1,0 +1,237 @@
+Host merge reducer
+==================
+
+The merge (``cnmp_host_merge``) adds the partial chunks that the channel ports
+read from the ranks into 256 slots of 1 KiB, writes each finished vector to
+host memory and posts the completion entries. Its ports are those of the
+"Splitter to merge" and "Channel ports to merge" tables in the host unit
+interfaces, plus the AXI4 write channels of ``m_axi``. It is built from these
+units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``cnmp_host_mg_in``
+     - picks up to four chunks per cycle from the 12 ports
+   * - ``cnmp_host_mg_slots``
+     - slot state, free list, tag check, hand-off to the writer and the abort
+       sequencer
+   * - ``cnmp_host_mg_add``
+     - 16 slot banks and four lanes of 16 FP32 adders
+   * - ``cnmp_host_mg_writer``
+     - result vectors and completion entries on AW, W and B, with the MEAN
+       division
+   * - ``cnmp_host_mg_abort``
+     - abort of one bag at a time towards the channel ports
+   * - ``cnmp_host_mg_cpl``
+     - descriptor tracking and completion entries per tenant
+
+Slot memory
+-----------
+
+The slots live in 16 single-port banks of 256 x 512 bits (``cnmp_ram_1rw``).
+Chunk ``c`` of slot ``s`` is word ``s`` of bank ``(s + c) mod 16``, so the
+chunks of one vector sit in different banks and short vectors of
+neighbouring slots spread over every bank. A bank serves one access per cycle
+and the input selection guarantees it, so the banks need no arbitration of
+their own.
+
+Everything that decides what a chunk does is held in flops per slot: the
+phase, tenant, generation, descriptor slot, op, bag length, low bag number,
+``dim/16 - 1``, output address, expected source set, completed source set, the
+next chunk index of every source, one "written" bit per chunk and the abort
+cause. RAM contents are never read before their written bit is set.
+
+Slot phases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Entered on
+     - Left on
+   * - idle
+     - reset, or the slot freed with its generation incremented
+     - ``sp_mg_bag_start`` for the slot
+   * - open
+     - bag start
+     - ``sp_mg_bag_end``, to collecting or (``abort_bag``) abort
+   * - collecting
+     - bag end
+     - the writer takes it once every expected source is complete, or abort
+   * - writing
+     - writer pick
+     - last chunk read out of the banks, then idle
+   * - abort
+     - ``abort_bag``, a flagged chunk, a matching timeout report or teardown
+     - the abort sequencer takes it
+   * - fence
+     - abort sequencer pick
+     - every named channel port acknowledged, then idle
+
+The free list is a bitmap of idle slots with a round-robin pick. One slot and
+its generation are always held on ``mg_sp_slot`` ahead of the take, so the
+splitter can start one bag per cycle. A slot goes back to the bitmap in the
+cycle after it is freed, and ``mg_sp_release`` names its tenant one cycle
+later. An empty bag (``empty`` or no source) goes straight to the writer and
+writes a +0.0 vector.
+
+Chunk acceptance
+----------------
+
+Port ``p`` is served by lane ``p mod 4``, which takes one of its three ports
+by round robin. A port is a candidate only if its address is not between the
+read and the write of an earlier chunk, its bank is not written back in the
+next cycle, and its bank is not claimed by the writer. Lanes that meet on a
+bank are resolved by a priority that rotates every cycle, and the loser waits.
+
+In s1 the lane reads its bank and checks the tags against the slot. A chunk is
+accepted only if the slot is collecting, tenant and generation match, the
+response is a chunk rather than a term, the source is expected and not yet
+complete, and the chunk index equals the next index recorded for that source.
+Any other chunk is dropped and counted on ``mg_regs_stale_drop``. Accepting
+chunk ``dim/16 - 1`` completes the source.
+
+We require that the channel port forwards the chunks of one rank slot in
+ascending chunk order, which it does because reading chunk ``dim/16 - 1``
+frees the rank slot. This lets one 4-bit counter per slot and source reject
+a repeated chunk as well as a stale one.
+
+Read-modify-write pipeline
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - s0
+     - input selection and handshake
+   * - s1
+     - bank read, tag check and slot update
+   * - s2
+     - read data, operand select
+   * - s3 to s5
+     - ``cnmp_fp32_add``, 16 per lane
+   * - s6
+     - bank write of the sum
+
+The first partial of a chunk is added to -0.0 instead of being written
+directly. This returns the partial unchanged for every value, except that a
+NaN becomes 0x7FC00000 as the numerics require, and it keeps one path and one
+write stage for both cases.
+
+Two chunks of one address never overlap in the pipeline. A chunk whose
+address is held by an accepted or pending lane in s1 to s5 waits at its port
+until that lane has written in s6, so its read in s1 sees the new sum. This
+stall costs at most five cycles of that port, and the other ports go on. The
+writer applies the same check before it reads a chunk, so a vector is never
+read before its last update lands.
+
+Writer
+------
+
+The writer takes one job at a time, either a finished slot or a completion
+entry, and starts the next job in the cycle the current one ends. A vector of
+``dim/16`` beats goes out as one INCR burst of 64-byte beats with full
+strobes, or as two bursts if it crosses a 4 KiB boundary. AW and the B
+tracking entry are pushed when the job starts. The beats are read from the
+banks at one per cycle, pass through 16 ``cnmp_fp32_div_len`` dividers and
+land in a 16-beat W buffer. MEAN divides by the bag length, SUM and WSUM
+divide by one, which is exact, and an empty bag divides by zero, which gives
++0.0. A beat is issued only when the W buffer has room for it, so the divider
+pipeline never stalls and W is never starved by it. The slot is freed in the
+cycle after its last beat is read.
+
+Every write uses ID 0, so responses return in issue order. A bag counts as
+written when the B of its last burst is OKAY and no earlier burst of it was
+not, otherwise it is aborted with ``CAUSE_AXI_WR`` and logged.
+
+Aborts
+------
+
+The abort sequencer takes one slot in the abort phase at a time. It sends
+``mg_cp_abort`` with the unread sources (expected and not complete), waits
+for ``cp_mg_abort_ack`` from every channel that holds one of them, then frees
+the slot, logs the cause on ``mg_regs_err`` and counts the bag as aborted. If
+no source is unread the slot is freed at once. In a collecting slot the
+writer pick wins over an abort of the same cycle, so a timeout report that
+meets the last chunk is dropped as stale, and a bag is counted exactly once.
+A teardown request aborts every collecting slot of the tenant with
+``CAUSE_TEARDOWN``. Slots that are still open wait for the splitter's
+abort-marked bag end.
+
+Completions
+-----------
+
+Each tenant has two descriptor trackers, chosen by ``desc_slot``, holding the
+``sp_mg_desc`` record and counts of finished, written and aborted bags. The
+descriptors of a tenant complete in the order their records arrive. The head
+descriptor is posted once its record is in, its finished count equals
+``bags`` and the ring is not full (``CQ_TAIL - CQ_HEAD`` below
+``2^CQ_LOG2``). A round-robin pick over tenants builds the entry and hands it
+to the writer. The entry goes to ``CQ_BASE + 64 * (CQ_TAIL mod 2^CQ_LOG2)``
+with ``phase`` set to the inverse of ``CQ_TAIL`` bit ``CQ_LOG2``. ``CQ_TAIL``
+and ``mg_regs_cpl_valid`` advance when its B arrives, and a tenant has at most
+one entry in flight. A full ring holds back only its own tenant.
+
+The status is that of the record when it is not OK (refused or AXI read
+error), otherwise "some bags aborted" when any bag was aborted. A B error on
+an entry is logged with ``CAUSE_AXI_WR`` and the entry still counts as
+posted.
+
+Requirements on neighbours
+--------------------------
+
+* ``sp_mg_bag_end`` of a bag arrives before any of its chunks. The rank
+  cannot complete a slot before the bag's last packet, which the splitter
+  queues when it sends the bag end, so this holds. A chunk that arrives first
+  is dropped.
+* A tenant has at most two descriptors between ``sp_mg_desc`` and their
+  completion, and a bag start never names a descriptor slot whose tracker is
+  still waiting to post.
+* ``mg_regs_tenant_idle`` covers slots in use and write traffic of the
+  tenant, not descriptors whose completion waits on a full ring.
+
+Deterministic mode
+------------------
+
+Deterministic merging is not built yet. The slot keeps the ``det`` flag, and
+the term and order trace ports are present, with ``mg_cp_term_grant_valid``
+and ``mg_sp_trace_full`` held low. A deterministic bag is therefore never
+granted a term and ends by its timeout.
+
+Checks
+------
+
+``cnmp_host_merge_chk`` is bound into every merge instance and asserts that a
+slot is never started while owned or freed while not owned, that the
+offered slot and generation are the ones started, that no chunk is accepted
+twice, that no address is read between an accepted read and its write (no
+lost update), that every bank has one access per cycle, that AXI AW and W are
+stable while valid and not ready, that bursts stay inside a 4 KiB page, and
+that no tenant holds more slots than its merge quota or releases one it does
+not hold.
+
+We ran a smoke testbench of the merge alone, which is not part of the test
+suite, on ten seeds from random initial state with these assertions on. Each
+run has 325 bags over five tenants with random sources (up to all 24), dim,
+op and AXI backpressure, and covers splitter aborts, flagged chunks, timeout
+reports, AXI write errors, stale and repeated chunks, completion rings of one,
+two and 16 entries with a slow consumer, and a teardown with bags waiting.
+Every vector and completion entry matched. A planted fault that removes the
+address check was caught by the lost-update assertion. ``make elab`` passes
+for ``cnmp_host_top``. The merge has not been synthesized or timed.
+
+Limits
+------
+
+* One chunk address takes one update every six cycles, because the next
+  chunk of that address waits for the write in s6. Bags whose many sources
+  return the same chunk at once therefore merge more slowly than bags that
+  spread over addresses, and the port that waits holds its later chunks.
+* The lane priority rotates, so two chunks of one address that arrive in one
+  cycle are added in either order. This is allowed in default mode.

@@ -1,0 +1,345 @@
+// Slot ownership, chunk, read-modify-write, AXI and quota checks of the merge reducer.
+module cnmp_host_merge_chk
+  import cnmp_pkg::*;
+  import cnmp_host_mg_pkg::*;
+#(
+    localparam int ChunksMax   = MAX_DIM / CHUNK_FP32,
+    localparam int PendStages  = 2 + MG_ADD_LATENCY,    // s1 read to s6 write
+    localparam int DivOutStage = 3 + MG_DIV_LATENCY
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the quota of the tenant configuration is checked.
+    input host_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // SPLITTER
+    input logic                      mg_sp_slot_valid,
+    input logic       [ MSLOT_W-1:0] mg_sp_slot,
+    input logic       [   GEN_W-1:0] mg_sp_gen,
+    input logic                      sp_mg_slot_take,
+    input logic                      sp_mg_bag_start_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The bag record is checked by the system testbench.
+    input bag_start_t                sp_mg_bag_start,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                      mg_sp_release_valid,
+    input logic       [TENANT_W-1:0] mg_sp_release_tenant,
+    input logic                      wr_slots_free_valid,
+    input logic       [ MSLOT_W-1:0] wr_slots_free_slot,
+    input logic                      ab_slots_free_valid,
+    input logic       [ MSLOT_W-1:0] ab_slots_free_slot,
+
+    // CHUNKS AND LANES
+    input logic        [NUM_CHANNELS-1:0]                 cp_mg_chunk_valid,
+    input host_chunk_t [NUM_CHANNELS-1:0]                 cp_mg_chunk,
+    input logic        [NUM_CHANNELS-1:0]                 mg_cp_chunk_ready,
+    input logic        [    MG_LANES-1:0]                 in_lane_valid_s1,
+    // verilator lint_off UNUSEDSIGNAL
+    // The payload is not checked here.
+    input mg_lane_t    [    MG_LANES-1:0]                 in_lane_s1,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        [    MG_LANES-1:0]                 slots_add_accept_s1,
+    input logic                                           wr_in_rd_valid,
+    input mg_addr_t                                       wr_in_rd_addr,
+    input logic                                           in_wr_rd_go,
+    input logic                                           in_wr_rd_valid_s1,
+    input logic        [   MG_BANK_W-1:0]                 in_wr_rd_bank_s1,
+    input logic        [    MG_LANES-1:0]                 add_in_wb_valid,
+    input logic        [    MG_LANES-1:0][ MG_BANK_W-1:0] add_in_wb_bank,
+    input logic        [    MG_LANES-1:0][CHUNK_FP32-1:0] add_sum_valid_s6,
+    input logic        [    MG_LANES-1:0]                 add_valid_s6,
+
+    // ABORTS
+    input logic                    mg_cp_abort_valid,
+    input logic [NUM_CHANNELS-1:0] cp_mg_abort_ack,
+
+    // WRITER
+    input logic [CHUNK_FP32-1:0] wr_mean_valid,
+    input logic [ DivOutStage:1] wr_beat_valid,
+    input logic                  wr_w_push,
+    input logic                  wr_w_in_ready,
+
+    // AXI4 WRITE
+    input logic [    AXI_ID_W-1:0] m_axi_awid,
+    input logic [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [             7:0] m_axi_awlen,
+    input logic [             2:0] m_axi_awsize,
+    input logic [             1:0] m_axi_awburst,
+    input logic                    m_axi_awvalid,
+    input logic                    m_axi_awready,
+    input logic [  AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [AXI_DATA_W/8-1:0] m_axi_wstrb,
+    input logic                    m_axi_wlast,
+    input logic                    m_axi_wvalid,
+    input logic                    m_axi_wready
+);
+
+  // SLOT OWNERSHIP
+  logic [MERGE_SLOTS-1:0] owned_q;
+  logic [NUM_TENANTS-1:0][MSLOT_W:0] in_use_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        if ((wr_slots_free_valid && int'(wr_slots_free_slot) == s) ||
+            (ab_slots_free_valid && int'(ab_slots_free_slot) == s)) begin
+          owned_q[s] <= 1'b0;
+        end
+        if (sp_mg_bag_start_valid && int'(sp_mg_bag_start.merge_slot) == s) begin
+          owned_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_start_with_take :
+  assert property (@(posedge clk) disable iff (!rst_n) sp_mg_bag_start_valid == sp_mg_slot_take);
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) sp_mg_slot_take |-> mg_sp_slot_valid);
+
+  a_start_offered_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_mg_bag_start_valid |-> sp_mg_bag_start.merge_slot == mg_sp_slot &&
+      sp_mg_bag_start.gen == mg_sp_gen);
+
+  a_start_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_mg_bag_start_valid |-> !owned_q[sp_mg_bag_start.merge_slot]);
+
+  a_offer_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mg_sp_slot_valid |-> !owned_q[mg_sp_slot]);
+
+  a_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_slots_free_valid |-> owned_q[wr_slots_free_slot]) and
+      (ab_slots_free_valid |-> owned_q[ab_slots_free_slot]));
+
+  a_one_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_slots_free_valid && ab_slots_free_valid));
+
+  // QUOTA
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        in_use_q[t] <= in_use_q[t] +
+            (MSLOT_W + 1)'(sp_mg_bag_start_valid && int'(sp_mg_bag_start.tenant) == t) -
+            (MSLOT_W + 1)'(mg_sp_release_valid && int'(mg_sp_release_tenant) == t);
+      end
+    end
+  end
+
+  a_release_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mg_sp_release_valid |-> in_use_q[mg_sp_release_tenant] != '0);
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_quota
+    a_quota :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_use_q[t] <= (MSLOT_W + 1)'(regs_tenant_cfg[t].merge_quota));
+  end
+
+  // CHUNKS ACCEPTED ONCE
+  logic [NUM_DEST-1:0][ChunksMax-1:0] accepted_q[MERGE_SLOTS];
+  logic [MG_LANES-1:0] lane_repeat;
+
+  always_comb begin
+    for (int l = 0; l < MG_LANES; l++) begin
+      lane_repeat[l] = in_lane_valid_s1[l] && slots_add_accept_s1[l] &&
+          in_lane_s1[l].chunk.source < DEST_W'(NUM_DEST) &&
+          accepted_q[in_lane_s1[l].chunk.hdr.merge_slot][in_lane_s1[l].chunk.source]
+                    [in_lane_s1[l].chunk.hdr.chunk];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        accepted_q[s] <= '0;
+      end
+    end else begin
+      if (sp_mg_bag_start_valid) begin
+        accepted_q[sp_mg_bag_start.merge_slot] <= '0;
+      end
+      for (int l = 0; l < MG_LANES; l++) begin
+        if (in_lane_valid_s1[l] && slots_add_accept_s1[l] &&
+            in_lane_s1[l].chunk.source < DEST_W'(NUM_DEST)) begin
+          accepted_q[in_lane_s1[l].chunk.hdr.merge_slot][in_lane_s1[l].chunk.source]
+                    [in_lane_s1[l].chunk.hdr.chunk] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_chunk_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_repeat == '0);
+
+  // READ-MODIFY-WRITE
+  // Every address read in s1 must not have an accepted update between its read and its write.
+  mg_addr_t [PendStages-1:1][MG_LANES-1:0] pend_addr_q;
+  logic [PendStages-1:1][MG_LANES-1:0] pend_valid_q;
+  logic [MG_LANES-1:0][MG_BANK_W-1:0] write_bank_q;
+  logic [MG_LANES-1:0] write_valid_q;
+  mg_addr_t wr_addr_s1_q;
+  logic [MG_LANES-1:0] lane_hazard;
+  logic wr_hazard;
+  logic bank_clash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q  <= '0;
+      write_valid_q <= '0;
+    end else begin
+      pend_valid_q[1] <= in_lane_valid_s1 & slots_add_accept_s1;
+      for (int s = 2; s < PendStages; s++) begin
+        pend_valid_q[s] <= pend_valid_q[s-1];
+      end
+      write_valid_q <= add_in_wb_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < MG_LANES; l++) begin
+      pend_addr_q[1][l] <= '{
+          slot: in_lane_s1[l].chunk.hdr.merge_slot,
+          chunk: in_lane_s1[l].chunk.hdr.chunk
+      };
+    end
+    for (int s = 2; s < PendStages; s++) begin
+      pend_addr_q[s] <= pend_addr_q[s-1];
+    end
+    write_bank_q <= add_in_wb_bank;
+    if (in_wr_rd_go) begin
+      wr_addr_s1_q <= wr_in_rd_addr;
+    end
+  end
+
+  always_comb begin
+    lane_hazard = '0;
+    wr_hazard   = 1'b0;
+    bank_clash  = 1'b0;
+    for (int l = 0; l < MG_LANES; l++) begin
+      for (int s = 1; s < PendStages; s++) begin
+        for (int k = 0; k < MG_LANES; k++) begin
+          if (in_lane_valid_s1[l] && pend_valid_q[s][k] &&
+              pend_addr_q[s][k].slot == in_lane_s1[l].chunk.hdr.merge_slot &&
+              pend_addr_q[s][k].chunk == in_lane_s1[l].chunk.hdr.chunk) begin
+            lane_hazard[l] = 1'b1;
+          end
+          if (l == 0 && in_wr_rd_valid_s1 && pend_valid_q[s][k] &&
+              pend_addr_q[s][k] == wr_addr_s1_q) begin
+            wr_hazard = 1'b1;
+          end
+        end
+      end
+      for (int k = 0; k < MG_LANES; k++) begin
+        if (k > l && in_lane_valid_s1[l] && in_lane_valid_s1[k] &&
+            in_lane_s1[l].bank == in_lane_s1[k].bank) begin
+          bank_clash = 1'b1;
+        end
+        if (in_lane_valid_s1[l] && write_valid_q[k] && in_lane_s1[l].bank == write_bank_q[k]) begin
+          bank_clash = 1'b1;
+        end
+        if (l == 0 && in_wr_rd_valid_s1 && write_valid_q[k] &&
+            in_wr_rd_bank_s1 == write_bank_q[k]) begin
+          bank_clash = 1'b1;
+        end
+      end
+      if (in_lane_valid_s1[l] && in_wr_rd_valid_s1 && in_lane_s1[l].bank == in_wr_rd_bank_s1) begin
+        bank_clash = 1'b1;
+      end
+    end
+  end
+
+  a_no_lost_update :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_hazard == '0);
+
+  a_writer_reads_final :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_hazard);
+
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
+
+  a_writer_read_known :
+  assert property (@(posedge clk) disable iff (!rst_n) in_wr_rd_go |-> wr_in_rd_valid);
+
+  for (genvar l = 0; l < MG_LANES; l++) begin : g_lane
+    a_accept_writes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_lane_valid_s1[l] && slots_add_accept_s1[l] |-> ##PendStages add_valid_s6[l]);
+
+    a_adder_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        add_sum_valid_s6[l] == {CHUNK_FP32{add_valid_s6[l]}});
+  end
+
+  // CHANNEL PORT HANDSHAKES
+  for (genvar p = 0; p < NUM_CHANNELS; p++) begin : g_port
+    a_ready_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mg_cp_chunk_ready[p] |-> cp_mg_chunk_valid[p]);
+
+    a_chunk_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cp_mg_chunk_valid[p] && !mg_cp_chunk_ready[p] |=>
+        cp_mg_chunk_valid[p] && $stable(
+        cp_mg_chunk[p]
+    ));
+  end
+
+  // ABORTS
+  logic abort_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_open_q <= 1'b0;
+    end else if (mg_cp_abort_valid) begin
+      abort_open_q <= 1'b1;
+    end else if (ab_slots_free_valid) begin
+      abort_open_q <= 1'b0;
+    end
+  end
+
+  a_one_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) mg_cp_abort_valid |-> !abort_open_q);
+
+  a_ack_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_mg_abort_ack != '0 |-> abort_open_q);
+
+  // WRITER
+  a_mean_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_mean_valid == {CHUNK_FP32{wr_beat_valid[DivOutStage]}});
+
+  a_w_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_w_push |-> wr_w_in_ready);
+
+  // AXI4 WRITE HANDSHAKES
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  a_aw_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:6]} + {1'b0, m_axi_awlen[5:0]} < 7'd64 &&
+      m_axi_awlen < 8'd16 && m_axi_awaddr[5:0] == '0);
+
+endmodule

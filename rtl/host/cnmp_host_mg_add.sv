@@ -1,0 +1,209 @@
+// Slot memory banks and the FP32 read-modify-write lanes of the merge.
+module cnmp_host_mg_add
+  import cnmp_pkg::*;
+  import cnmp_host_mg_pkg::*;
+#(
+    localparam int BusyEntries = MG_BUSY_STAGES * MG_LANES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // LANES, s1
+    input logic     [MG_LANES-1:0]                in_lane_valid_s1,
+    input mg_addr_t [MG_LANES-1:0]                in_add_addr_s1,
+    input logic     [MG_LANES-1:0][MG_BANK_W-1:0] in_add_bank_s1,
+    input logic     [MG_LANES-1:0][PAYLOAD_W-1:0] in_add_payload_s1,
+    input logic     [MG_LANES-1:0]                slots_add_accept_s1,
+    input logic     [MG_LANES-1:0]                slots_add_written_s1,
+
+    // WRITER READS
+    input  logic                 in_wr_rd_valid_s1,
+    input  logic [MG_BANK_W-1:0] in_wr_rd_bank_s1,
+    input  logic [  MSLOT_W-1:0] in_wr_rd_slot_s1,
+    output logic [PAYLOAD_W-1:0] add_wr_rdata_s2,
+
+    // WRITES STILL DUE
+    output logic     [BusyEntries-1:0]                add_in_busy_valid,
+    output mg_addr_t [BusyEntries-1:0]                add_in_busy_addr,
+    output logic     [   MG_LANES-1:0]                add_in_wb_valid,
+    output logic     [   MG_LANES-1:0][MG_BANK_W-1:0] add_in_wb_bank
+);
+
+  localparam int LastStage = 3 + MG_ADD_LATENCY;  // s6, the write-back
+
+  typedef struct packed {
+    mg_addr_t addr;
+    logic [MG_BANK_W-1:0] bank;
+  } lane_ctl_t;
+
+  logic [MG_BANKS-1:0][PAYLOAD_W-1:0] bank_rdata;
+  logic [MG_LANES-1:0] valid_s2;
+  logic [MG_LANES-1:0] written_s2;
+  lane_ctl_t [MG_LANES-1:0] ctl_s2;
+  logic [MG_LANES-1:0][PAYLOAD_W-1:0] payload_s2;
+  logic [MG_LANES-1:0][PAYLOAD_W-1:0] operand_s2;
+  logic [MG_LANES-1:0] valid_s3;
+  lane_ctl_t [MG_LANES-1:0] ctl_s3;
+  logic [MG_LANES-1:0][PAYLOAD_W-1:0] sum_a_s3;
+  logic [MG_LANES-1:0][PAYLOAD_W-1:0] sum_b_s3;
+  logic [LastStage:4][MG_LANES-1:0] valid_q;
+  lane_ctl_t [LastStage:4][MG_LANES-1:0] ctl_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The adder valid bits run beside valid_q and are compared with it by the bound checker.
+  logic [MG_LANES-1:0][CHUNK_FP32-1:0] sum_valid_s6;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [MG_LANES-1:0][PAYLOAD_W-1:0] sum_s6;
+  logic [MG_BANK_W-1:0] wr_bank_s2;
+
+  // BANKS
+  // Bank (slot + chunk) mod 16 at address slot. The input selection keeps every bank to one
+  // access per cycle, a lane or writer read in s1 or a lane write in s6.
+  for (genvar b = 0; b < MG_BANKS; b++) begin : g_bank
+    logic bank_en;
+    logic bank_we;
+    logic [MSLOT_W-1:0] bank_addr;
+    logic [PAYLOAD_W-1:0] bank_wdata;
+
+    always_comb begin
+      bank_en = 1'b0;
+      bank_we = 1'b0;
+      bank_addr = '0;
+      bank_wdata = '0;
+      for (int l = 0; l < MG_LANES; l++) begin
+        if (in_lane_valid_s1[l] && int'(in_add_bank_s1[l]) == b) begin
+          bank_en   = 1'b1;
+          bank_addr = in_add_addr_s1[l].slot;
+        end
+      end
+      if (in_wr_rd_valid_s1 && int'(in_wr_rd_bank_s1) == b) begin
+        bank_en   = 1'b1;
+        bank_addr = in_wr_rd_slot_s1;
+      end
+      for (int l = 0; l < MG_LANES; l++) begin
+        if (valid_q[LastStage][l] && int'(ctl_q[LastStage][l].bank) == b) begin
+          bank_en = 1'b1;
+          bank_we = 1'b1;
+          bank_addr = ctl_q[LastStage][l].addr.slot;
+          bank_wdata = sum_s6[l];
+        end
+      end
+    end
+
+    cnmp_ram_1rw #(
+        .WIDTH(PAYLOAD_W),
+        .DEPTH(MERGE_SLOTS)
+    ) u_ram (
+        .clk      (clk),
+        .in_en    (bank_en),
+        .in_we    (bank_we),
+        .in_addr  (bank_addr),
+        .in_wdata (bank_wdata),
+        .out_rdata(bank_rdata[b])
+    );
+  end
+
+  // S2, READ DATA
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= '0;
+    end else begin
+      valid_s2 <= in_lane_valid_s1 & slots_add_accept_s1;
+    end
+  end
+
+  for (genvar l = 0; l < MG_LANES; l++) begin : g_lane_s2
+    always_ff @(posedge clk) begin
+      if (in_lane_valid_s1[l]) begin
+        written_s2[l] <= slots_add_written_s1[l];
+        ctl_s2[l] <= '{addr: in_add_addr_s1[l], bank: in_add_bank_s1[l]};
+        payload_s2[l] <= in_add_payload_s1[l];
+      end
+    end
+
+    // The first partial of a chunk is added to -0.0, which returns it unchanged except that a
+    // NaN becomes the canonical NaN, so writes and adds share one path.
+    always_comb begin
+      for (int e = 0; e < CHUNK_FP32; e++) begin
+        operand_s2[l][FP32_W*e+:FP32_W] = written_s2[l] ?
+            bank_rdata[ctl_s2[l].bank][FP32_W*e+:FP32_W] : MG_NEG_ZERO;
+      end
+    end
+  end
+
+  // S3, ADDER OPERANDS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= '0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  for (genvar l = 0; l < MG_LANES; l++) begin : g_lane_s3
+    always_ff @(posedge clk) begin
+      if (valid_s2[l]) begin
+        ctl_s3[l]   <= ctl_s2[l];
+        sum_a_s3[l] <= operand_s2[l];
+        sum_b_s3[l] <= payload_s2[l];
+      end
+    end
+
+    for (genvar e = 0; e < CHUNK_FP32; e++) begin : g_elem
+      cnmp_fp32_add u_add (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (valid_s3[l]),
+          .in_a     (sum_a_s3[l][FP32_W*e+:FP32_W]),
+          .in_b     (sum_b_s3[l][FP32_W*e+:FP32_W]),
+          .out_valid(sum_valid_s6[l][e]),
+          .out_sum  (sum_s6[l][FP32_W*e+:FP32_W])
+      );
+    end
+  end
+
+  // S4 TO S6, CONTROL BESIDE THE ADDERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q[4] <= valid_s3;
+      for (int s = 5; s <= LastStage; s++) begin
+        valid_q[s] <= valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctl_q[4] <= ctl_s3;
+    for (int s = 5; s <= LastStage; s++) begin
+      ctl_q[s] <= ctl_q[s-1];
+    end
+  end
+
+  // WRITER READ DATA
+  always_ff @(posedge clk) begin
+    if (in_wr_rd_valid_s1) begin
+      wr_bank_s2 <= in_wr_rd_bank_s1;
+    end
+  end
+
+  assign add_wr_rdata_s2 = bank_rdata[wr_bank_s2];
+
+  // WRITES STILL DUE
+  always_comb begin
+    for (int l = 0; l < MG_LANES; l++) begin
+      add_in_busy_valid[l] = valid_s2[l];
+      add_in_busy_addr[l] = ctl_s2[l].addr;
+      add_in_busy_valid[MG_LANES+l] = valid_s3[l];
+      add_in_busy_addr[MG_LANES+l] = ctl_s3[l].addr;
+      for (int s = 4; s < LastStage; s++) begin
+        add_in_busy_valid[MG_LANES*(s-2)+l] = valid_q[s][l];
+        add_in_busy_addr[MG_LANES*(s-2)+l]  = ctl_q[s][l].addr;
+      end
+      add_in_wb_valid[l] = valid_q[LastStage-1][l];
+      add_in_wb_bank[l]  = ctl_q[LastStage-1][l].bank;
+    end
+  end
+
+endmodule

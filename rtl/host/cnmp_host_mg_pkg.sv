@@ -1,0 +1,92 @@
+// Merge reducer sizes and the records passed between its units.
+package cnmp_host_mg_pkg;
+
+  import cnmp_pkg::*;
+
+  // SLOT MEMORY
+  localparam int MG_BANKS = 16;
+  localparam int MG_BANK_W = 4;
+  localparam int MG_LANES = 4;  // chunks taken per cycle
+  localparam int MG_LANE_W = 2;
+  localparam int MG_PORTS_PER_LANE = NUM_CHANNELS / MG_LANES;
+
+  // PIPELINE
+  // A lane reads its bank in s1, sees the word in s2, registers the adder operands in s3 and
+  // writes the sum back in s6. Stages s1 to s5 hold addresses whose write is still due.
+  localparam int MG_ADD_LATENCY = 3;
+  localparam int MG_BUSY_STAGES = 4;  // s2 to s5, kept by the add unit
+  localparam int MG_DIV_LATENCY = 11;
+  localparam int MG_W_DEPTH = 16;  // write data beats buffered
+  localparam int MG_B_DEPTH = 16;  // write bursts awaiting B
+  localparam int MG_OUT_W = AXI_ADDR_W - 6;  // output address in 64-byte lines
+
+  localparam logic [FP32_W-1:0] MG_NEG_ZERO = 32'h8000_0000;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [2:0] AXI_SIZE_64B = 3'd6;
+
+  // SLOT PHASES
+  typedef enum logic [2:0] {
+    PH_IDLE  = 3'd0,  // on the free list or offered
+    PH_OPEN  = 3'd1,  // bag started, sources not yet known
+    PH_WAIT  = 3'd2,  // collecting chunks
+    PH_WRITE = 3'd3,  // taken by the writer
+    PH_ABORT = 3'd4,  // abort requested
+    PH_FENCE = 3'd5   // abort sent, waiting for acknowledgments
+  } mg_phase_e;
+
+  // SLOT RECORDS
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic desc_slot;
+    logic det;
+    op_e op;
+    logic [BAG_LEN_W-1:0] length;
+    logic [15:0] bag;  // low bits of the bag number, for the error log
+    logic [CHUNK_W-1:0] last_chunk;  // dim/16 - 1
+    logic [MG_OUT_W-1:0] out_line;
+  } mg_slot_info_t;
+
+  typedef struct packed {
+    host_chunk_t chunk;
+    logic [MG_BANK_W-1:0] bank;
+  } mg_lane_t;
+
+  typedef struct packed {
+    logic [MSLOT_W-1:0] slot;
+    logic [CHUNK_W-1:0] chunk;
+  } mg_addr_t;
+
+  // WRITER JOBS
+  typedef struct packed {
+    logic [MSLOT_W-1:0] slot;
+    logic empty;  // no source, the vector is +0.0
+    mg_slot_info_t info;
+  } mg_job_t;
+
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic [AXI_ADDR_W-1:0] addr;
+    cpl_t entry;
+  } mg_cpl_req_t;
+
+  // ABORTS
+  typedef struct packed {
+    logic [MSLOT_W-1:0] slot;
+    logic [GEN_W-1:0] gen;
+    logic [NUM_DEST-1:0] unread;
+    cause_e cause;
+    mg_slot_info_t info;
+  } mg_abort_info_t;
+
+  // BAG RESULTS
+  typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
+    logic desc_slot;
+    logic written;  // vector written with OKAY, otherwise aborted
+    cause_e cause;
+    logic [MSLOT_W-1:0] slot;
+    logic [15:0] bag;
+  } mg_bag_result_t;
+
+endpackage

@@ -1,0 +1,482 @@
+// Merge slot state, free list, chunk tag check and slot hand-off to the writer and abort.
+module cnmp_host_mg_slots
+  import cnmp_pkg::*;
+  import cnmp_host_mg_pkg::*;
+#(
+    localparam int ChunksMax = MAX_DIM / CHUNK_FP32,
+    localparam int ChanIdxWidth = $clog2(NUM_CHANNELS),
+    localparam int InUseWidth = MSLOT_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TENANTS
+    input  logic [NUM_TENANTS-1:0] regs_slots_teardown,
+    output logic [NUM_TENANTS-1:0] slots_tenant_busy,
+
+    // SPLITTER
+    output logic                      mg_sp_slot_valid,
+    output logic       [ MSLOT_W-1:0] mg_sp_slot,
+    output logic       [   GEN_W-1:0] mg_sp_gen,
+    input  logic                      sp_mg_slot_take,
+    input  logic                      sp_mg_bag_start_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The generation of a start is the one offered, which the bound checker compares.
+    input  bag_start_t                sp_mg_bag_start,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                      sp_mg_bag_end_valid,
+    input  bag_end_t                  sp_mg_bag_end,
+    output logic                      mg_sp_release_valid,
+    output logic       [TENANT_W-1:0] mg_sp_release_tenant,
+
+    // LANES, s1
+    input  logic     [MG_LANES-1:0]             in_lane_valid_s1,
+    input  logic     [MG_LANES-1:0][DEST_W-1:0] in_slots_source_s1,
+    // verilator lint_off UNUSEDSIGNAL
+    // Rank id, rank slot and term number are not part of the tag check.
+    input  rsp_hdr_t [MG_LANES-1:0]             in_slots_hdr_s1,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic     [MG_LANES-1:0]             slots_add_accept_s1,
+    output logic     [MG_LANES-1:0]             slots_add_written_s1,
+    output logic     [         2:0]             slots_stale_drop_s1,
+
+    // TIMEOUT REPORTS
+    input  logic               [NUM_CHANNELS-1:0] cp_mg_timeout_valid,
+    input  host_abort_report_t [NUM_CHANNELS-1:0] cp_mg_timeout,
+    output logic               [NUM_CHANNELS-1:0] mg_cp_timeout_ready,
+
+    // WRITER
+    output logic                  slots_wr_job_valid,
+    output mg_job_t               slots_wr_job,
+    input  logic                  wr_slots_job_take,
+    input  logic                  wr_slots_free_valid,
+    input  logic    [MSLOT_W-1:0] wr_slots_free_slot,
+
+    // ABORT
+    output logic                         slots_ab_valid,
+    output mg_abort_info_t               slots_ab_info,
+    input  logic                         ab_slots_take,
+    input  logic                         ab_slots_free_valid,
+    input  logic           [MSLOT_W-1:0] ab_slots_free_slot
+);
+
+  // SLOT STATE
+  mg_phase_e phase_q[MERGE_SLOTS];
+  logic [GEN_W-1:0] gen_q[MERGE_SLOTS];
+  mg_slot_info_t info_q[MERGE_SLOTS];
+  logic [NUM_DEST-1:0] expected_q[MERGE_SLOTS];
+  logic [NUM_DEST-1:0] complete_q[MERGE_SLOTS];  // every chunk of the source added
+  logic [NUM_DEST-1:0][CHUNK_W-1:0] next_chunk_q[MERGE_SLOTS];
+  logic [ChunksMax-1:0] written_q[MERGE_SLOTS];  // chunk holds a partial
+  cause_e cause_q[MERGE_SLOTS];
+  logic [MERGE_SLOTS-1:0] free_q;
+  logic [NUM_TENANTS-1:0] teardown_q;
+  logic [NUM_TENANTS-1:0][InUseWidth-1:0] in_use_q;
+
+  // Per-slot events of this cycle.
+  logic [MERGE_SLOTS-1:0] start_hit;
+  logic [MERGE_SLOTS-1:0] end_hit;
+  logic [MERGE_SLOTS-1:0] flag_hit;
+  logic [MERGE_SLOTS-1:0] report_hit;
+  logic [MERGE_SLOTS-1:0] teardown_hit;
+  logic [MERGE_SLOTS-1:0] pick_hit;
+  logic [MERGE_SLOTS-1:0] abort_pick_hit;
+  logic [MERGE_SLOTS-1:0] free_hit;
+  cause_e flag_cause[MERGE_SLOTS];
+  logic [MERGE_SLOTS-1:0] write_req;
+  logic [MERGE_SLOTS-1:0] abort_req;
+
+  // FREE LIST
+  // The offered slot is held out of free_q, so a take loads the next offer in the same cycle.
+  logic [MERGE_SLOTS-1:0] free_grant;
+  logic [MSLOT_W-1:0] free_idx;
+  logic free_any;
+  logic offer_load;
+  logic offer_valid_q;
+  logic [MSLOT_W-1:0] offer_slot_q;
+  logic [GEN_W-1:0] offer_gen_q;
+
+  cnmp_arb_rr #(
+      .N(MERGE_SLOTS)
+  ) u_free_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (free_q),
+      .in_advance   (offer_load),
+      .out_grant    (free_grant),
+      .out_grant_idx(free_idx),
+      .out_valid    (free_any)
+  );
+
+  assign offer_load = (!offer_valid_q || sp_mg_slot_take) && free_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+    end else if (!offer_valid_q || sp_mg_slot_take) begin
+      offer_valid_q <= free_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_load) begin
+      offer_slot_q <= free_idx;
+      offer_gen_q  <= gen_q[free_idx];
+    end
+  end
+
+  assign mg_sp_slot_valid = offer_valid_q;
+  assign mg_sp_slot = offer_slot_q;
+  assign mg_sp_gen = offer_gen_q;
+
+  // Slots leave free_q when offered and return when freed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '1;
+    end else begin
+      free_q <= (free_q & ~(offer_load ? free_grant : '0)) | free_hit;
+    end
+  end
+
+  // LANE TAG CHECK, s1
+  logic [MG_LANES-1:0] lane_take;
+  logic [MG_LANES-1:0] lane_last;
+  logic [MG_LANES-1:0][MSLOT_W-1:0] lane_slot;
+  logic [MG_LANES-1:0][DEST_W-1:0] lane_source;
+  logic [MG_LANES-1:0][CHUNK_W-1:0] lane_chunk;
+
+  always_comb begin
+    slots_stale_drop_s1 = '0;
+    for (int l = 0; l < MG_LANES; l++) begin
+      logic source_ok;
+      logic [TENANT_W-1:0] slot_tenant;
+      logic [CHUNK_W-1:0] slot_last_chunk;
+      lane_slot[l] = in_slots_hdr_s1[l].merge_slot;
+      lane_chunk[l] = in_slots_hdr_s1[l].chunk;
+      source_ok = in_slots_source_s1[l] < DEST_W'(NUM_DEST);
+      lane_source[l] = source_ok ? in_slots_source_s1[l] : '0;
+      slot_tenant = info_q[lane_slot[l]].tenant;
+      slot_last_chunk = info_q[lane_slot[l]].last_chunk;
+      lane_take[l] = in_lane_valid_s1[l] && source_ok &&
+          phase_q[lane_slot[l]] == PH_WAIT &&
+          slot_tenant == in_slots_hdr_s1[l].tenant &&
+          gen_q[lane_slot[l]] == in_slots_hdr_s1[l].gen &&
+          in_slots_hdr_s1[l].rsp_type == RSP_CHUNK && !in_slots_hdr_s1[l].term &&
+          expected_q[lane_slot[l]][lane_source[l]] &&
+          !complete_q[lane_slot[l]][lane_source[l]] &&
+          next_chunk_q[lane_slot[l]][lane_source[l]] == lane_chunk[l];
+      lane_last[l] = lane_chunk[l] == slot_last_chunk;
+      slots_add_accept_s1[l] = lane_take[l] && !in_slots_hdr_s1[l].error;
+      slots_add_written_s1[l] = written_q[lane_slot[l]][lane_chunk[l]];
+      if (in_lane_valid_s1[l] && !lane_take[l]) begin
+        slots_stale_drop_s1 = slots_stale_drop_s1 + 1'b1;
+      end
+    end
+  end
+
+  // TIMEOUT REPORTS
+  // One report is taken per cycle and checked in the next against the slot as it then is.
+  logic [NUM_CHANNELS-1:0] report_grant;
+  logic [ChanIdxWidth-1:0] report_idx;
+  logic report_any;
+  logic report_valid_q;
+  host_abort_report_t report_q;
+  logic report_match;
+
+  cnmp_arb_rr #(
+      .N(NUM_CHANNELS)
+  ) u_report_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (cp_mg_timeout_valid),
+      .in_advance   (report_any),
+      .out_grant    (report_grant),
+      .out_grant_idx(report_idx),
+      .out_valid    (report_any)
+  );
+
+  assign mg_cp_timeout_ready = report_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= report_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_any) begin
+      report_q <= cp_mg_timeout[report_idx];
+    end
+  end
+
+  always_comb begin
+    logic [DEST_W-1:0] source;
+    source = (report_q.source < DEST_W'(NUM_DEST)) ? report_q.source : '0;
+    report_match = report_valid_q && report_q.source < DEST_W'(NUM_DEST) &&
+        phase_q[report_q.merge_slot] == PH_WAIT &&
+        info_q[report_q.merge_slot].tenant == report_q.tenant &&
+        gen_q[report_q.merge_slot] == report_q.gen &&
+        expected_q[report_q.merge_slot][source] && !complete_q[report_q.merge_slot][source];
+  end
+
+  // WRITER AND ABORT PICKS
+  logic [MERGE_SLOTS-1:0] write_grant;
+  logic [MSLOT_W-1:0] write_idx;
+  logic write_any;
+  logic pick_load;
+  logic pick_valid_q;
+  logic [MSLOT_W-1:0] pick_slot_q;
+  logic [MERGE_SLOTS-1:0] abort_grant;
+  logic [MSLOT_W-1:0] abort_idx;
+  logic abort_any;
+  logic abort_load;
+  logic abort_valid_q;
+  logic [MSLOT_W-1:0] abort_slot_q;
+
+  always_comb begin
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      write_req[s] = phase_q[s] == PH_WAIT && (expected_q[s] & ~complete_q[s]) == '0;
+      abort_req[s] = phase_q[s] == PH_ABORT;
+    end
+  end
+
+  cnmp_arb_rr #(
+      .N(MERGE_SLOTS)
+  ) u_write_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (write_req),
+      .in_advance   (pick_load),
+      .out_grant    (write_grant),
+      .out_grant_idx(write_idx),
+      .out_valid    (write_any)
+  );
+
+  cnmp_arb_rr #(
+      .N(MERGE_SLOTS)
+  ) u_abort_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (abort_req),
+      .in_advance   (abort_load),
+      .out_grant    (abort_grant),
+      .out_grant_idx(abort_idx),
+      .out_valid    (abort_any)
+  );
+
+  assign pick_load  = (!pick_valid_q || wr_slots_job_take) && write_any;
+  assign abort_load = (!abort_valid_q || ab_slots_take) && abort_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q  <= 1'b0;
+      abort_valid_q <= 1'b0;
+    end else begin
+      if (!pick_valid_q || wr_slots_job_take) begin
+        pick_valid_q <= write_any;
+      end
+      if (!abort_valid_q || ab_slots_take) begin
+        abort_valid_q <= abort_any;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      pick_slot_q <= write_idx;
+    end
+    if (abort_load) begin
+      abort_slot_q <= abort_idx;
+    end
+  end
+
+  assign slots_wr_job_valid = pick_valid_q;
+  assign slots_wr_job = '{
+          slot: pick_slot_q,
+          empty: expected_q[pick_slot_q] == '0,
+          info: info_q[pick_slot_q]
+      };
+
+  assign slots_ab_valid = abort_valid_q;
+  assign slots_ab_info = '{
+          slot: abort_slot_q,
+          gen: gen_q[abort_slot_q],
+          unread: expected_q[abort_slot_q] & ~complete_q[abort_slot_q],
+          cause: cause_q[abort_slot_q],
+          info: info_q[abort_slot_q]
+      };
+
+  // EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      teardown_q <= '0;
+    end else begin
+      teardown_q <= regs_slots_teardown;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      start_hit[s] = sp_mg_bag_start_valid && int'(sp_mg_bag_start.merge_slot) == s;
+      end_hit[s] = sp_mg_bag_end_valid && int'(sp_mg_bag_end.merge_slot) == s;
+      report_hit[s] = report_match && int'(report_q.merge_slot) == s;
+      teardown_hit[s] = phase_q[s] == PH_WAIT && teardown_q[info_q[s].tenant];
+      pick_hit[s] = pick_load && write_grant[s];
+      abort_pick_hit[s] = abort_load && abort_grant[s];
+      free_hit[s] = (wr_slots_free_valid && int'(wr_slots_free_slot) == s) ||
+          (ab_slots_free_valid && int'(ab_slots_free_slot) == s);
+      flag_hit[s] = 1'b0;
+      flag_cause[s] = CAUSE_NONE;
+      for (int l = MG_LANES - 1; l >= 0; l--) begin
+        if (lane_take[l] && in_slots_hdr_s1[l].error && int'(lane_slot[l]) == s) begin
+          flag_hit[s]   = 1'b1;
+          flag_cause[s] = cause_e'(in_slots_hdr_s1[l].cause);
+        end
+      end
+    end
+  end
+
+  // PHASE, CAUSE AND GENERATION
+  // In a collecting slot the writer pick wins over an abort of the same cycle, so the bag is
+  // counted once. A flagged chunk, a timeout report and a teardown abort in that order.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        phase_q[s] <= PH_IDLE;
+        cause_q[s] <= CAUSE_NONE;
+        gen_q[s]   <= '0;
+      end
+    end else begin
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        case (phase_q[s])
+          PH_IDLE: begin
+            if (start_hit[s]) begin
+              phase_q[s] <= PH_OPEN;
+              cause_q[s] <= CAUSE_NONE;
+            end
+          end
+          PH_OPEN: begin
+            if (end_hit[s]) begin
+              phase_q[s] <= sp_mg_bag_end.abort_bag ? PH_ABORT : PH_WAIT;
+              cause_q[s] <= sp_mg_bag_end.cause;
+            end
+          end
+          PH_WAIT: begin
+            if (pick_hit[s]) begin
+              phase_q[s] <= PH_WRITE;
+            end else if (flag_hit[s]) begin
+              phase_q[s] <= PH_ABORT;
+              cause_q[s] <= flag_cause[s];
+            end else if (report_hit[s]) begin
+              phase_q[s] <= PH_ABORT;
+              cause_q[s] <= report_q.cause;
+            end else if (teardown_hit[s]) begin
+              phase_q[s] <= PH_ABORT;
+              cause_q[s] <= CAUSE_TEARDOWN;
+            end
+          end
+          PH_ABORT: begin
+            if (abort_pick_hit[s]) begin
+              phase_q[s] <= PH_FENCE;
+            end
+          end
+          PH_WRITE, PH_FENCE: begin
+            if (free_hit[s]) begin
+              phase_q[s] <= PH_IDLE;
+              gen_q[s]   <= gen_q[s] + 1'b1;
+            end
+          end
+          default: phase_q[s] <= PH_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // BAG RECORDS
+  always_ff @(posedge clk) begin
+    if (sp_mg_bag_start_valid) begin
+      info_q[sp_mg_bag_start.merge_slot] <= '{
+          tenant: sp_mg_bag_start.tenant,
+          desc_slot: sp_mg_bag_start.desc_slot,
+          det: sp_mg_bag_start.det,
+          op: sp_mg_bag_start.op,
+          length: sp_mg_bag_start.length,
+          bag: sp_mg_bag_start.bag[15:0],
+          last_chunk: CHUNK_W'((sp_mg_bag_start.dim >> 4) - 1'b1),
+          out_line: sp_mg_bag_start.out_addr[AXI_ADDR_W-1:6]
+      };
+    end
+  end
+
+  // SOURCES AND CHUNKS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        expected_q[s] <= '0;
+        complete_q[s] <= '0;
+        next_chunk_q[s] <= '0;
+        written_q[s] <= '0;
+      end
+    end else begin
+      if (sp_mg_bag_start_valid) begin
+        expected_q[sp_mg_bag_start.merge_slot] <= '0;
+        complete_q[sp_mg_bag_start.merge_slot] <= '0;
+        next_chunk_q[sp_mg_bag_start.merge_slot] <= '0;
+        written_q[sp_mg_bag_start.merge_slot] <= '0;
+      end
+      if (sp_mg_bag_end_valid) begin
+        expected_q[sp_mg_bag_end.merge_slot] <= sp_mg_bag_end.empty ? '0 : sp_mg_bag_end.sources;
+      end
+      for (int l = 0; l < MG_LANES; l++) begin
+        if (lane_take[l]) begin
+          next_chunk_q[lane_slot[l]][lane_source[l]] <= lane_chunk[l] + 1'b1;
+          written_q[lane_slot[l]][lane_chunk[l]] <= 1'b1;
+          if (lane_last[l]) begin
+            complete_q[lane_slot[l]][lane_source[l]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // RELEASES AND TENANT USE
+  // The abort unit yields to a writer free, so at most one slot is freed per cycle.
+  logic [MSLOT_W-1:0] freed_slot;
+  logic freed;
+
+  assign freed = wr_slots_free_valid || ab_slots_free_valid;
+  assign freed_slot = wr_slots_free_valid ? wr_slots_free_slot : ab_slots_free_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mg_sp_release_valid <= 1'b0;
+      mg_sp_release_tenant <= '0;
+      in_use_q <= '0;
+    end else begin
+      mg_sp_release_valid <= freed;
+      if (freed) begin
+        mg_sp_release_tenant <= info_q[freed_slot].tenant;
+      end
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        logic up;
+        logic down;
+        up   = sp_mg_bag_start_valid && int'(sp_mg_bag_start.tenant) == t;
+        down = freed && int'(info_q[freed_slot].tenant) == t;
+        if (up && !down) begin
+          in_use_q[t] <= in_use_q[t] + 1'b1;
+        end else if (down && !up) begin
+          in_use_q[t] <= in_use_q[t] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      slots_tenant_busy[t] = in_use_q[t] != '0;
+    end
+  end
+
+endmodule
