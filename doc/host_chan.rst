@@ -1,0 +1,258 @@
+Host channel port
+=================
+
+``cnmp_host_chan_port`` joins the splitter and the merge to one channel of the
+host DDR5 controller, and through it to the two rank engines of that channel.
+The host holds 12 instances, one per channel, each with its channel number in
+the parameter ``CHANNEL``. Every port keeps one ordered request stream per rank
+on the shared channel request port, so packets and reads to one rank reach it
+in the order the port chose.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Content
+   * - ``cnmp_host_chan_port``
+     - 1
+     - channel queue, request selection and register, abort capture, report
+       arbitration, rank register routing
+   * - ``cnmp_host_cp_pack``
+     - 1 per rank
+     - open packet and a two-packet queue
+   * - ``cnmp_host_cp_slots``
+     - 1 per rank
+     - rank slot table with tags, timers, fences and the chunk read sequencer
+   * - ``cnmp_host_cp_poll``
+     - 1 per rank
+     - link start, poll timer, credit counters, rank register access, teardown
+   * - ``cnmp_host_cp_read``
+     - 1
+     - response stage, reads in flight, chunk places and the chunk buffer
+
+The package ``cnmp_host_cp_pkg`` holds the sizes and the records passed
+between these modules.
+
+Ports
+-----
+
+The ports are the per-channel slices of the signals in the host unit
+interfaces whose names start or end in ``cp``, plus the channel port of the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and the host's synchronized reset
+   * - ``regs_cfg``
+     - in
+     - ``host_cfg_t``
+     - poll interval, timeout and the masks of this channel
+   * - ``regs_tenant_cfg``
+     - in
+     - 16 x ``host_tenant_cfg_t``
+     - teardown bits
+   * - ``regs_tables``
+     - in
+     - 64 x ``host_table_t``
+     - ``dim`` of the table of each bag, for the chunk count
+   * - ``regs_cp_rreg_valid``, ``_dest``, ``_write``, ``_addr``, ``_wdata``
+     - in
+     - 1, 5, 1, 16, 32
+     - indirect rank register access, taken when ``dest / 2`` is ``CHANNEL``
+   * - ``cp_regs_rreg_done``, ``cp_regs_rreg_rdata``
+     - out
+     - 1, 32
+     - access finished, read data valid in the same cycle
+   * - ``cp_regs_link_up``, ``cp_sp_link_up``
+     - out
+     - 2, 2
+     - link start finished for rank ``r`` in bit ``r``
+   * - ``cp_regs_tenant_idle``
+     - out
+     - 16
+     - teardown requested, abort tenant sent and both ranks show the tenant idle
+   * - ``sp_cp_valid``, ``sp_cp_entry``, ``cp_sp_ready``
+     - in, in, out
+     - 1, ``host_entry_t``, 1
+     - channel queue input
+   * - ``cp_sp_credit_valid``, ``_rank``, ``_tenant``, ``_count``
+     - out
+     - 1, 1, 4, 8
+     - mailbox credits returned by a rank
+   * - ``cp_sp_slot_free_valid``, ``_rank``, ``_slot``, ``_tenant``
+     - out
+     - 1, 1, 5, 4
+     - rank slot free for a new bag
+   * - ``cp_mg_chunk_valid``, ``cp_mg_chunk``, ``mg_cp_chunk_ready``
+     - out, out, in
+     - 1, ``host_chunk_t``, 1
+     - chunk read from a rank, source ``2*CHANNEL + rank``
+   * - ``cp_mg_timeout_valid``, ``cp_mg_timeout``, ``mg_cp_timeout_ready``
+     - out, out, in
+     - 1, ``host_abort_report_t``, 1
+     - a rank slot's partial was not read in time
+   * - ``mg_cp_abort_valid``, ``mg_cp_abort``, ``cp_mg_abort_ack``
+     - in, in, out
+     - 1, ``host_abort_t``, 1
+     - fence the bag's unread sources, one acknowledgment pulse per abort
+   * - ``cp_mg_terms``
+     - out
+     - 2 x 32 x 7
+     - deterministic terms available, driven to zero
+   * - ``mg_cp_term_grant_valid``, ``_dest``, ``_slot``
+     - in
+     - 1, 5, 5
+     - deterministic term grant, not used
+   * - ``host_ctl_req_valid``, ``ctl_host_req_ready``, ``host_ctl_req``
+     - out, in, out
+     - 1, 1, ``chan_req_t``
+     - channel request, held stable while not ready
+   * - ``ctl_host_rsp_valid``, ``ctl_host_rsp``
+     - in
+     - 1, ``chan_rsp_t``
+     - channel response, never backpressured
+
+Normal operation
+----------------
+
+Entries from the splitter enter a four-entry channel queue. The head goes to
+the packer of its rank as soon as that packer's packet queue has room, so an
+open packet of one rank never holds back an entry of the other. A packer opens
+a packet on ``pkt_first`` with the header fields of the entry, places weighted
+entries at ``[64k+63:64k]`` and plain ones at ``[32k+31:32k]``, and closes it on
+``pkt_last`` or ``ENTRY_CLOSE``. ``ENTRY_END`` becomes a packet of its own with
+count 0 and ``last`` set. ``bag_first`` of the opening entry gives ``first``,
+and ``bag_last`` and ``abort_bag`` of the closing entry give ``last`` and
+``abort_bag``. The splitter has already reserved the credit of every packet,
+so the port never waits for one.
+
+Each rank's requests are chosen in this order: a control packet (reset rank,
+register access, abort tenant), an abort slot packet, a status read, and then
+chunk reads and instruction packets in turn. A round-robin arbiter picks one
+rank per cycle, and the choice is loaded into the request register whenever
+it is empty or accepted.
+
+The slot table records a bag's tenant, merge slot, generation, table and mode
+when its first entry is packed, and marks the slot ended when its last packet
+is sent. A status that shows an ended default-mode slot complete hands it to
+the read sequencer, which reads chunks 0 to ``dim/16 - 1`` in order, with
+``dim`` from ``regs_tables``. The slot is reported free to the splitter once
+the response to its last chunk has arrived. A deterministic slot is reported
+free once a status issued after its last packet shows it free.
+
+We keep at most 8 reads in flight per rank and one status read per rank. A
+chunk read is issued only while a place in the 16-entry chunk buffer is free,
+and the place is held until the merge takes the chunk or the response is
+dropped, so responses are never backpressured.
+
+Polling and credits
+-------------------
+
+While a rank has work, meaning a slot in use, instruction packets whose
+credits have not come back, a register read or a teardown in progress, the
+port issues a status read ``POLL_INTERVAL`` cycles after the previous one. Each
+status sets the latest credit counter of every tenant. A counter that differs
+from the one last reported is passed to the splitter as the difference, one
+tenant per cycle, so returns of one tenant merge while they wait.
+
+Link start
+----------
+
+After its own reset the port discards responses until none has arrived for
+64 cycles, because reads issued before the reset can still return. Each
+populated rank (``CHANNEL_MASK`` and, for rank 1, the second rank mask) then
+gets reset rank with the next epoch, counting from 1 and skipping 0, and is
+polled until a status shows that epoch, every slot free and every FIFO empty.
+That status gives the credit baseline, and link up rises. Instructions, aborts
+and chunk reads are sent only while the link is up.
+
+A status with another epoch drops link up, fences every slot in use and
+starts link start again. The slots are reported free once the new link is up.
+
+Timeouts, aborts and teardown
+-----------------------------
+
+* A slot's timer starts when its last packet is sent and expires after
+  ``TIMEOUT`` cycles (0 disables). Expiry queues one timeout report for the
+  merge, which is dropped if the slot is read or fenced first.
+* An abort from the merge is held until every entry that was in the channel
+  queue when it arrived has reached the slot table, and then fences each
+  matching slot of the named ranks and is acknowledged. A fenced slot drops
+  every later response and sends abort slot. A slot whose last packet has not
+  been sent yet sends abort slot right after it, so the rank sees the slot
+  open. The slot is reported free when a status issued after abort slot shows
+  it free.
+* On a teardown request the port waits until the tenant has no entry in the
+  channel queue and no bag open at the port, sends abort tenant to each rank,
+  fences the tenant's slots, and reports the tenant idle once a status issued
+  after the abort shows it idle at both populated ranks.
+* An indirect register write finishes when its packet is sent. A read
+  finishes when a status issued after the read packet shows a new
+  ``reg_rd_seq``, with ``reg_rd_data`` as the result. An access to a rank that
+  is not populated finishes at once with data 0.
+
+Limits of this version
+----------------------
+
+* Deterministic terms are not served. ``cp_mg_terms`` is zero, term grants are
+  ignored, and a deterministic bag with rows ends only by timeout or abort.
+* Link start after an epoch change does not abort the bags with state at that
+  rank, and packets already queued at the port for such bags are sent after
+  the new link start.
+* The abort tenant order relies on the splitter having queued the tenant's
+  last packet before the port sees it quiet. No signal from the splitter says
+  so yet.
+
+Verification
+------------
+
+The unit testbench joins one port to two ``cnmp_rank_top`` instances through a
+controller model with random request backpressure. The DRAM model returns, for
+every element of local row ``n``, the FP32 value ``(n mod 7) + 1`` with valid
+Hsiao check bits, so the scoreboard predicts every chunk from the rows and
+weights it sent. The splitter model packs random bags with every form of
+packet end and tracks credits and slots. The merge model checks the tags,
+source, slot and value of every chunk, takes each chunk once and drives
+aborts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Coverage
+   * - ``host_chan_basic``
+     - 150 random bags on both ranks, weighted and plain, empty parts
+   * - ``host_chan_backpressure``
+     - the same with request ready 40%, chunk ready 25% and a poll interval of 5
+   * - ``host_chan_one_rank``
+     - second rank not populated, no request reaches it
+   * - ``host_chan_timeout``
+     - rank 1 window held closed, every part there times out and is aborted
+   * - ``host_chan_abort``
+     - random merge aborts under traffic
+   * - ``host_chan_host_reset``
+     - port reset between traffic, link start against ranks that kept state
+   * - ``host_chan_rank_reset``
+     - rank 1 reset, epoch change found by polling, link start again
+   * - ``host_chan_teardown``
+     - tenant torn down with bags held at rank 1, other tenants unaffected
+
+Every test runs on seeds 1 and 2 with random initial state and with the port,
+rank and common checkers bound. The port checker asserts at most 8 reads in
+flight per rank (counted at the channel), no response without a read in
+flight, no chunk response without a reserved place, packet counts of 0 to 16
+(0 to 8 weighted) with count 0 only on a last packet, no instruction before
+link up, packet marks consistent with the open packet, and stable requests,
+chunks and timeout reports while they wait for ready.

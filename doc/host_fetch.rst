@@ -1,0 +1,267 @@
+Host descriptor fetch and registers
+===================================
+
+The descriptor fetch (``cnmp_host_desc_fetch``) reads each tenant's
+descriptors from its submission ring, prefetches the offset, index and weight
+arrays into a 32 KiB buffer and presents one head item per tenant to the
+splitter. The registers (``cnmp_host_regs``) hold the APB map, the tenant
+configuration and error logs, and decode the doorbell slave. Their ports are
+the ``regs`` and ``df`` signals of the host unit interfaces, plus ``s_apb``,
+``s_axi_db`` and ``irq`` for the registers and the ``m_axi`` read channels for
+the fetch, named as in ``cnmp_host_top``.
+
+Descriptor fetch
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``cnmp_host_df_rings``
+     - ring heads, descriptor read requests, descriptor check, two descriptor
+       slots per tenant, ``SQ_HEAD``
+   * - ``cnmp_host_df_axi``
+     - weighted tenant arbitration for AR, 32 read IDs, read contexts, the R
+       path into the buffer, in-order fill per stream
+   * - ``cnmp_host_df_pf``
+     - offset, index and weight streams of each tenant: ring geometry,
+       reservations, fill and consume counts, drains and restarts
+   * - ``cnmp_host_df_items``
+     - item builder pipeline and the per-tenant head item queues
+   * - ``cnmp_host_df_pkg``
+     - sizes and records shared by these units
+
+Reads
+~~~~~
+
+Every tenant offers at most one read request per cycle, registered: a
+descriptor read when the tenant is enabled, its ring is not empty and it holds
+fewer than two descriptors, otherwise the first of its offset, weight and
+index streams that has data left and ring space. A weighted round robin over
+tenants (``TCFG`` weight) picks one request per cycle among tenants below
+their ``AXI_RD_CAP``, and the lowest free ID of 32 is taken for it. A tenant
+is skipped in the cycle after its issue because its registered request is then
+stale. Bursts are INCR of up to 64 beats and stop at a 4 KiB boundary. While a
+ring is nearly full a stream waits until 8 lines (at most half the ring) are
+free, so a consumer that frees one line at a time does not cause one-beat
+reads. A tenant whose ``AXI_RD_CAP`` is 0 (the reset value) issues no read.
+
+Each read context holds the tenant, stream, the ring and the row of its next
+beat, so an R beat is written straight into its reserved row and
+``m_axi_rready`` is tied high. Reads of one stream are linked in issue order.
+A beat of the oldest read of its stream makes its line readable at once. When
+the oldest read has all its beats it is retired (one per cycle), its ID is
+freed and the next read of the stream brings the good beats it already holds.
+An R beat with ``rresp`` other than OKAY marks its stream, and no line at or
+past it in stream order ever becomes readable.
+
+Prefetch buffer
+~~~~~~~~~~~~~~~
+
+The buffer is two ``cnmp_ram_1r1w`` banks of 256 x 512 bits. Line ``L`` of the
+32 KiB buffer is row ``L/2`` of bank ``L mod 2``. The even lines of a tenant's
+``PREFETCH`` region form its index ring in bank 0, and the odd lines form its
+offset ring and, for WSUM, its weight ring in bank 1, so the item builder reads
+an index line and a weight line in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - Rows (``n`` odd lines in the region)
+   * - index
+     - every even line of the region
+   * - offsets
+     - ``max(1, n/4)`` odd lines for WSUM, all ``n`` otherwise
+   * - weights
+     - the remaining odd lines, WSUM only
+
+A region must hold at least 4 lines and end inside the buffer, otherwise every
+descriptor of the tenant is refused with ``CAUSE_DESC``. Regions of different
+tenants must not overlap. A stream never holds more lines than its ring, so a
+bag of any length streams through the ring as the splitter takes its items.
+
+The offset stream of a descriptor covers ``bags + 1`` entries. The index and
+weight streams start at the first offset and read up to the larger of the
+last offset that has arrived in order and the end of the current bag, so they
+never stop short of the bag being built. A bag that does not start where the
+previous good bag ended (after a flagged bag) restarts both streams at its
+first offset. A restart, and the start of a descriptor, wait until no read of
+any stream of the tenant is outstanding, because the rings of bank 1 are laid
+out again for each descriptor.
+
+Items
+~~~~~
+
+The item builder serves one tenant per cycle by round robin over tenants that
+have an item to build and room in their queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - g0
+     - pick the tenant, read the index and the offset or weight bank, update
+       the tenant state for ``ITEM_DESC``, ``ITEM_IDX`` and ``ITEM_END``
+   * - g1
+     - select the words of the read lines, compute the bag length and its
+       flags, push the item, restart the streams where needed
+
+An ``ITEM_IDX`` takes up to four pairs and stops at the end of the bag and of
+the current index and weight lines. An ``ITEM_BAG`` blocks its tenant for one
+cycle because its length is known only in g1. Each tenant has a three-entry
+queue kept as a shift register, so the head item is always in flops and a new
+head is present in the cycle after a pop. One tenant can be served every
+cycle, which gives four indices per cycle on long bags.
+
+Descriptors and errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+A descriptor read goes to the tenant's next slot and the descriptor is checked
+as it lands (op, format and dim against the host table, dim range, table valid
+and owned, pointer alignment, and the prefetch region). ``SQ_HEAD`` counts
+descriptors whose data has arrived, in ring order, so software may reuse every
+ring entry below it. ``desc_index`` is the ring position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Items
+     - ``df_regs_err``
+   * - malformed descriptor
+     - ``ITEM_DESC`` with error and ``CAUSE_DESC``, nothing more
+     - ``CAUSE_DESC``
+   * - decreasing offsets, bag over 65,535
+     - ``ITEM_BAG`` with error and ``CAUSE_OFFSETS`` or ``CAUSE_BAG_LEN``, no
+       ``ITEM_IDX``
+     - none, the merge logs the aborted bag
+   * - AXI error on the descriptor read
+     - ``ITEM_DESC`` without error, then ``ITEM_END`` with error
+     - ``CAUSE_AXI_RD``
+   * - AXI error on offsets
+     - ``ITEM_BAG`` with error and ``CAUSE_AXI_RD``, then ``ITEM_END`` with
+       error
+     - ``CAUSE_AXI_RD``, once
+   * - AXI error on indices or weights
+     - ``ITEM_IDX`` with error, ``last`` and ``CAUSE_AXI_RD``, then
+       ``ITEM_END`` with error
+     - ``CAUSE_AXI_RD``, once
+   * - teardown
+     - an open bag gets ``ITEM_IDX`` with error and ``CAUSE_TEARDOWN``, the
+       descriptor gets ``ITEM_END`` without error, and a descriptor not yet
+       announced is dropped
+     - none
+
+An AXI error is reported only when the builder needs the failed line, so an
+error on data read ahead and then dropped by a restart has no effect. Under
+teardown no read is issued for the tenant and its reads drain.
+``df_regs_tenant_idle`` is set when the tenant has no descriptor, no queued
+item and no read outstanding.
+
+Registers
+---------
+
+A read is decoded in the APB setup cycle and its data is registered, so
+``pready`` is always high and every transfer takes two cycles. A write
+merges the strobed bytes into the value read in its setup cycle. ``pslverr``
+is never set. Unmapped addresses read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Behaviour
+     - Rule
+   * - ``TCFG`` teardown
+     - a write of 1 sets the request, a write of 0 clears it only once
+       ``TSTATUS`` shows it done
+   * - ``TSTATUS`` done
+     - set 3 cycles or more after the request, in a cycle where every idle
+       bit of the tenant is set
+   * - ``RANK_REG_CTRL`` go
+     - taken only while not busy, pulses ``regs_cp_rreg_valid`` the next
+       cycle, and busy holds until ``cp_regs_rreg_done`` of channel
+       ``dest/2``, which for a read also loads ``RANK_REG_RDATA``
+   * - error log
+     - a ``df`` and an ``mg`` error in one cycle both count, and
+       ``ERR_LAST`` keeps the ``mg`` one
+   * - ``irq``
+     - registered OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
+   * - ``STATUS`` link up
+     - every channel in ``CHANNEL_MASK`` has rank 0 up, and rank 1 where its
+       second-rank bit is set
+
+The doorbell slave takes one write burst and one read burst at a time. Each
+beat address follows the burst type. A beat at offset 0 of page ``t`` writes
+the strobed bytes of the tail, other beats are dropped, and every response is
+OKAY. Reads return the tail at offset 0 and 0 elsewhere.
+
+Checks and tests
+----------------
+
+``cnmp_host_desc_fetch_chk`` asserts at most 32 reads outstanding, the
+per-tenant count within ``AXI_RD_CAP`` and equal in sum to the IDs in use,
+no R beat for an ID without a reserved read, ``rlast`` on the counted last
+beat, every buffer write inside its read's ring, AR stable while stalled,
+INCR bursts of 64-byte beats inside a 4 KiB page, ``m_axi_rready`` high, pops
+only of valid heads, heads stable until popped, and 1 to 4 pairs per clean
+``ITEM_IDX``. ``cnmp_host_regs_chk`` asserts the APB and doorbell handshakes,
+OKAY responses, ``irq`` and the single-cycle rank access request.
+
+The testbench in ``dv/unit/host_desc_fetch`` drives the fetch from a
+splitter model that pops random tenants and an AXI memory model with random
+AR backpressure, random latency and R beats interleaved across IDs, in order
+within an ID. A failing beat returns inverted data, so data taken from it is
+caught. The expected items come from the descriptor, ring and error rules of
+the interface specification. Item boundaries are free, so indices and weights
+are compared as one sequence per bag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+     - Result
+   * - ``host_desc_fetch_basic``
+     - 2 tenants, 12 descriptors of short bags
+     - pass on seeds 1 to 10
+   * - ``host_desc_fetch_random``
+     - 16 tenants with random weights, caps, rings and regions, long bags,
+       misaligned arrays, 60% AR ready, 70% R valid, 50% pops
+     - pass on seeds 1 to 10
+   * - ``host_desc_fetch_errors``
+     - every refusal rule, decreasing offsets, bags past 65,535, AXI errors
+       on descriptors, offsets and indices
+     - pass on seeds 1 to 10
+   * - ``host_desc_fetch_teardown``
+     - teardown of one tenant of four in the middle of 3,000-index bags
+     - pass on seeds 1 to 10
+   * - ``host_desc_fetch_reset``
+     - reset under traffic, then new traffic
+     - pass on seeds 1 to 10
+   * - ``host_desc_fetch_rate``
+     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle;
+       requires 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
+       misaligned against the indices
+     - 3.99 and 3.16 to 3.18 on seeds 1 to 10
+   * - ``host_regs_directed``
+     - reset values, unmapped reads, field masks and strobes, read-only
+       registers, error log, interrupts, counters, link up, teardown, rank
+       access, doorbell bursts and strobes with backpressure
+     - pass on seeds 1 to 8
+
+Both modules lint clean under Verilator ``-Wall`` and slang inside
+``cnmp_host_top``, and both elaborate in Yosys without latch, loop or
+undriven net. Neither has been synthesized or timed, and neither has run in
+a system test.
+
+Open points
+-----------
+
+* The fetch cannot see completions, so it bounds a tenant to two descriptors
+  from read to ``ITEM_END``, not to two between ``sp_mg_desc`` and the
+  completion as the merge requires.
+* For SUM and MEAN the weight ring is unused and the odd lines of a region
+  all go to offsets, so a region gives indices only half its lines.

@@ -1,0 +1,649 @@
+// Host channel port: packets, polling, credits and partial reads for the two ranks of a channel.
+module cnmp_host_chan_port
+  import cnmp_pkg::*;
+  import cnmp_host_cp_pkg::*;
+#(
+    parameter int CHANNEL = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the poll interval, timeout, masks of this channel and teardown bits are used here.
+    input host_cfg_t                          regs_cfg,
+    input host_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg,
+    input host_table_t      [ NUM_TABLES-1:0] regs_tables,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // RANK REGISTERS
+    input  logic                  regs_cp_rreg_valid,
+    input  logic [    DEST_W-1:0] regs_cp_rreg_dest,
+    input  logic                  regs_cp_rreg_write,
+    input  logic [REG_ADDR_W-1:0] regs_cp_rreg_addr,
+    input  logic [REG_DATA_W-1:0] regs_cp_rreg_wdata,
+    output logic                  cp_regs_rreg_done,
+    output logic [REG_DATA_W-1:0] cp_regs_rreg_rdata,
+
+    // LINK AND TEARDOWN
+    output logic [RANKS_PER_CHANNEL-1:0] cp_regs_link_up,
+    output logic [      NUM_TENANTS-1:0] cp_regs_tenant_idle,
+
+    // SPLITTER
+    input  logic                                sp_cp_valid,
+    input  host_entry_t                         sp_cp_entry,
+    output logic                                cp_sp_ready,
+    output logic                                cp_sp_credit_valid,
+    output logic                                cp_sp_credit_rank,
+    output logic        [         TENANT_W-1:0] cp_sp_credit_tenant,
+    output logic        [         CREDIT_W-1:0] cp_sp_credit_count,
+    output logic                                cp_sp_slot_free_valid,
+    output logic                                cp_sp_slot_free_rank,
+    output logic        [          RSLOT_W-1:0] cp_sp_slot_free_slot,
+    output logic        [         TENANT_W-1:0] cp_sp_slot_free_tenant,
+    output logic        [RANKS_PER_CHANNEL-1:0] cp_sp_link_up,
+
+    // MERGE
+    output logic               cp_mg_chunk_valid,
+    output host_chunk_t        cp_mg_chunk,
+    input  logic               mg_cp_chunk_ready,
+    output logic               cp_mg_timeout_valid,
+    output host_abort_report_t cp_mg_timeout,
+    input  logic               mg_cp_timeout_ready,
+    input  logic               mg_cp_abort_valid,
+    input  host_abort_t        mg_cp_abort,
+    output logic               cp_mg_abort_ack,
+
+    // DETERMINISTIC TERMS
+    output logic [RANKS_PER_CHANNEL-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms,
+    // verilator lint_off UNUSEDSIGNAL
+    // Term grants are not served yet, so no term is ever reported available.
+    input  logic                                                           mg_cp_term_grant_valid,
+    input  logic [           DEST_W-1:0]                                   mg_cp_term_grant_dest,
+    input  logic [          RSLOT_W-1:0]                                   mg_cp_term_grant_slot,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // CHANNEL
+    output logic      host_ctl_req_valid,
+    input  logic      ctl_host_req_ready,
+    output chan_req_t host_ctl_req,
+    input  logic      ctl_host_rsp_valid,
+    input  chan_rsp_t ctl_host_rsp
+);
+
+  localparam int Ranks = RANKS_PER_CHANNEL;
+
+  typedef enum logic [2:0] {
+    SRC_NONE   = 3'd0,
+    SRC_CTL    = 3'd1,  // reset rank, register access, abort tenant
+    SRC_ABORT  = 3'd2,  // abort slot
+    SRC_STATUS = 3'd3,
+    SRC_READ   = 3'd4,  // chunk read
+    SRC_PKT    = 3'd5   // instruction packet
+  } source_e;
+
+  // CHANNEL QUEUE
+  logic queue_out_valid;
+  host_entry_t queue_out_entry;
+  logic queue_pop;
+  logic [CP_QUEUE_COUNT_W-1:0] queue_count;
+  logic [NUM_TENANTS-1:0][CP_QUEUE_COUNT_W-1:0] queue_tenant_q;
+
+  // PER RANK
+  logic [Ranks-1:0] present;
+  logic [Ranks-1:0] pack_entry_valid;
+  logic [Ranks-1:0] pack_entry_ready;
+  logic [Ranks-1:0] pack_open_valid;
+  logic [Ranks-1:0][RSLOT_W-1:0] pack_open_slot;
+  slot_tag_t [Ranks-1:0] pack_open_tag;
+  logic [Ranks-1:0] pack_pkt_valid;
+  packet_t [Ranks-1:0] pack_pkt;
+  // verilator lint_off UNUSEDSIGNAL
+  // Observed by the bound checker only.
+  logic [Ranks-1:0] pack_open_q;
+  slot_state_e [Ranks-1:0][RANK_SLOTS-1:0] slots_state_q;
+  logic [Ranks-1:0][CP_RD_COUNT_W-1:0] read_inflight_q;
+  logic [CP_PLACE_W-1:0] read_place_q;
+  logic read_overflow;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [Ranks-1:0] slots_rsp_keep;
+  logic [Ranks-1:0] slots_rd_valid;
+  logic [Ranks-1:0][RSLOT_W-1:0] slots_rd_slot;
+  logic [Ranks-1:0][CHUNK_W-1:0] slots_rd_chunk;
+  logic [Ranks-1:0] slots_abort_valid;
+  logic [Ranks-1:0][RSLOT_W-1:0] slots_abort_slot;
+  logic [Ranks-1:0][TENANT_W-1:0] slots_abort_tenant;
+  logic [Ranks-1:0] slots_free_valid;
+  logic [Ranks-1:0][RSLOT_W-1:0] slots_free_slot;
+  logic [Ranks-1:0][TENANT_W-1:0] slots_free_tenant;
+  logic [Ranks-1:0] slots_timeout_valid;
+  host_abort_report_t [Ranks-1:0] slots_timeout;
+  logic [Ranks-1:0] slots_busy;
+  logic [Ranks-1:0][NUM_TENANTS-1:0] slots_tenant_open;
+  logic [NUM_TENANTS-1:0] tenant_quiet;
+
+  logic [Ranks-1:0] poll_status_good;
+  logic [Ranks-1:0] poll_drain;
+  logic [Ranks-1:0] poll_link_up_q;
+  logic [Ranks-1:0] poll_link_restart;
+  logic [Ranks-1:0] poll_link_done;
+  logic [Ranks-1:0] poll_ctl_valid;
+  pkt_hdr_t [Ranks-1:0] poll_ctl_hdr;
+  logic [Ranks-1:0] poll_status_valid;
+  logic [Ranks-1:0] poll_tenant_fence_valid;
+  logic [Ranks-1:0][TENANT_W-1:0] poll_tenant_fence_tenant;
+  logic [Ranks-1:0][NUM_TENANTS-1:0] poll_tenant_idle;
+  logic [Ranks-1:0] poll_credit_valid;
+  logic [Ranks-1:0][TENANT_W-1:0] poll_credit_tenant;
+  logic [Ranks-1:0][CREDIT_W-1:0] poll_credit_count;
+  logic [Ranks-1:0] poll_rreg_done;
+  logic [Ranks-1:0][REG_DATA_W-1:0] poll_rreg_rdata;
+
+  // RESPONSES
+  logic [Ranks-1:0] read_rsp_seen;
+  logic [Ranks-1:0] read_status_valid;
+  logic [Ranks-1:0] read_chunk_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The rank bit of the response stage is decoded inside the read unit.
+  chan_rsp_t read_rsp_q;
+  // verilator lint_on UNUSEDSIGNAL
+  status_t read_status;
+  logic [Ranks-1:0] read_room;
+  logic [Ranks-1:0] read_lost;
+  logic read_place;
+
+  // REQUEST SELECT
+  source_e [Ranks-1:0] rank_source;
+  logic [Ranks-1:0] prefer_read_q;
+  logic [Ranks-1:0] rank_req;
+  logic [Ranks-1:0] rank_grant;
+  logic rank_idx;
+  logic rank_valid;
+  logic req_load;
+  chan_req_t req_next;
+  logic [Ranks-1:0] take_ctl;
+  logic [Ranks-1:0] take_abort;
+  logic [Ranks-1:0] take_status;
+  logic [Ranks-1:0] take_read;
+  logic [Ranks-1:0] take_pkt;
+  logic [Ranks-1:0] send_last_valid;
+
+  // ABORT
+  logic abort_pend_q;
+  abort_tag_t abort_tag_q;
+  logic [Ranks-1:0] abort_ranks_q;
+  logic [CP_QUEUE_COUNT_W-1:0] abort_wait_q;
+  logic abort_apply;
+  logic [Ranks-1:0] abort_take;
+
+  // RANK REGISTERS
+  logic [Ranks-1:0] rreg_start;
+  logic rreg_absent_done_q;
+
+  // REPORTS
+  logic [Ranks-1:0] credit_grant;
+  logic credit_idx;
+  logic credit_any;
+  logic [Ranks-1:0] free_grant;
+  logic free_idx;
+  logic free_any;
+  logic [Ranks-1:0] timeout_grant;
+  logic timeout_idx;
+  logic timeout_any;
+  logic timeout_load;
+
+  logic [31:0] now_q;
+  logic [NUM_TENANTS-1:0] regs_teardown;
+
+  assign present[0] = regs_cfg.channel_mask[CHANNEL];
+  assign present[1] = regs_cfg.channel_mask[CHANNEL] && regs_cfg.second_rank_mask[CHANNEL];
+
+  // CHANNEL QUEUE
+  cnmp_fifo_flop #(
+      .WIDTH($bits(host_entry_t)),
+      .DEPTH(CP_QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sp_cp_valid),
+      .in_ready (cp_sp_ready),
+      .in_data  (sp_cp_entry),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out_entry),
+      .out_count(queue_count)
+  );
+
+  // The head waits only for its own rank's packet queue, never for an open packet.
+  assign queue_pop = queue_out_valid && pack_entry_ready[queue_out_entry.rank];
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      pack_entry_valid[r] = queue_pop && queue_out_entry.rank == 1'(r);
+    end
+  end
+
+  // Entries per tenant in the queue, for the teardown order.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_tenant_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        queue_tenant_q[t] <= queue_tenant_q[t]
+            + CP_QUEUE_COUNT_W'(sp_cp_valid && cp_sp_ready && sp_cp_entry.tenant == TENANT_W'(t))
+            - CP_QUEUE_COUNT_W'(queue_pop && queue_out_entry.tenant == TENANT_W'(t));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_quiet[t] = queue_tenant_q[t] == '0 && !slots_tenant_open[0][t]
+          && !slots_tenant_open[1][t];
+    end
+  end
+
+  // TIME
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // RESPONSES
+  cnmp_host_cp_read #(
+      .CHANNEL(CHANNEL)
+  ) u_read (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_host_rsp_valid(ctl_host_rsp_valid),
+      .ctl_host_rsp      (ctl_host_rsp),
+      .poll_drain        (poll_drain),
+      .read_rsp_seen     (read_rsp_seen),
+      .read_status_valid (read_status_valid),
+      .read_chunk_valid  (read_chunk_valid),
+      .read_rsp_q        (read_rsp_q),
+      .slots_rsp_keep    (slots_rsp_keep),
+      .issue_valid       (|(take_status | take_read)),
+      .issue_rank        (rank_idx),
+      .issue_chunk       (|take_read),
+      .read_room         (read_room),
+      .read_lost         (read_lost),
+      .read_place        (read_place),
+      .read_inflight_q   (read_inflight_q),
+      .read_place_q      (read_place_q),
+      .read_overflow     (read_overflow),
+      .cp_mg_chunk_valid (cp_mg_chunk_valid),
+      .cp_mg_chunk       (cp_mg_chunk),
+      .mg_cp_chunk_ready (mg_cp_chunk_ready)
+  );
+
+  assign read_status = status_t'(read_rsp_q.payload);
+
+  // RANKS
+  for (genvar r = 0; r < Ranks; r++) begin : g_rank
+    cnmp_host_cp_pack u_pack (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_entry_valid  (pack_entry_valid[r]),
+        .in_entry        (queue_out_entry),
+        .pack_entry_ready(pack_entry_ready[r]),
+        .pack_open_valid (pack_open_valid[r]),
+        .pack_open_slot  (pack_open_slot[r]),
+        .pack_open_tag   (pack_open_tag[r]),
+        .pack_pkt_valid  (pack_pkt_valid[r]),
+        .pack_pkt        (pack_pkt[r]),
+        .pack_pkt_take   (take_pkt[r]),
+        .pack_open_q     (pack_open_q[r])
+    );
+
+    cnmp_host_cp_slots #(
+        .CHANNEL(CHANNEL),
+        .RANK   (r)
+    ) u_slots (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .regs_timeout       (regs_cfg.timeout),
+        .regs_tables        (regs_tables),
+        .now                (now_q),
+        .pack_open_valid    (pack_open_valid[r]),
+        .pack_open_slot     (pack_open_slot[r]),
+        .pack_open_tag      (pack_open_tag[r]),
+        .send_last_valid    (send_last_valid[r]),
+        .send_last_slot     (pack_pkt[r].hdr.rank_slot),
+        .abort_apply_valid  (abort_apply && abort_ranks_q[r]),
+        .abort_apply_tag    (abort_tag_q),
+        .link_restart       (poll_link_restart[r]),
+        .link_done          (poll_link_done[r]),
+        .tenant_fence_valid (poll_tenant_fence_valid[r]),
+        .tenant_fence_tenant(poll_tenant_fence_tenant[r]),
+        .status_issue       (take_status[r]),
+        .status_valid       (poll_status_good[r]),
+        .status_complete    (read_status.slot_complete),
+        .status_free        (read_status.slot_free),
+        .rsp_valid          (read_chunk_valid[r]),
+        .rsp_empty          (read_rsp_q.hdr.rsp_type != RSP_CHUNK),
+        .rsp_slot           (read_rsp_q.hdr.rank_slot),
+        .rsp_chunk          (read_rsp_q.hdr.chunk),
+        .slots_rsp_keep     (slots_rsp_keep[r]),
+        .slots_rd_valid     (slots_rd_valid[r]),
+        .slots_rd_slot      (slots_rd_slot[r]),
+        .slots_rd_chunk     (slots_rd_chunk[r]),
+        .slots_rd_take      (take_read[r]),
+        .slots_abort_valid  (slots_abort_valid[r]),
+        .slots_abort_slot   (slots_abort_slot[r]),
+        .slots_abort_tenant (slots_abort_tenant[r]),
+        .slots_abort_take   (take_abort[r]),
+        .slots_free_valid   (slots_free_valid[r]),
+        .slots_free_slot    (slots_free_slot[r]),
+        .slots_free_tenant  (slots_free_tenant[r]),
+        .slots_free_take    (free_grant[r]),
+        .slots_timeout_valid(slots_timeout_valid[r]),
+        .slots_timeout      (slots_timeout[r]),
+        .slots_timeout_take (timeout_load && timeout_grant[r]),
+        .slots_state_q      (slots_state_q[r]),
+        .slots_busy         (slots_busy[r]),
+        .slots_tenant_open  (slots_tenant_open[r])
+    );
+
+    cnmp_host_cp_poll u_poll (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .present                 (present[r]),
+        .regs_poll_interval      (regs_cfg.poll_interval),
+        .regs_teardown           (regs_teardown),
+        .slots_busy              (slots_busy[r]),
+        .tenant_quiet            (tenant_quiet),
+        .send_instr_valid        (take_pkt[r]),
+        .send_instr_tenant       (pack_pkt[r].hdr.tenant),
+        .rsp_seen                (read_rsp_seen[r]),
+        .read_lost               (read_lost[r]),
+        .status_valid            (read_status_valid[r]),
+        .status                  (read_status),
+        .poll_status_good        (poll_status_good[r]),
+        .poll_drain              (poll_drain[r]),
+        .poll_link_up_q          (poll_link_up_q[r]),
+        .poll_link_restart       (poll_link_restart[r]),
+        .poll_link_done          (poll_link_done[r]),
+        .poll_ctl_valid          (poll_ctl_valid[r]),
+        .poll_ctl_hdr            (poll_ctl_hdr[r]),
+        .poll_ctl_take           (take_ctl[r]),
+        .poll_status_valid       (poll_status_valid[r]),
+        .poll_status_take        (take_status[r]),
+        .poll_tenant_fence_valid (poll_tenant_fence_valid[r]),
+        .poll_tenant_fence_tenant(poll_tenant_fence_tenant[r]),
+        .poll_tenant_idle        (poll_tenant_idle[r]),
+        .poll_credit_valid       (poll_credit_valid[r]),
+        .poll_credit_tenant      (poll_credit_tenant[r]),
+        .poll_credit_count       (poll_credit_count[r]),
+        .poll_credit_take        (credit_grant[r]),
+        .rreg_start              (rreg_start[r]),
+        .rreg_write              (regs_cp_rreg_write),
+        .rreg_addr               (regs_cp_rreg_addr),
+        .rreg_wdata              (regs_cp_rreg_wdata),
+        .poll_rreg_done          (poll_rreg_done[r]),
+        .poll_rreg_rdata         (poll_rreg_rdata[r])
+    );
+
+    // Stream order of one rank: control, abort slot, status, then reads and packets in turn.
+    always_comb begin
+      logic read_ok;
+      logic pkt_ok;
+      read_ok = poll_link_up_q[r] && slots_rd_valid[r] && read_room[r] && read_place;
+      pkt_ok = poll_link_up_q[r] && pack_pkt_valid[r];
+      rank_source[r] = SRC_NONE;
+      if (poll_ctl_valid[r]) begin
+        rank_source[r] = SRC_CTL;
+      end else if (poll_link_up_q[r] && slots_abort_valid[r]) begin
+        rank_source[r] = SRC_ABORT;
+      end else if (poll_status_valid[r] && read_room[r]) begin
+        rank_source[r] = SRC_STATUS;
+      end else if (read_ok && (!pkt_ok || prefer_read_q[r])) begin
+        rank_source[r] = SRC_READ;
+      end else if (pkt_ok) begin
+        rank_source[r] = SRC_PKT;
+      end
+    end
+
+    assign rank_req[r] = rank_source[r] != SRC_NONE;
+    assign take_ctl[r] = req_load && rank_grant[r] && rank_source[r] == SRC_CTL;
+    assign take_abort[r] = req_load && rank_grant[r] && rank_source[r] == SRC_ABORT;
+    assign take_status[r] = req_load && rank_grant[r] && rank_source[r] == SRC_STATUS;
+    assign take_read[r] = req_load && rank_grant[r] && rank_source[r] == SRC_READ;
+    assign take_pkt[r] = req_load && rank_grant[r] && rank_source[r] == SRC_PKT;
+    assign send_last_valid[r] = take_pkt[r] && pack_pkt[r].hdr.last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prefer_read_q[r] <= 1'b0;
+      end else if (take_read[r]) begin
+        prefer_read_q[r] <= 1'b0;
+      end else if (take_pkt[r]) begin
+        prefer_read_q[r] <= 1'b1;
+      end
+    end
+
+    assign rreg_start[r] = regs_cp_rreg_valid && regs_cp_rreg_dest == DEST_W'(2 * CHANNEL + r)
+        && present[r];
+  end
+
+  // RANK ARBITRATION
+  cnmp_arb_rr #(
+      .N(Ranks)
+  ) u_rank_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (rank_req),
+      .in_advance   (req_load),
+      .out_grant    (rank_grant),
+      .out_grant_idx(rank_idx),
+      .out_valid    (rank_valid)
+  );
+
+  always_comb begin
+    req_next = '0;
+    req_next.rank = rank_idx;
+    case (rank_source[rank_idx])
+      SRC_CTL: begin
+        req_next.write = 1'b1;
+        req_next.hdr   = poll_ctl_hdr[rank_idx];
+      end
+      SRC_ABORT: begin
+        req_next.write = 1'b1;
+        req_next.hdr.pkt_type = PKT_ABORT_SLOT;
+        req_next.hdr.tenant = slots_abort_tenant[rank_idx];
+        req_next.hdr.rank_slot = slots_abort_slot[rank_idx];
+      end
+      SRC_STATUS: begin
+        req_next.rd_req.kind = RD_STATUS;
+      end
+      SRC_READ: begin
+        req_next.rd_req.kind = RD_CHUNK;
+        req_next.rd_req.rank_slot = slots_rd_slot[rank_idx];
+        req_next.rd_req.chunk = slots_rd_chunk[rank_idx];
+      end
+      SRC_PKT: begin
+        req_next.write = 1'b1;
+        req_next.hdr = pack_pkt[rank_idx].hdr;
+        req_next.payload = pack_pkt[rank_idx].payload;
+      end
+      default: req_next.write = 1'b0;
+    endcase
+  end
+
+  // REQUEST REGISTER
+  assign req_load = !host_ctl_req_valid || ctl_host_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_ctl_req_valid <= 1'b0;
+    end else if (req_load) begin
+      host_ctl_req_valid <= rank_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load && rank_valid) begin
+      host_ctl_req <= req_next;
+    end
+  end
+
+  // ABORT
+  // The fence waits until every entry queued before the abort has reached the slot table.
+  assign abort_apply = abort_pend_q && abort_wait_q == '0;
+  assign abort_take  = mg_cp_abort.sources[2*CHANNEL+:Ranks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_pend_q <= 1'b0;
+      abort_wait_q <= '0;
+      cp_mg_abort_ack <= 1'b0;
+    end else begin
+      cp_mg_abort_ack <= abort_apply;
+      if (mg_cp_abort_valid && abort_take != '0) begin
+        abort_pend_q <= 1'b1;
+        abort_wait_q <= queue_count - CP_QUEUE_COUNT_W'(queue_pop);
+      end else if (abort_apply) begin
+        abort_pend_q <= 1'b0;
+      end else if (abort_pend_q && queue_pop) begin
+        abort_wait_q <= abort_wait_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mg_cp_abort_valid && abort_take != '0) begin
+      abort_tag_q <= '{
+          tenant: mg_cp_abort.tenant,
+          merge_slot: mg_cp_abort.merge_slot,
+          gen: mg_cp_abort.gen
+      };
+      abort_ranks_q <= abort_take;
+    end
+  end
+
+  // RANK REGISTER DONE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rreg_absent_done_q <= 1'b0;
+    end else begin
+      rreg_absent_done_q <= regs_cp_rreg_valid && regs_cp_rreg_dest[DEST_W-1:1] == 4'(CHANNEL)
+          && !present[regs_cp_rreg_dest[0]];
+    end
+  end
+
+  assign cp_regs_rreg_done = |poll_rreg_done || rreg_absent_done_q;
+  assign cp_regs_rreg_rdata = poll_rreg_done[1] ? poll_rreg_rdata[1] :
+      poll_rreg_done[0] ? poll_rreg_rdata[0] : '0;
+
+  // CREDIT RETURNS
+  cnmp_arb_rr #(
+      .N(Ranks)
+  ) u_credit_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (poll_credit_valid),
+      .in_advance   (1'b1),
+      .out_grant    (credit_grant),
+      .out_grant_idx(credit_idx),
+      .out_valid    (credit_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_sp_credit_valid <= 1'b0;
+    end else begin
+      cp_sp_credit_valid <= credit_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (credit_any) begin
+      cp_sp_credit_rank   <= credit_idx;
+      cp_sp_credit_tenant <= poll_credit_tenant[credit_idx];
+      cp_sp_credit_count  <= poll_credit_count[credit_idx];
+    end
+  end
+
+  // SLOT FREE REPORTS
+  cnmp_arb_rr #(
+      .N(Ranks)
+  ) u_free_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (slots_free_valid),
+      .in_advance   (1'b1),
+      .out_grant    (free_grant),
+      .out_grant_idx(free_idx),
+      .out_valid    (free_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_sp_slot_free_valid <= 1'b0;
+    end else begin
+      cp_sp_slot_free_valid <= free_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_any) begin
+      cp_sp_slot_free_rank   <= free_idx;
+      cp_sp_slot_free_slot   <= slots_free_slot[free_idx];
+      cp_sp_slot_free_tenant <= slots_free_tenant[free_idx];
+    end
+  end
+
+  // TIMEOUT REPORTS
+  assign timeout_load = !cp_mg_timeout_valid || mg_cp_timeout_ready;
+
+  cnmp_arb_rr #(
+      .N(Ranks)
+  ) u_timeout_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (slots_timeout_valid),
+      .in_advance   (timeout_load),
+      .out_grant    (timeout_grant),
+      .out_grant_idx(timeout_idx),
+      .out_valid    (timeout_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_mg_timeout_valid <= 1'b0;
+    end else if (timeout_load) begin
+      cp_mg_timeout_valid <= timeout_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (timeout_load && timeout_any) begin
+      cp_mg_timeout <= slots_timeout[timeout_idx];
+    end
+  end
+
+  // LINK AND TEARDOWN
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      regs_teardown[t] = regs_tenant_cfg[t].teardown;
+    end
+  end
+
+  assign cp_sp_link_up   = poll_link_up_q;
+  assign cp_regs_link_up = poll_link_up_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      cp_regs_tenant_idle[t] = regs_teardown[t]
+          && (poll_tenant_idle[0][t] || !present[0]) && (poll_tenant_idle[1][t] || !present[1]);
+    end
+  end
+
+  // DETERMINISTIC TERMS
+  assign cp_mg_terms = '0;
+
+endmodule
