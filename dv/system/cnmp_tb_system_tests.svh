@@ -1,0 +1,395 @@
+  // MEMORY LAYOUT
+  localparam longint unsigned SQ_REGION = 64'h0000_0001_0000_0000;
+  localparam longint unsigned CQ_REGION = 64'h0000_0001_1000_0000;
+  localparam longint unsigned HEAP_REGION = 64'h0000_0002_0000_0000;
+  localparam fp32_t FILL = 32'hDEAD_BEEF;  // output lines before the design writes them
+  localparam int SQ_LOG2_USED = 6;
+  localparam int CQ_LOG2_USED = 6;
+
+  longint unsigned heap_next = HEAP_REGION;
+  int unsigned table_bases[NUM_DEST];  // next free burst address per rank
+  int unsigned pattern_next;
+  int unsigned populated[$];  // destinations with a rank engine
+  logic [31:0] sq_tail[NUM_TENANTS];
+
+  // REGISTER ACCESS
+  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    u_apb.write(addr, data);
+    if (u_apb.last_error) tb_fail($sformatf("apb write %h: pslverr", addr));
+    model.apb_write(addr, data);
+  endtask
+
+  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+    u_apb.read(addr, data);
+    if (u_apb.last_error) tb_fail($sformatf("apb read %h: pslverr", addr));
+  endtask
+
+  task automatic reg_expect(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] expected, string what);
+    logic [APB_DATA_W-1:0] seen;
+    reg_read(addr, seen);
+    if (seen !== expected) tb_fail($sformatf("%s (apb %h): expected %0d, seen %0d", what, addr, expected, seen));
+  endtask
+
+  // Waits for a field to reach a value, or fails after limit cycles.
+  task automatic reg_poll(logic [APB_ADDR_W-1:0] addr, logic [31:0] mask, logic [31:0] value, int unsigned limit,
+                          string what);
+    logic [31:0] seen;
+    longint unsigned start = cycle;
+    do begin
+      reg_read(addr, seen);
+      if ((seen & mask) == value) return;
+      repeat (8) @(posedge clk);
+    end while (cycle - start < limit);
+    tb_fail($sformatf("%s: apb %h reads %h after %0d cycles, waiting for %h under mask %h", what, addr, seen,
+                      limit, value, mask));
+  endtask
+
+  // Rank registers go through the host's indirect access, so the host path is covered too.
+  task automatic rank_reg_write(int unsigned dest, logic [15:0] addr, logic [31:0] data);
+    reg_write(16'h0020, 32'(addr));
+    reg_write(16'h0024, data);
+    reg_write(16'h001C, 32'(dest) | 32'h0000_0300);
+    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register write %h", dest, addr));
+  endtask
+
+  task automatic rank_reg_check(int unsigned dest, logic [15:0] addr);
+    logic [31:0] seen;
+    reg_write(16'h0020, 32'(addr));
+    reg_write(16'h001C, 32'(dest) | 32'h0000_0200);
+    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register read %h", dest, addr));
+    reg_read(16'h0028, seen);
+    if (seen !== model.rank_reg_rdata)
+      tb_fail($sformatf("rank %0d register %h read through RANK_REG_RDATA: expected %h, seen %h", dest, addr,
+                        model.rank_reg_rdata, seen));
+  endtask
+
+  // BRING-UP
+  task automatic bring_up(logic [NUM_CHANNELS-1:0] channels, logic [NUM_CHANNELS-1:0] second);
+    populated.delete();
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (channels[c]) populated.push_back(2 * c);
+      if (channels[c] && second[c]) populated.push_back(2 * c + 1);
+    end
+    foreach (table_bases[d]) table_bases[d] = 0;
+    foreach (sq_tail[t]) sq_tail[t] = 0;
+    pattern_next = 0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (8) @(posedge clk);
+
+    reg_write(16'h0018, {8'd0, second, channels});
+    reg_write(16'h0000, 32'h1);
+    reg_poll(16'h0004, 32'h2, 32'h2, 20000, "link up on every populated rank");
+    foreach (populated[i]) begin
+      rank_reg_write(populated[i], 16'h0000, populated[i]);
+      rank_reg_check(populated[i], 16'h0000);
+    end
+  endtask
+
+  task automatic setup_tenant(int unsigned tenant, int unsigned weight = 1, int unsigned rank_quota = 8,
+                              int unsigned mbx_depth = 16, int unsigned merge_quota = 64);
+    logic [15:0] base = 16'(16'h1000 + 16'h100 * tenant);
+    foreach (populated[i])
+      rank_reg_write(populated[i], 16'(16'h0100 + 4 * tenant),
+                     {8'(mbx_depth), 1'b0, 7'(16 * tenant), 2'b0, 6'(rank_quota), 4'b0, 4'(weight)});
+    reg_write(base + 16'h08, merge_quota);
+    reg_write(base + 16'h0C, rank_quota);
+    reg_write(base + 16'h10, mbx_depth);
+    reg_write(base + 16'h14, {7'd0, 9'd64, 7'd0, 9'(64 * tenant)});
+    reg_write(base + 16'h18, 16);
+    reg_write(base + 16'h20, 32'(SQ_REGION + 64'h10000 * tenant));
+    reg_write(base + 16'h24, 32'((SQ_REGION + 64'h10000 * tenant) >> 32));
+    reg_write(base + 16'h28, SQ_LOG2_USED);
+    reg_write(base + 16'h40, 32'(CQ_REGION + 64'h10000 * tenant));
+    reg_write(base + 16'h44, 32'((CQ_REGION + 64'h10000 * tenant) >> 32));
+    reg_write(base + 16'h48, CQ_LOG2_USED);
+    reg_write(base, {24'd0, 4'(weight), 3'd0, 1'b1});
+  endtask
+
+  // TABLES AND ROWS
+  function automatic int unsigned row_bytes_of(fmt_e fmt, int unsigned dim);
+    case (fmt)
+      FMT_FP32: return 4 * dim;
+      FMT_FP16, FMT_BF16: return 2 * dim;
+      FMT_INT8: return dim + 8;
+      default: return dim / 2 + 4;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] random_fp32();
+    return {1'($urandom), 8'($urandom_range(134, 118)), 23'($urandom)};
+  endfunction
+
+  function automatic logic [15:0] random_fp16();
+    return {1'($urandom), 5'($urandom_range(18, 11)), 10'($urandom)};
+  endfunction
+
+  function automatic byte_vec_t random_row(fmt_e fmt, int unsigned dim, int unsigned row_bytes);
+    byte_vec_t row = new[row_bytes];
+    foreach (row[i]) row[i] = 8'($urandom);
+    for (int e = 0; e < dim; e++) begin
+      logic [31:0] value;
+      case (fmt)
+        FMT_FP32: begin
+          value = random_fp32();
+          for (int k = 0; k < 4; k++) row[4*e+k] = value[8*k+:8];
+        end
+        FMT_FP16: begin
+          value = 32'(random_fp16());
+          for (int k = 0; k < 2; k++) row[2*e+k] = value[8*k+:8];
+        end
+        FMT_BF16: begin
+          value = random_fp32();
+          for (int k = 0; k < 2; k++) row[2*e+k] = value[16+8*k+:8];
+        end
+        default: ;
+      endcase
+    end
+    if (fmt == FMT_INT8) begin
+      logic [31:0] scale = {1'b0, 8'($urandom_range(122, 116)), 23'($urandom)};
+      logic [31:0] bias = random_fp32();
+      for (int k = 0; k < 4; k++) begin
+        row[row_bytes-8+k] = scale[8*k+:8];
+        row[row_bytes-4+k] = bias[8*k+:8];
+      end
+    end
+    if (fmt == FMT_INT4) begin
+      logic [15:0] scale = {1'b0, 5'($urandom_range(13, 9)), 10'($urandom)};
+      logic [15:0] bias = random_fp16();
+      for (int k = 0; k < 2; k++) begin
+        row[row_bytes-4+k] = scale[8*k+:8];
+        row[row_bytes-2+k] = bias[8*k+:8];
+      end
+    end
+    return row;
+  endfunction
+
+  // A table spread over the given ranks, one pattern entry per rank, rows_per_rank rows each.
+  task automatic add_table(int unsigned table_id, int unsigned owner, fmt_e fmt, int unsigned dim,
+                           int unsigned dests[$], int unsigned rows_per_rank);
+    int unsigned row_bursts = (row_bytes_of(fmt, dim) + 63) / 64;
+    int unsigned k = $clog2(dests.size());
+    int unsigned base = pattern_next;
+    if ((1 << k) != dests.size()) tb_fail($sformatf("table %0d: %0d ranks is not a power of two", table_id, dests.size()));
+    pattern_next += 1 << k;
+
+    foreach (dests[i]) begin
+      int unsigned d = dests[i];
+      rank_reg_write(d, 16'(16'h1000 + 16 * table_id),
+                     {3'b0, 5'(row_bursts), 3'b0, 9'(dim), 4'(fmt), 4'(owner), 3'b0, 1'b1});
+      rank_reg_write(d, 16'(16'h1004 + 16 * table_id), table_bases[d]);
+      rank_reg_write(d, 16'(16'h1008 + 16 * table_id), rows_per_rank);
+      table_bases[d] += rows_per_rank * row_bursts + 64;
+      reg_write(16'(16'h0400 + 4 * (base + i)), {7'd0, 9'd1, 8'd0, 2'd0, 1'(d % 2), 4'(d / 2), 1'b1});
+    end
+    reg_write(16'(16'h0800 + 8 * table_id), {7'd0, 9'(dim), 4'd0, 4'(fmt), 4'(owner), 3'd0, 1'b1});
+    reg_write(16'(16'h0804 + 8 * table_id), {20'd0, 4'(k), 8'(base)});
+
+    // Rows go into the model image and, coded, into the device store of the rank
+    foreach (dests[i]) begin
+      int unsigned d = dests[i];
+      cnmp_tb_beat_store store = dram_store(d);
+      for (int unsigned row = 0; row < rows_per_rank; row++) begin
+        model.ranks[d].write_row(table_id, row, random_row(fmt, dim, 64 * row_bursts));
+        for (int b = 0; b < row_bursts; b++) begin
+          int unsigned addr = model.ranks[d].burst_address(table_id, row, b);
+          store.write_line(addr, model.ranks[d].dram.read_burst(addr));
+        end
+      end
+    end
+  endtask
+
+  // DESCRIPTORS
+  function automatic longint unsigned heap_alloc(longint unsigned bytes);
+    longint unsigned addr = heap_next;
+    heap_next += (bytes + 127) & ~64'h3F;
+    return addr;
+  endfunction
+
+  // Lays out one descriptor in host memory and returns it; indices come from the caller.
+  function automatic desc_t build_desc(op_e op, fmt_e fmt, bit det, int unsigned table_id, int unsigned dim,
+                                       logic [15:0] tag, int unsigned lengths[$], logic [31:0] indices[$]);
+    desc_t desc = '0;
+    longint unsigned offset = 0;
+    desc.op = op;
+    desc.fmt = fmt;
+    desc.det = det;
+    desc.table_id = TABLE_W'(table_id);
+    desc.dim = 16'(dim);
+    desc.tag = tag;
+    desc.bags = lengths.size();
+    desc.idx_ptr = heap_alloc(4 * indices.size() + 4);
+    desc.off_ptr = heap_alloc(4 * lengths.size() + 4);
+    desc.wgt_ptr = heap_alloc(4 * indices.size() + 4);
+    desc.out_ptr = heap_alloc(4 * dim * lengths.size());
+    foreach (indices[i]) begin
+      model.mem.write32(desc.idx_ptr + 4 * i, indices[i]);
+      model.mem.write32(desc.wgt_ptr + 4 * i, random_fp32() & 32'hBFFF_FFFF);
+    end
+    foreach (lengths[b]) begin
+      model.mem.write32(desc.off_ptr + 4 * b, 32'(offset));
+      offset += lengths[b];
+    end
+    model.mem.write32(desc.off_ptr + 4 * lengths.size(), 32'(offset));
+    for (longint unsigned a = 0; a < 4 * dim * lengths.size(); a += 4) model.mem.write32(desc.out_ptr + a, FILL);
+    if (offset != indices.size()) tb_fail($sformatf("desc %h: %0d indices for bags of %0d", tag, indices.size(), offset));
+    return desc;
+  endfunction
+
+  // Puts a descriptor at the ring tail; ring() makes the new tail visible to the design.
+  function automatic void queue_desc(int unsigned tenant, desc_t desc);
+    longint unsigned sq_base = model.tenants[tenant].sq_base;
+    longint unsigned cq_base = model.tenants[tenant].cq_base;
+    int unsigned position = sq_tail[tenant] & ((1 << SQ_LOG2_USED) - 1);
+    model.mem.write_line(sq_base + 64 * position, line_t'(desc));
+    if (sq_tail[tenant] == 0) for (int i = 0; i < (1 << CQ_LOG2_USED); i++) model.mem.write_line(cq_base + 64 * i, '0);
+    sq_tail[tenant]++;
+  endfunction
+
+  task automatic ring(int unsigned tenant);
+    model.doorbell(tenant, sq_tail[tenant]);
+    void'(model.fetch(tenant));
+    u_db.write(16'(16'h1000 * tenant), sq_tail[tenant]);
+  endtask
+
+  // Waits for the phase bit of every expected completion, then checks vectors and entries.
+  task automatic finish_tenant(int unsigned tenant, int unsigned limit);
+    longint unsigned start = cycle;
+    int unsigned bags_written = 0;
+    int unsigned bags_aborted = 0;
+    foreach (model.expected[tenant][i]) begin
+      cnmp_desc_expect e = model.expected[tenant][i];
+      while (model.mem.read_line(e.cpl_addr)[CPL_W-1] !== e.cpl_phase && cycle - start < limit)
+        repeat (16) @(posedge clk);
+      if (model.mem.read_line(e.cpl_addr)[CPL_W-1] !== e.cpl_phase) begin
+        tb_fail($sformatf("tenant %0d desc %0d tag %04h: no completion entry after %0d cycles", tenant,
+                          e.desc_index, e.desc.tag, limit));
+        return;
+      end
+    end
+    foreach (model.expected[tenant][i]) begin
+      cnmp_desc_expect e = model.expected[tenant][i];
+      string msg = model.check_outputs(e, model.mem, FILL);
+      cpl_t want = e.completion();
+      if (msg != "") tb_fail($sformatf("tenant %0d desc %0d tag %04h vectors:\n%s", tenant, e.desc_index,
+                                       e.desc.tag, msg));
+      msg = model.check_completion(e, cpl_t'(model.mem.read_line(e.cpl_addr)));
+      if (msg != "") tb_fail(msg);
+      bags_written += want.bags_written;
+      bags_aborted += want.bags_aborted;
+    end
+
+    // Counters once every entry is posted
+    repeat (64) @(posedge clk);
+    reg_expect(16'(16'h102C + 16'h100 * tenant), model.tenants[tenant].sq_head, "SQ_HEAD");
+    reg_expect(16'(16'h1030 + 16'h100 * tenant), model.tenants[tenant].sq_tail, "SQ_TAIL");
+    reg_expect(16'(16'h1050 + 16'h100 * tenant), model.tenants[tenant].cq_tail, "CQ_TAIL");
+    reg_expect(16'(16'h1070 + 16'h100 * tenant), bags_written, "BAGS_DONE");
+    reg_expect(16'(16'h1074 + 16'h100 * tenant), bags_aborted, "BAGS_ABORTED");
+    $display("tenant %0d: %0d descriptors, %0d bags written, %0d aborted, cycle %0d", tenant,
+             model.expected[tenant].size(), bags_written, bags_aborted, cycle);
+  endtask
+
+  task automatic expect_idle(int unsigned limit);
+    reg_poll(16'h0004, 32'h1, 32'h1, limit, "STATUS idle after the last completion");
+  endtask
+
+  // Indices of a table spread over ranks, each below the rows the ranks hold.
+  function automatic void random_bags(int unsigned bags, int unsigned max_length, int unsigned index_limit,
+                                      ref int unsigned lengths[$], ref logic [31:0] indices[$]);
+    lengths.delete();
+    indices.delete();
+    for (int b = 0; b < bags; b++) begin
+      int unsigned length = $urandom_range(max_length, 1);
+      lengths.push_back(length);
+      for (int i = 0; i < length; i++) indices.push_back($urandom_range(index_limit - 1, 0));
+    end
+  endfunction
+
+  // TESTS
+  task automatic test_sys_smoke();
+    int unsigned lengths[$] = '{3, 1, 5, 8, 2, 4};
+    logic [31:0] indices[$];
+    int unsigned dests[$] = '{0};
+    watchdog_cycles = 200000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0);
+    add_table(3, 0, FMT_BF16, 64, dests, 64);
+    foreach (lengths[b]) for (int i = 0; i < lengths[b]; i++) indices.push_back($urandom_range(63, 0));
+    queue_desc(0, build_desc(OP_WSUM, FMT_BF16, 0, 3, 64, 16'h5A01, lengths, indices));
+    ring(0);
+    finish_tenant(0, 100000);
+    expect_idle(4000);
+  endtask
+
+  task automatic test_sys_example();
+    int unsigned lengths[$];
+    logic [31:0] indices[$];
+    int unsigned dests[$] = '{0, 1};
+    watchdog_cycles = 2000000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0);
+    add_table(7, 0, FMT_BF16, 128, dests, 512);
+    random_bags(1024, 16, 1024, lengths, indices);
+    queue_desc(0, build_desc(OP_WSUM, FMT_BF16, 0, 7, 128, 16'h0007, lengths, indices));
+    ring(0);
+    finish_tenant(0, 1800000);
+    expect_idle(4000);
+  endtask
+
+  task automatic test_sys_formats();
+    int unsigned dests[$] = '{0, 1};
+    fmt_e formats[5] = '{FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4};
+    int unsigned dims[5] = '{32, 48, 128, 256, 16};
+    int unsigned tag = 16'h0F00;
+    watchdog_cycles = 1500000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0);
+    foreach (formats[f]) add_table(10 + f, 0, formats[f], dims[f], dests, 64);
+    foreach (formats[f])
+      for (int op = 0; op < 3; op++)
+        for (int det = 0; det < 2; det++) begin
+          int unsigned lengths[$];
+          logic [31:0] indices[$];
+          random_bags(6, 12, 128, lengths, indices);
+          queue_desc(0, build_desc(op_e'(op), formats[f], det[0], 10 + f, dims[f], 16'(tag++), lengths, indices));
+        end
+    ring(0);
+    finish_tenant(0, 1400000);
+    expect_idle(4000);
+  endtask
+
+  task automatic test_sys_empty_repeat();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned lengths[$] = '{0, 4, 0, 0, 9, 1, 0, 17, 2, 0};
+    int unsigned tag = 16'h0E00;
+    watchdog_cycles = 600000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0);
+    add_table(5, 0, FMT_FP32, 64, dests, 32);
+    for (int op = 0; op < 3; op++)
+      for (int det = 0; det < 2; det++) begin
+        logic [31:0] indices[$];
+        int unsigned all_empty[$] = '{0, 0, 0};
+        foreach (lengths[b]) begin
+          logic [31:0] index = $urandom_range(63, 0);
+          for (int i = 0; i < lengths[b]; i++) indices.push_back(b % 3 == 1 ? index : (i % 2 ? index : index ^ 1));
+        end
+        queue_desc(0, build_desc(op_e'(op), FMT_FP32, det[0], 5, 64, 16'(tag++), lengths, indices));
+        indices.delete();
+        queue_desc(0, build_desc(op_e'(op), FMT_FP32, det[0], 5, 64, 16'(tag++), all_empty, indices));
+      end
+    ring(0);
+    finish_tenant(0, 500000);
+    expect_idle(4000);
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "sys_smoke": test_sys_smoke();
+      "sys_example": test_sys_example();
+      "sys_formats": test_sys_formats();
+      "sys_empty_repeat": test_sys_empty_repeat();
+      default: tb_fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
