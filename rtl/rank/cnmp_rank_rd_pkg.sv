@@ -10,6 +10,8 @@ package cnmp_rank_rd_pkg;
   localparam int ACC_ADDR_W = $clog2(ACC_BANK_DEPTH);  // {slot, word}
   localparam int HALFWORDS_PER_COPY = ACC_WORDS_PER_COPY * HALVES;
   localparam int TERM_POS_W = COPY_W + WORD_W + 1;  // slot ring position in halves
+  localparam int RING_HALVES = ACC_COPIES * HALFWORDS_PER_COPY;
+  localparam int RING_HALVES_W = TERM_POS_W + 1;  // 0 to 64 halves in use
   localparam int DIM16_W = DIM_W - 4;  // dim in halves, 1 to 16
   localparam int JW = 7;  // element half index of a pass, up to 127 for INT4
   localparam int PASS_W = 2;

@@ -52,6 +52,7 @@ module cnmp_rank_reduce
   logic [HALVES-1:0] slots_step_init;
   logic [TERM_POS_W-1:0] slots_step_tail;
   logic [ROW_BURSTS_W-1:0] slots_step_term_bursts;
+  logic [RING_HALVES_W-1:0] slots_step_ring_used;
   logic step_slots_init_valid;
   logic [HALVES-1:0] step_slots_init_halves;
   logic step_slots_term_valid;
@@ -77,6 +78,7 @@ module cnmp_rank_reduce
       .slots_step_init       (slots_step_init),
       .slots_step_tail       (slots_step_tail),
       .slots_step_term_bursts(slots_step_term_bursts),
+      .slots_step_ring_used  (slots_step_ring_used),
       .step_slots_init_valid (step_slots_init_valid),
       .step_slots_init_halves(step_slots_init_halves),
       .step_slots_term_valid (step_slots_term_valid),
@@ -263,6 +265,7 @@ module cnmp_rank_reduce
       .slots_step_init         (slots_step_init),
       .slots_step_tail         (slots_step_tail),
       .slots_step_term_bursts  (slots_step_term_bursts),
+      .slots_step_ring_used    (slots_step_ring_used),
       .step_slots_init_valid   (step_slots_init_valid),
       .step_slots_init_halves  (step_slots_init_halves),
       .step_slots_term_valid   (step_slots_term_valid),

@@ -198,13 +198,31 @@ module cnmp_rank_result_chk
        rd_res_term_avail[pop_check_slot_q] == pop_check_avail_q + 1'b1));
 
   // SLOT FREE
-  a_free_is_chunk_read :
-  assert property (@(posedge clk) disable iff (!rst_n) res_slots_free_valid |-> $past(
-      ctl_rank_pkt_rd_valid, 2
-  ) && $past(
-      ctl_rank_pkt_rd_req.kind, 2
-  ) == RD_CHUNK && $past(
-      ctl_rank_pkt_rd_req.rank_slot, 2
-  ) == res_slots_free_slot);
+  // A slot is freed by a chunk read two cycles earlier, or as an aborted slot that completed.
+  logic [1:0] chunk_rd_q;
+  logic [1:0][RSLOT_W-1:0] chunk_slot_q;
+  logic [RANK_SLOTS-1:0] complete_q;
+  logic free_by_read;
+  logic free_by_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_rd_q   <= '0;
+      chunk_slot_q <= '0;
+      complete_q   <= '0;
+    end else begin
+      chunk_rd_q <= {chunk_rd_q[0], ctl_rank_pkt_rd_valid && ctl_rank_pkt_rd_req.kind == RD_CHUNK};
+      chunk_slot_q <= {chunk_slot_q[0], ctl_rank_pkt_rd_req.rank_slot};
+      complete_q <= rd_res_complete;
+    end
+  end
+
+  assign free_by_read = chunk_rd_q[1] && chunk_slot_q[1] == res_slots_free_slot;
+  assign free_by_abort = slots_state[res_slots_free_slot].active &&
+      slots_state[res_slots_free_slot].aborted && complete_q[res_slots_free_slot];
+
+  a_free_is_chunk_read_or_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_slots_free_valid |-> free_by_read || free_by_abort);
 
 endmodule

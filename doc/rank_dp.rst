@@ -1,0 +1,255 @@
+Rank data path
+==============
+
+The rank data path takes DRAM read data from both subchannels, checks and
+buffers whole bursts, and adds them into the accumulator copies of their bag
+slots. It is two units. ``cnmp_rank_read_return`` owns the 128-entry return
+buffer and decides which filled entry goes next. ``cnmp_rank_reduce`` owns
+the lanes, the accumulators and the per-slot state that the result unit
+reads. Their ports are those of the rank unit interfaces note, with one
+addition on the reduction (see `Deterministic terms`_).
+
+.. code-block:: text
+
+   dram[s] -> rr_ecc[s] -> write port -> return buffer -> rr_release -> reduce
+   ds_rr_rd[s] --^ (issue FIFO)             ^ alloc, free list (ag, sched)
+
+   reduce: rd_step -> dequant -> mul -> add -> write-back buffer -> acc banks
+              ^ rd_slots (init bits, counts, term ring)     result read port ^
+
+Read return
+-----------
+
+Each subchannel has its own ``cnmp_rank_rr_ecc``. The eight beats of a cycle
+are registered, decoded by eight ``cnmp_hsiao_dec`` and registered again. The
+first half of a burst waits in a staging register, and when the second half
+is decoded the whole burst moves into a one-burst register with the entry
+index popped from a 24-deep FIFO of issued RDs. Read data comes back in RD
+order, so the FIFO head always names the burst. Bit 39 of a beat is dropped
+at the input register.
+
+Both subchannel registers share the single write port of the return buffer
+(``cnmp_ram_1r1w``, 128 x 512). Subchannel 0 wins a tie. A subchannel
+completes at most one burst every two cycles, so the loser is written in the
+next cycle and its register is free before its next burst is assembled.
+Nothing stalls the DRAM side.
+
+``cnmp_rank_rr_release`` keeps every entry's ``rb_meta_t`` and its flags in
+flops:
+
+* ``busy`` from allocation to free, ``filled`` from the buffer write (at once
+  for a marker), ``picked`` once handed over.
+* ``ecc_poison`` when a beat was uncorrectable. The burst then leaves with
+  ``poison`` set and, unless the address generator had already poisoned it,
+  cause ``CAUSE_ECC``.
+* ``param_ready`` for INT data bursts, set when the row's parameter burst is
+  written, or at allocation if it was written before.
+* ``det_head`` for the oldest unreleased entry of a deterministic slot.
+
+The free list is the inverse of ``busy``. Its lowest entry is encoded from the
+next-cycle state and registered as ``rr_ag_free_idx``. The write of a
+parameter burst captures scale and bias from bytes 56 to 63 of the burst,
+which are row bytes R-8 to R-1 because R is a multiple of 64. INT8 takes FP32
+scale and bias at bytes 56 and 60. INT4 converts the FP16 values at bytes 60
+and 62 with ``cnmp_fp16_to_fp32``. Scale and bias are stored per entry and
+attached to every burst of the row when it is handed over.
+
+An entry is eligible when it is busy, filled and not picked, an INT data
+burst also has ``param_ready``, and a deterministic one also has
+``det_head``. A 128-way ``cnmp_arb_rr`` picks one per cycle and reads the
+buffer in the same cycle. In the next cycle the data, the metadata and the
+parameters go into a three-deep output FIFO that drives ``rr_rd_*``. A pick
+is made only while the FIFO holds fewer than three bursts counting the one in
+flight, so the FIFO never refuses data and a stalled reduction costs nothing
+but the FIFO depth.
+
+Bookkeeping is done in the handover cycle:
+
+* A data burst or marker frees its own entry.
+* Every burst of an INT row, the parameter burst included, counts one on the
+  parameter entry. When the count reaches ``row_bursts`` the parameter entry
+  is freed. With the own entry this gives up to two frees a cycle, reported on
+  ``rr_sched_rb_free`` one cycle later.
+* Deterministic entries form a linked list per slot (``next`` per entry, tail
+  per slot). Releasing the head passes ``det_head`` to its successor, so one
+  deterministic slot releases at most one burst every two cycles. Other slots
+  are not held back.
+
+Corrected beats are counted per burst at the buffer write and reported with
+the entry's tenant on ``rr_regs_ecc_corr_*``. A burst with an uncorrectable
+beat is reported once on ``rr_regs_ecc_uncorr_*``.
+
+Reduction pipeline
+------------------
+
+A burst is taken into ``cnmp_rank_rd_step`` and issued as one or more steps,
+one a cycle. Each step carries a ``rd_step_t`` record down a shift register
+that moves with the FP units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - pass and destination, init bit lookup, read-after-write gap check,
+       integer lanes extracted
+   * - 1 to 4
+     - ``cnmp_fp_dequant`` on 32 lanes (INT rows), raw burst delayed
+   * - 4
+     - FP16, BF16 or FP32 lanes unpacked (``cnmp_rank_unpack``)
+   * - 5 to 7
+     - ``cnmp_fp32_mul`` by the weight, or by 1.0 for unweighted bags
+   * - 6
+     - accumulator read issued
+   * - 7
+     - read data patched from the write-back buffer and the done stage
+   * - 8 to 10
+     - ``cnmp_fp32_add`` of the term and the accumulator half
+   * - 11
+     - sum pushed into the write-back buffer, slot counts updated
+
+FP16 and BF16 bursts take one step, FP32 one step on the 16 lanes of one
+half, INT8 two and INT4 four. A step whose elements all lie at or past
+``dim`` is not issued, except that a burst with no element at all (a marker,
+a poisoned burst, a parameter-only burst or a burst of an aborted slot) still
+takes one empty step so that it is counted in order with the others.
+Unweighted terms go through the multiplier by 1.0, which returns them
+unchanged and makes every NaN canonical before the first-term write.
+
+Only two conditions stop the pipeline, and both stop all of it. A result
+read in the cycle a step wants its accumulator read holds the step for one
+cycle. A sum that finds the write-back buffer full with no entry of its own
+address holds the pipeline until a bank drains one.
+
+Accumulators
+------------
+
+Each copy is a bank of 256 x 1024 bits at address ``slot*8 + word``, word
+``w`` holding elements ``32w`` to ``32w+31``. We build each bank from two
+``cnmp_ram_1rw`` of 256 x 512 bits with a shared address, so a step writes
+only the halves it covers. This keeps an FP32 burst, which fills one half,
+from needing the other half, and makes the 16-element half the unit of every
+hazard check.
+
+A copy's sum starts from its first term. ``cnmp_rank_rd_slots`` keeps an
+``init`` bit per slot, copy and half (2,048 flops), cleared on
+``slots_rd_open``. A step on a half whose bit is clear adds its term to -0.0,
+which returns the term exactly, and sets the bit at issue. A step whose
+halves are all first issues no accumulator read.
+
+The write-back buffer has eight entries of one word each with a half mask.
+A push to an address that is already in the buffer merges into that entry,
+so each address is in the buffer at most once and forwarding needs no age
+order. Per bank, a result read comes first, then the reduction's read, and
+the buffer drains into a bank that neither uses. Read data of either kind is
+patched, half by half, first from the buffer entry of its address and then
+from the sum in stage 11, which is newer.
+
+Hazards
+-------
+
+The read of stage 6 sees sums that have reached stage 11 one cycle later.
+A step three stages behind another on the same half is covered by a bypass of
+the stage 11 sum into the adder input at stage 8. Two read-modify-writes of
+one half closer than that are kept apart in stage 0: a step that needs a
+read waits while a step with an overlapping half of the same slot, copy and
+word is in stage 1 or 2. Stalls freeze every stage, so these distances hold
+across a stall. A read whose data arrives during a stall is parked in a hold
+register, because a result read may overwrite the RAM output before the step
+moves on.
+
+Slot state and completion
+-------------------------
+
+Per slot the reduction keeps the allocations outstanding (+1 on
+``ag_rd_slot_alloc``, -1 when the last step of a burst or marker is pushed in
+stage 11), an end mark flag set in the same way, the poison flag with its
+first cause, and ``touched`` per copy, set at the issue of a step that writes
+data. ``rd_res_complete`` is the end mark flag with no allocation
+outstanding, while the slot is active. Every sum of the slot is then in the
+write-back buffer or a bank, and every result read issued from the next
+cycle on sees it. The end mark flag is also dropped while the slot is
+inactive, because the open notice reaches the reduction one cycle after
+``slots_state`` shows the new bag, and an old completion must not show for it
+in between.
+
+The data of a poisoned burst is not added, and neither is any burst of a slot
+that is aborted or not active. They are still counted.
+
+Deterministic terms
+-------------------
+
+A deterministic slot uses its 4 KiB as a ring of 64 halves of 16 FP32. Ring
+position ``H`` (0 to 63) is copy ``H[5:4]``, word ``H[3:1]`` and half
+``H[0]`` of the slot, and term ``k`` element ``e`` lies at ``H = (base_k +
+e/16) mod 64``. Terms are packed, each ``dim/16`` halves long, so the ring
+holds ``floor(64 / (dim/16))`` terms (4 at dim 256, 64 at dim 16). The
+reduction counts the halves of terms issued and not yet popped, and the first
+burst of a term waits in stage 0 until the whole term fits. Nothing upstream
+reserves term places yet, so this wait holds the bursts of every slot behind
+it until the result unit pops a term of that slot. It cannot deadlock,
+because every term already in the ring has all its bursts issued.
+
+Bursts of a term arrive in allocation order. The step unit writes them
+without an add at the slot's tail position and moves the tail by ``dim/16``
+after the last allocation of the row, found by counting ``row_bursts``
+allocations. A term that starts on an odd half has passes that straddle two
+words, and those are issued as two single-half steps with the lane halves
+swapped. A poisoned marker stands for a refused row and advances the ring
+like a term (its data is not written). An end-only marker has no term.
+
+``rd_res_term_avail`` counts terms whose last step has been pushed, and
+``res_rd_term_pop`` removes the head. The result unit reads chunk ``c`` of the
+head term with an accumulator read of word ``H[3:1]`` at ``H = head + c``
+and takes copy ``H[5:4]``, half ``H[0]`` of the returned data. The head is
+given on an extra output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``rd_res_term_head``
+     - 32 x 6
+     - rd, res
+     - ring position of the head term of each slot, in 16-element halves
+
+Verification
+------------
+
+The reduction has its own testbench (``dv/unit/rank_reduce``). It drives
+bursts of every format into ``cnmp_rank_reduce`` with random valid gaps and
+allocations that run ahead of the data, acts as the result unit through the
+accumulator read port and the term pop, and compares every element bit for
+bit against a C model (binary32 SSE arithmetic, ``fmaf`` for dequantization,
+canonical NaN) that adds in acceptance order. It checks ``rd_res_complete``
+against the end mark and the allocation count, and the error, cause and
+touched flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Checks
+   * - ``rank_reduce_random``
+     - default and deterministic bags, all formats, poison, stray result reads
+     - values, terms, flags, completion
+   * - ``rank_reduce_hazard``
+     - rows of one word, all in copy 0, offered back to back
+     - read-after-write on one word and one half
+   * - ``rank_reduce_det``
+     - deterministic bags only, three at a time, terms read late
+     - term values, ring positions, waits for ring room
+   * - ``rank_reduce_rate``
+     - BF16 rows of 256 bytes, 1 to 8 rows a bag, every word read once
+     - at least 0.8 bursts per cycle
+   * - ``rank_read_return``
+     - DRAM and address generator stand-ins, ECC errors, three traffic mixes
+     - data, poison, parameters, deterministic order, frees, ECC counts
+
+The rate test measures about 0.88 bursts per cycle. The loss is the result
+reads that meet a step with an accumulator read.

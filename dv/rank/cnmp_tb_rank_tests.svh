@@ -1,0 +1,1124 @@
+  // COMMON STIMULUS
+  function automatic void random_shape(output fmt_e fmt, output int unsigned dim,
+                                       output int unsigned row_bursts);
+    fmt = fmt_e'($urandom_range(0, 4));
+    dim = 16 * $urandom_range(1, 16);
+    row_bursts = min_row_bursts(fmt, dim) + $urandom_range(0, 2);
+    if (row_bursts > 16) row_bursts = 16;
+  endfunction
+
+  function automatic cnmp_tb_bag random_bag(int unsigned tenant, int unsigned table_id, int unsigned max_rows,
+                                            int unsigned weighted_pct = 50, int unsigned det_pct = 25);
+    cnmp_tb_bag bag;
+    bit det = $urandom_range(0, 99) < det_pct;
+    bag = new_bag(tenant, table_id, $urandom_range(0, max_rows), $urandom_range(0, 99) < weighted_pct, det);
+    return bag;
+  endfunction
+
+  // Plain tenants: weight 1, the given quota and depth, mailbox regions and slots packed in order.
+  task automatic plain_tenants(int unsigned count, int unsigned quota, int unsigned depth);
+    for (int t = 0; t < count; t++) set_tenant(t, 1, quota, depth * t, depth, quota * t, quota);
+  endtask
+
+  task automatic open_and_run(int unsigned gap = 0);
+    u_ctl.wait_writes_done();
+    u_ctl.window_open();
+    run_plan(gap);
+  endtask
+
+  // Bags generated on the fly until stop_traffic is set.
+  bit stop_traffic;
+  int unsigned traffic_rows;
+
+  task automatic stream_tenant(int unsigned tenant, int unsigned tables[$], int unsigned rows,
+                               int unsigned row_stride = 1, int unsigned row_range = 0);
+    senders++;
+    fork
+      begin
+        while (!stop_traffic && !ended) begin
+          cnmp_tb_bag bag;
+          bag = new_bag(tenant, tables[$urandom_range(0, tables.size() - 1)], 0);
+          for (int i = 0; i < rows; i++) begin
+            int unsigned range = row_range != 0 ? row_range : model.tables[bag.table_id].rows / row_stride;
+            add_row(bag, LROW_W'(row_stride * $urandom_range(0, range - 1)));
+          end
+          bag.random_split = 0;
+          senders_busy[tenant] = 1;
+          send_bag(bag);
+          senders_busy[tenant] = 0;
+        end
+        senders--;
+      end
+    join_none
+  endtask
+
+  // SMOKE, ONE BAG, FORMATS
+  task automatic test_smoke();
+    watchdog_cycles = 40000;
+    start_rank();
+    set_tenant(0, 1, 2, 0, 8, 0, 2);
+    add_table_auto(1, 0, FMT_FP32, 32, 2, 64);
+    u_ctl.wait_writes_done();
+    for (int i = 0; i < 20; i++) plan_bag(new_bag(0, 1, $urandom_range(1, 8)));
+    open_and_run();
+    final_checks();
+  endtask
+
+  task automatic test_one_bag();
+    watchdog_cycles = 20000;
+    start_rank();
+    set_tenant(0, 1, 2, 0, 8, 0, 2);
+    add_table_auto(3, 0, FMT_FP32, 64, 4, 32);
+    u_ctl.wait_writes_done();
+    plan_bag(new_bag(0, 3, 6));
+    open_and_run();
+    final_checks();
+  endtask
+
+  task automatic test_formats();
+    int unsigned owner[$];
+    watchdog_cycles = 150000;
+    start_rank();
+    plain_tenants(4, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 16, 1, 200);
+    add_table_auto(2, 1, FMT_FP32, 256, 16, 100);
+    add_table_auto(3, 2, FMT_FP16, 128, 4, 200);
+    add_table_auto(4, 3, FMT_FP16, 48, 2, 200);
+    add_table_auto(5, 0, FMT_BF16, 256, 8, 200);
+    add_table_auto(6, 1, FMT_BF16, 16, 1, 200);
+    add_table_auto(7, 2, FMT_INT8, 240, 4, 200);
+    add_table_auto(8, 3, FMT_INT8, 32, 1, 200);
+    add_table_auto(9, 0, FMT_INT4, 256, 3, 200);
+    add_table_auto(10, 1, FMT_INT4, 96, 1, 200);
+    u_ctl.wait_writes_done();
+    for (int n = 1; n <= 10; n++)
+      for (int weighted = 0; weighted < 2; weighted++)
+        for (int det = 0; det < 2; det++)
+          for (int i = 0; i < 3; i++)
+            plan_bag(new_bag(model.tables[n].owner, n, $urandom_range(0, 10), weighted[0], det[0]));
+    u_ctl.window_random(300, 1500, 5, 200);
+    run_plan(4);
+    u_ctl.window_hold_open();
+    final_checks();
+  endtask
+
+  task automatic test_row_sizes();
+    watchdog_cycles = 100000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 16, 1, 300);
+    add_table_auto(2, 1, FMT_BF16, 32, 1, 300);
+    add_table_auto(3, 0, FMT_INT4, 16, 1, 300);
+    add_table_auto(4, 1, FMT_FP32, 256, 16, 100);
+    add_table_auto(5, 0, FMT_INT8, 256, 16, 100);
+    add_table_auto(6, 1, FMT_BF16, 256, 16, 100);
+    add_table_auto(7, 0, FMT_INT4, 64, 16, 100);
+    u_ctl.wait_writes_done();
+    for (int n = 1; n <= 7; n++)
+      for (int i = 0; i < 8; i++) plan_bag(random_bag(model.tables[n].owner, n, 8));
+    open_and_run(2);
+    final_checks();
+  endtask
+
+  // ADDRESS MAP
+  // Rows start one burst short of a page end, so that every row crosses a page or a subchannel.
+  task automatic test_page_cross();
+    int unsigned col_bits[3] = '{1, 2, 3};
+    watchdog_cycles = 150000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table(1, 0, FMT_FP32, 256, 16, 60, alloc_region(60 * 16, 8, 7));
+    add_table(2, 1, FMT_INT8, 112, 3, 200, alloc_region(200 * 3, 8, 5));
+    add_table(3, 0, FMT_BF16, 64, 2, 200, alloc_region(200 * 2, 8, 1));
+    u_ctl.wait_writes_done();
+    foreach (col_bits[i]) begin
+      u_ctl.reg_write(16'h0010, col_bits[i]);
+      u_ctl.wait_writes_done();
+      for (int n = 1; n <= 3; n++)
+        for (int k = 0; k < 6; k++) plan_bag(random_bag(model.tables[n].owner, n, 6));
+      open_and_run(2);
+      u_ctl.window_close();
+      u_ctl.settle(2000, $sformatf("col_bits %0d", col_bits[i]));
+    end
+    u_ctl.window_open();
+    final_checks();
+  endtask
+
+  // Design review R2: one-row bags whose second burst sits behind a full queue on the other
+  // subchannel. With col_bits 1, row 64k of table 1 is read from subchannel 0 and then from bank 0
+  // of subchannel 1, where table 2's rows 128j all miss in the same bank.
+  task automatic test_one_row_bags();
+    watchdog_cycles = 120000;
+    start_rank();
+    u_ctl.reg_write(16'h0010, 1);
+    set_tenant(0, 1, 4, 0, 16, 0, 4);
+    set_tenant(1, 1, 4, 16, 16, 4, 4);
+    add_table(1, 0, FMT_FP32, 32, 2, 64 * 48, 1);
+    add_table(2, 1, FMT_FP32, 16, 1, 128 * 256, 2 + 128 * 64);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 4;
+    for (int i = 0; i < 12; i++) begin
+      cnmp_tb_bag bag = new_bag(1, 2, 0);
+      for (int k = 0; k < 16; k++) add_row(bag, LROW_W'(128 * $urandom_range(0, 255)));
+      plan_bag(bag);
+    end
+    for (int i = 0; i < 48; i++) begin
+      cnmp_tb_bag bag = new_bag(0, 1, 0, $urandom_range(0, 1), $urandom_range(0, 3) == 0);
+      add_row(bag, i % 4 == 3 ? LROW_W'($urandom_range(0, 64 * 48 - 1)) : LROW_W'(64 * $urandom_range(0, 47)));
+      plan_bag(bag);
+    end
+    u_ctl.window_open();
+    start_senders();
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+  endtask
+
+  // BAG SHAPES
+  task automatic test_bags32();
+    status_t st;
+    watchdog_cycles = 100000;
+    start_rank();
+    set_tenant(0, 3, 32, 0, 64, 0, 32);
+    add_table_auto(1, 0, FMT_BF16, 64, 2, 1000);
+    u_ctl.wait_writes_done();
+    collect_enable = 0;
+    for (int i = 0; i < 32; i++) begin
+      bit det = $urandom_range(0, 3) == 0;
+      plan_bag(new_bag(0, 1, $urandom_range(1, det ? 16 : 24), $urandom_range(0, 1), det));
+    end
+    u_ctl.window_open();
+    start_senders();
+    wait_senders();
+    foreach (active[s]) require(active[s] != null, $sformatf("slot %0d holds no bag with 32 in flight", s));
+    u_ctl.settle(6000, "32 bags in flight");
+    collect_enable = 1;
+    u_ctl.status_read(st);
+    wait_bags_done();
+    for (int i = 0; i < 32; i++) plan_bag(random_bag(0, 1, 16));
+    run_plan();
+    final_checks();
+  endtask
+
+  task automatic test_repeat_index();
+    watchdog_cycles = 80000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 32, 2, 100);
+    add_table_auto(2, 0, FMT_INT8, 48, 1, 50);
+    add_table_auto(3, 1, FMT_BF16, 64, 2, 30);
+    u_ctl.wait_writes_done();
+    for (int i = 0; i < 30; i++) begin
+      int unsigned table_id = $urandom_range(1, 3);
+      int unsigned tenant = model.tables[table_id].owner;
+      int unsigned rows = model.tables[table_id].rows;
+      logic [LROW_W-1:0] pool[3];
+      cnmp_tb_bag bag = new_bag(tenant, table_id, 0, $urandom_range(0, 1), $urandom_range(0, 3) == 0);
+      foreach (pool[k]) pool[k] = $urandom_range(0, rows - 1);
+      case (i % 4)
+        0: repeat (2) add_row(bag, pool[0]);
+        1: begin
+          add_row(bag, pool[0]);
+          add_row(bag, pool[1]);
+          add_row(bag, pool[0]);
+        end
+        2: repeat (20) add_row(bag, pool[0]);
+        default: repeat ($urandom_range(3, 12)) add_row(bag, pool[$urandom_range(0, 2)]);
+      endcase
+      plan_bag(bag);
+    end
+    open_and_run(3);
+    final_checks();
+  endtask
+
+  task automatic test_empty_bags();
+    watchdog_cycles = 80000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 16, 1, 100);
+    add_table_auto(2, 1, FMT_BF16, 128, 4, 100);
+    u_ctl.wait_writes_done();
+    for (int t = 0; t < 2; t++)
+      for (int i = 0; i < 30; i++) begin
+        int unsigned pick = $urandom_range(0, 9);
+        cnmp_tb_bag bag = new_bag(t, t + 1, pick < 4 ? 0 : $urandom_range(1, 5), $urandom_range(0, 1),
+                                  $urandom_range(0, 2) == 0);
+        bag.trailing_end = pick >= 4 && pick < 7;
+        plan_bag(bag);
+      end
+    open_and_run(2);
+    final_checks();
+  endtask
+
+  task automatic test_tenants16();
+    watchdog_cycles = 200000;
+    start_rank();
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      fmt_e fmt;
+      int unsigned dim, row_bursts;
+      set_tenant(t, $urandom_range(1, 15), 2, 8 * t, 8, 2 * t, 2);
+      random_shape(fmt, dim, row_bursts);
+      add_table_auto(t + 1, t, fmt, dim, row_bursts, 200);
+    end
+    u_ctl.wait_writes_done();
+    for (int t = 0; t < NUM_TENANTS; t++) for (int i = 0; i < 6; i++) plan_bag(random_bag(t, t + 1, 12));
+    u_ctl.window_random(400, 2000, 5, 100);
+    run_plan(8);
+    u_ctl.window_hold_open();
+    final_checks();
+  endtask
+
+  // ECC
+  task automatic test_ecc_single();
+    watchdog_cycles = 100000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 64, 4, 40);
+    add_table_auto(2, 1, FMT_INT8, 48, 1, 40);
+    add_table_auto(3, 0, FMT_BF16, 256, 8, 20);
+    u_ctl.wait_writes_done();
+
+    // Every beat position, then check bits, two beats of one burst and the unused bit 39
+    for (int beat = 0; beat < 16; beat++) u_ctl.inject_ecc(1, beat, beat % 4, beat, 1);
+    for (int k = 0; k < 7; k++) u_ctl.inject_ecc_bit(1, 20 + k, k % 4, 2 * k, 32 + k);
+    u_ctl.inject_ecc(1, 30, 1, 3, 1);
+    u_ctl.inject_ecc(1, 30, 1, 12, 1);
+    for (int r = 0; r < 8; r++) u_ctl.inject_ecc(2, r, 0, 8 + r, 1);
+    u_ctl.inject_ecc(2, 8, 0, 5, 0, 1);
+    for (int r = 0; r < 4; r++) u_ctl.inject_ecc(3, r, 2 * r + 1, $urandom_range(0, 15), 1);
+
+    for (int i = 0; i < 12; i++) begin
+      cnmp_tb_bag bag = new_bag(0, 1, 0, $urandom_range(0, 1), i % 3 == 0);
+      repeat ($urandom_range(1, 5)) add_row(bag, LROW_W'($urandom_range(0, 39)));
+      plan_bag(bag);
+    end
+    for (int i = 0; i < 8; i++) plan_bag(new_bag(1, 2, $urandom_range(1, 6), $urandom_range(0, 1), i % 4 == 0));
+    for (int i = 0; i < 4; i++) plan_bag(new_bag(0, 3, $urandom_range(1, 4), 0, 0));
+    open_and_run(3);
+    final_checks();
+  endtask
+
+  // Uncorrectable beats in a middle burst, an INT8 parameter burst and the last burst of a
+  // deterministic bag, with clean bags of both tenants around them.
+  task automatic test_ecc_double();
+    cnmp_tb_bag bag;
+    watchdog_cycles = 100000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 64, 4, 40);
+    add_table_auto(2, 0, FMT_INT8, 112, 2, 40);
+    add_table_auto(3, 1, FMT_FP16, 64, 2, 40);
+    u_ctl.wait_writes_done();
+    u_ctl.inject_ecc(1, 5, 2, 7, 2);
+    u_ctl.inject_ecc(1, 6, 0, 0, 2);
+    u_ctl.inject_ecc(1, 6, 0, 1, 1);
+    u_ctl.inject_ecc(2, 3, 1, 15, 2);
+    u_ctl.inject_ecc(3, 9, 1, 2, 2);
+
+    for (int i = 0; i < 24; i++) begin
+      int unsigned table_id = 1 + i % 3;
+      bag = new_bag(model.tables[table_id].owner, table_id, 0, $urandom_range(0, 1), $urandom_range(0, 3) == 0);
+      repeat ($urandom_range(1, 6)) add_row(bag, LROW_W'($urandom_range(10, 39)));
+      case (i)
+        4: begin
+          bag.rows.delete();
+          bag.weights.delete();
+          add_row(bag, 1);
+          add_row(bag, 2);
+          add_row(bag, 5);
+          add_row(bag, 7);
+        end
+        5: add_row(bag, 3);
+        9: begin
+          bag.det = 1;
+          bag.rows.delete();
+          bag.weights.delete();
+          add_row(bag, 10);
+          add_row(bag, 11);
+          add_row(bag, 9);
+        end
+        12: begin
+          bag.weighted = 1;
+          bag.rows.delete();
+          bag.weights.delete();
+          add_row(bag, 6);
+          add_row(bag, 12);
+        end
+        15: begin
+          bag.det = 1;
+          bag.rows.delete();
+          bag.weights.delete();
+          add_row(bag, 9);
+          add_row(bag, 12);
+        end
+        default: ;
+      endcase
+      plan_bag(bag);
+    end
+    open_and_run(3);
+    final_checks();
+  endtask
+
+  // BOUNDS AND OWNER
+  task automatic test_bounds();
+    cnmp_tb_bag bag;
+    logic [LROW_W-1:0] bad_rows[4] = '{50, 51, 1000, 32'hFFFF_FFFF};
+    watchdog_cycles = 80000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 32, 2, 50);
+    add_table_auto(2, 1, FMT_BF16, 64, 2, 50);
+    u_ctl.reg_write(16'h1000 + 16 * 9, table_cfg_word(0, 0, FMT_FP32, 32, 2));
+    u_ctl.wait_writes_done();
+    for (int i = 0; i < 30; i++) begin
+      int unsigned tenant = i % 2;
+      bag = new_bag(tenant, tenant + 1, $urandom_range(1, 5), $urandom_range(0, 1), $urandom_range(0, 3) == 0);
+      case (i)
+        2: add_row(bag, bad_rows[0]);
+        4: begin
+          bag.rows.delete();
+          bag.weights.delete();
+          add_row(bag, bad_rows[3]);
+        end
+        6: begin
+          bag.det = 1;
+          bag.rows.delete();
+          bag.weights.delete();
+          add_row(bag, 4);
+          add_row(bag, bad_rows[1]);
+          add_row(bag, 5);
+        end
+        8: bag = new_bag(0, 2, 3);
+        10: bag = new_bag(0, 9, 2);
+        12: begin
+          bag.rows.delete();
+          bag.weights.delete();
+          add_row(bag, 49);
+          add_row(bag, bad_rows[2]);
+          add_row(bag, 0);
+        end
+        default: ;
+      endcase
+      plan_bag(bag);
+    end
+    open_and_run(3);
+    final_checks();
+  endtask
+
+  // WINDOWS
+  // Random closes plus closes triggered by an RD inside a 1 KiB row, default timing.
+  task automatic test_window();
+    int unsigned latency_max = 0;
+    int unsigned open_max = 0;
+    watchdog_cycles = 250000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 256, 16, 400);
+    add_table_auto(2, 1, FMT_BF16, 128, 4, 2000);
+    u_ctl.wait_writes_done();
+    u_ctl.window_random(120, 500, 5, 60);
+    fork
+      begin
+        while (!stop_traffic && !ended) begin
+          repeat ($urandom_range(100, 400)) @(posedge clk);
+          u_mon.mid_row_arm = !stop_traffic;
+          while (u_mon.mid_row_arm && !ctl_rank_win_close && !ended) @(posedge clk);
+          u_mon.mid_row_arm = 0;
+        end
+      end
+    join_none
+    while (u_mon.close_latency.size() < 30 && !ended) begin
+      for (int i = 0; i < 20; i++) begin
+        plan_bag(random_bag(0, 1, 6, 50, 20));
+        plan_bag(random_bag(1, 2, 10, 50, 20));
+      end
+      run_plan(2);
+    end
+    stop_traffic = 1;
+    u_mon.mid_row_arm = 0;
+    u_ctl.window_hold_open();
+    final_checks();
+
+    foreach (u_mon.close_latency[i]) if (u_mon.close_latency[i] > latency_max) latency_max = u_mon.close_latency[i];
+    foreach (u_mon.banks_open_at_release[i])
+      if (u_mon.banks_open_at_release[i] > open_max) open_max = u_mon.banks_open_at_release[i];
+    tb_measure_int("rank_window_closes", u_mon.close_latency.size());
+    tb_measure_int("rank_close_to_last_command_max", latency_max);
+    tb_measure_int("rank_banks_open_at_release_max", open_max);
+    require(u_mon.close_latency.size() >= 20, $sformatf("only %0d window closes", u_mon.close_latency.size()));
+    require(latency_max <= 48, $sformatf("last command %0d cycles after close, target 48", latency_max));
+    require(open_max == 0, $sformatf("%0d banks open at release", open_max));
+  endtask
+
+  // RESET
+  task automatic setup_reset_traffic();
+    plain_tenants(2, 4, 16);
+    add_table(1, 0, FMT_FP32, 64, 4, 200, 1000);
+    add_table(2, 1, FMT_INT8, 112, 2, 200, 5000);
+    u_ctl.wait_writes_done();
+  endtask
+
+  task automatic plan_reset_traffic(int unsigned bags);
+    for (int i = 0; i < bags; i++) begin
+      plan_bag(random_bag(0, 1, 10));
+      plan_bag(random_bag(1, 2, 10));
+    end
+  endtask
+
+  task automatic test_reset();
+    status_t st;
+    watchdog_cycles = 150000;
+    start_rank();
+    setup_reset_traffic();
+    u_ctl.window_open();
+
+    // Reset rank in the middle of traffic
+    plan_reset_traffic(30);
+    start_senders(2);
+    repeat (1500) @(posedge clk);
+    halt_senders();
+    u_ctl.reset_rank(8'h5A);
+    u_ctl.settle(4000, "after reset rank");
+    wait_bags_done();
+    plan_reset_traffic(10);
+    run_plan(2);
+    u_ctl.settle(4000, "traffic after reset rank");
+
+    // rst_n in the middle of traffic, with the window open
+    plan_reset_traffic(30);
+    start_senders(2);
+    repeat (1200) @(posedge clk);
+    halt_senders();
+    rank_reset_pulse(6);
+    u_ctl.status_read(st);
+    require(st.epoch == 0, $sformatf("epoch %0d after rst_n", st.epoch));
+    u_ctl.reg_write(16'h0000, 32'($urandom_range(1, 31)));
+    setup_reset_traffic();
+    u_ctl.settle(2000, "after rst_n");
+    plan_reset_traffic(15);
+    open_and_run(2);
+    final_checks();
+  endtask
+
+  // ABORTS
+  task automatic begin_manual_bag(cnmp_tb_bag bag, ref cnmp_tb_packet packets[$]);
+    while (slot_pool[bag.tenant].size() == 0) @(posedge clk);
+    bag.slot = slot_pool[bag.tenant].pop_front();
+    bag.started = 1;
+    bag.manual = 1;
+    active[bag.slot] = bag;
+    packets_of(bag, packets);
+  endtask
+
+  task automatic end_manual_sends(cnmp_tb_bag bag, cnmp_tb_packet packets[$]);
+    bag.sent_cycle = packets[packets.size()-1].sample_cycle;
+    bag.sent_all = 1;
+  endtask
+
+  // Waits for a status that shows the slot complete, requested after the bag was sent.
+  task automatic wait_complete(cnmp_tb_bag bag);
+    status_t st;
+    do begin
+      repeat (8) @(posedge clk);
+      u_ctl.status_read(st);
+    end while (!st.slot_complete[bag.slot] && !ended);
+  endtask
+
+  task automatic test_abort();
+    cnmp_tb_bag bag;
+    cnmp_tb_packet packets[$];
+    cnmp_tb_read rec;
+    status_t st;
+    watchdog_cycles = 120000;
+    start_rank();
+    plain_tenants(3, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 32, 2, 100);
+    add_table_auto(2, 1, FMT_BF16, 64, 2, 100);
+    add_table_auto(3, 2, FMT_FP32, 16, 1, 100);
+    u_ctl.wait_writes_done();
+    u_ctl.window_open();
+    for (int i = 0; i < 40; i++) plan_bag(random_bag(2, 3, 8));
+    start_senders(20);
+
+    // Abort slot between the first and the last packet
+    bag = new_bag(0, 1, 40);
+    begin_manual_bag(bag, packets);
+    u_ctl.send_instr(packets[0]);
+    u_ctl.abort_slot(0, bag.slot);
+    for (int i = 1; i < packets.size(); i++) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+
+    // Abort slot after the last packet, before any read
+    bag = new_bag(0, 1, 12, 1);
+    begin_manual_bag(bag, packets);
+    foreach (packets[i]) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+    u_ctl.abort_slot(0, bag.slot);
+
+    // Abort slot in the cycle of a chunk read of the complete slot
+    bag = new_bag(1, 2, 6);
+    begin_manual_bag(bag, packets);
+    foreach (packets[i]) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+    wait_complete(bag);
+    begin
+      cnmp_tb_packet abort_packet = new;
+      abort_packet.hdr = control_hdr(PKT_ABORT_SLOT, 1, bag.slot);
+      @(posedge clk);
+      issue_chunk_read(bag, 0, 0, 0);
+      pkt_queue.push_back(abort_packet);
+      while (!abort_packet.sent) @(posedge clk);
+    end
+
+    // Abort tenant with rows in flight and a bag without its last packet
+    for (int i = 0; i < 2; i++) begin
+      bag = new_bag(1, 2, 16);
+      begin_manual_bag(bag, packets);
+      foreach (packets[i]) u_ctl.send_instr(packets[i]);
+      end_manual_sends(bag, packets);
+    end
+    bag = new_bag(1, 2, 30);
+    begin_manual_bag(bag, packets);
+    u_ctl.send_instr(packets[0]);
+    bag.sent_all = 1;
+    bag.sent_cycle = packets[0].sample_cycle;
+    u_ctl.abort_tenant(1);
+    do begin
+      repeat (16) @(posedge clk);
+      u_ctl.status_read(st);
+    end while (!st.tenant_idle[1] && !ended);
+
+    wait_senders();
+    wait_bags_done();
+    u_ctl.settle(3000, "after aborts");
+    for (int i = 0; i < 10; i++) begin
+      plan_bag(random_bag(0, 1, 8));
+      plan_bag(random_bag(1, 2, 8));
+    end
+    run_plan(2);
+    final_checks();
+  endtask
+
+  // PROTOCOL ERRORS
+  task automatic test_errors();
+    cnmp_tb_bag bag;
+    cnmp_tb_packet packets[$];
+    cnmp_tb_packet extra;
+    longint stable;
+    watchdog_cycles = 120000;
+    start_rank();
+    set_tenant(0, 1, 1, 0, 16, 0, 2);
+    set_tenant(2, 1, 2, 16, 2, 2, 2);
+    set_tenant(5, 1, 2, 24, 8, 4, 2);
+    set_tenant(9, 1, 2, 32, 0, 6, 2);
+    add_table_auto(1, 0, FMT_FP32, 32, 2, 100);
+    add_table_auto(2, 2, FMT_FP32, 256, 16, 64);
+    add_table_auto(3, 5, FMT_FP32, 16, 1, 100);
+    add_table_auto(4, 9, FMT_FP32, 16, 1, 100);
+    u_ctl.wait_writes_done();
+    u_ctl.window_open();
+
+    // Quota 1: a second first packet of the tenant is dropped
+    bag = new_bag(0, 1, 20);
+    begin_manual_bag(bag, packets);
+    bag.manual = 0;
+    u_ctl.send_instr(packets[0]);
+    extra = new;
+    extra.hdr = packets[0].hdr;
+    extra.hdr.rank_slot = 1;
+    extra.hdr.count = 1;
+    extra.hdr.last = 1;
+    extra.payload = 32'd3;
+    u_ctl.send_instr(extra);
+
+    // Packets without first for a free slot and for another tenant's slot
+    extra = new;
+    extra.hdr = packets[0].hdr;
+    extra.hdr.rank_slot = 9;
+    extra.hdr.first = 0;
+    extra.hdr.count = 1;
+    extra.payload = 32'd4;
+    u_ctl.send_instr(extra);
+    extra = new;
+    extra.hdr = packets[0].hdr;
+    extra.hdr.tenant = 5;
+    extra.hdr.table_id = 3;
+    extra.hdr.first = 0;
+    extra.hdr.count = 1;
+    extra.hdr.last = 1;
+    extra.payload = 32'd5;
+    u_ctl.send_instr(extra);
+    for (int i = 1; i < packets.size(); i++) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+
+    // Depth 0
+    extra = new;
+    extra.hdr = control_hdr(PKT_INSTR, 9, 6);
+    extra.hdr.table_id = 4;
+    extra.hdr.first = 1;
+    extra.hdr.last = 1;
+    extra.hdr.count = 1;
+    extra.payload = 32'd1;
+    u_ctl.send_instr(extra, 1);
+    wait_bags_done();
+    u_ctl.settle(3000, "after dropped packets");
+
+    // No room: with the window closed the rank stops taking rows and the FIFO of depth 2 fills
+    u_ctl.window_close();
+    for (int i = 0; i < 2; i++) begin
+      bag = new_bag(2, 2, 48);
+      bag.random_split = 0;
+      plan_bag(bag);
+    end
+    start_senders();
+    stable = cycle;
+    while (cycle - stable < 600 && !ended) begin
+      @(posedge clk);
+      if (credits_free(2) != 0 || pkt_queue.size() != 0) stable = cycle;
+    end
+    extra = new;
+    extra.hdr = control_hdr(PKT_INSTR, 2, 2);
+    foreach (active[s]) if (active[s] != null && active[s].tenant == 2) extra.hdr.rank_slot = RSLOT_W'(s);
+    extra.hdr.table_id = 2;
+    extra.hdr.count = 1;
+    extra.payload = 32'd7;
+    extra.no_room = 1;
+    u_ctl.send_instr(extra, 1);
+    u_ctl.window_open();
+    wait_senders();
+    wait_bags_done();
+    plan_bag(random_bag(5, 3, 6));
+    plan_bag(random_bag(0, 1, 6));
+    run_plan();
+    final_checks();
+  endtask
+
+  // RANDOM
+  task automatic test_random();
+    int unsigned tenants = $urandom_range(2, 16);
+    int unsigned mbx_next = 0;
+    int unsigned slot_next = 0;
+    int unsigned table_next = 1;
+    int unsigned owned[NUM_TENANTS][$];
+    watchdog_cycles = 400000;
+    start_rank();
+    specials = seed % 3 == 0;
+
+    if (seed % 3 == 2) begin
+      dram_timing_t timing;
+      timing.t_rcd = 8'($urandom_range(6, 14));
+      timing.t_rp = 8'($urandom_range(6, 14));
+      timing.t_ras = 8'($urandom_range(12, 24));
+      timing.t_rc = 8'(timing.t_ras + timing.t_rp + $urandom_range(0, 3));
+      timing.t_ccd_s = 8'($urandom_range(2, 3));
+      timing.t_ccd_l = 8'(timing.t_ccd_s + $urandom_range(0, 2));
+      timing.t_rrd_s = 8'($urandom_range(2, 4));
+      timing.t_rrd_l = 8'(timing.t_rrd_s + $urandom_range(0, 2));
+      timing.t_faw = 8'($urandom_range(8, 20));
+      u_ctl.reg_write(16'h0004, {timing.t_rc, timing.t_ras, timing.t_rp, timing.t_rcd});
+      u_ctl.reg_write(16'h0008, {timing.t_rrd_l, timing.t_rrd_s, timing.t_ccd_l, timing.t_ccd_s});
+      u_ctl.reg_write(16'h000C, 32'(timing.t_faw));
+    end
+    u_ctl.reg_write(16'h0010, $urandom_range(1, 5));
+    u_ctl.poll_interval = $urandom_range(4, 32);
+
+    for (int t = 0; t < tenants; t++) begin
+      int unsigned depth = $urandom_range(4, 128 / tenants < 12 ? 128 / tenants : 12);
+      int unsigned quota = $urandom_range(1, 32 / tenants < 3 ? 32 / tenants : 3);
+      int unsigned table_count = $urandom_range(1, 2);
+      set_tenant(t, $urandom_range(1, 15), quota, mbx_next, depth, slot_next, quota);
+      mbx_next += depth;
+      slot_next += quota;
+      for (int k = 0; k < table_count; k++) begin
+        fmt_e fmt;
+        int unsigned dim, row_bursts;
+        random_shape(fmt, dim, row_bursts);
+        add_table_auto(table_next, t, fmt, dim, row_bursts, $urandom_range(20, 500));
+        owned[t].push_back(table_next++);
+      end
+    end
+    u_ctl.wait_writes_done();
+
+    // ECC errors on a few rows
+    for (int i = 0; i < 12; i++) begin
+      int unsigned table_id = $urandom_range(1, table_next - 1);
+      u_ctl.inject_ecc(table_id, $urandom_range(0, model.tables[table_id].rows - 1),
+                       $urandom_range(0, model.tables[table_id].row_bursts - 1), $urandom_range(0, 15),
+                       i < 10 ? 1 : 2);
+    end
+
+    for (int t = 0; t < tenants; t++) begin
+      int unsigned bag_count = $urandom_range(6, 14);
+      for (int i = 0; i < bag_count; i++) begin
+        int unsigned table_id = owned[t][$urandom_range(0, owned[t].size() - 1)];
+        int unsigned pick = $urandom_range(0, 9);
+        cnmp_tb_bag bag = new_bag(t, table_id, pick == 0 ? 0 : pick < 5 ? $urandom_range(1, 4) : $urandom_range(5, 30),
+                                  $urandom_range(0, 1), $urandom_range(0, 3) == 0);
+        if (bag.rows.size() > 1 && $urandom_range(0, 4) == 0) bag.rows[bag.rows.size()-1] = bag.rows[0];
+        if ($urandom_range(0, 29) == 0) add_row(bag, model.tables[table_id].rows + $urandom_range(0, 9));
+        bag.abort_mark = $urandom_range(0, 29) == 0;
+        bag.trailing_end = $urandom_range(0, 9) == 0;
+        plan_bag(bag);
+      end
+    end
+
+    if ($urandom_range(0, 9) < 7) u_ctl.window_random(200, 3000, 5, 300);
+    else u_ctl.window_open();
+    run_plan($urandom_range(0, 8));
+    u_ctl.window_hold_open();
+    final_checks();
+  endtask
+
+  // TARGETS
+  // Random indices over 16 tables of 256-byte BF16 rows, window open.
+  task automatic test_bus_busy();
+    int unsigned tables[NUM_TENANTS][$];
+    real busy[NUM_SUBCH];
+    watchdog_cycles = 300000;
+    start_rank();
+    plain_tenants(4, 8, 32);
+    for (int n = 0; n < 16; n++) begin
+      add_table_auto(n + 1, n / 4, FMT_BF16, 128, 4, 16384);
+      tables[n/4].push_back(n + 1);
+    end
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 8;
+    reread_chunks = 0;
+    u_ctl.window_open();
+    for (int t = 0; t < 4; t++) stream_tenant(t, tables[t], 32);
+    repeat (3000) @(posedge clk);
+    u_mon.busy_start();
+    repeat (200000) @(posedge clk);
+    u_mon.busy_stop();
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      busy[s] = u_mon.busy_fraction(s);
+      tb_measure($sformatf("rank_bus_busy_subch%0d", s), busy[s]);
+      require(busy[s] >= 0.70, $sformatf("subchannel %0d data bus busy %0.3f, target 0.70", s, busy[s]));
+    end
+  endtask
+
+  // Four backlogged tenants at weights 1, 2, 4 and 8, over two 65,536-cycle windows.
+  task automatic test_fairness();
+    int unsigned tables[NUM_TENANTS][$];
+    int unsigned weights[4] = '{1, 2, 4, 8};
+    real error_max = 0.0;
+    watchdog_cycles = 260000;
+    start_rank();
+    for (int t = 0; t < 4; t++) begin
+      set_tenant(t, weights[t], 8, 32 * t, 32, 8 * t, 8);
+      for (int k = 0; k < 2; k++) begin
+        add_table_auto(1 + 2 * t + k, t, FMT_BF16, 128, 4, 16384);
+        tables[t].push_back(1 + 2 * t + k);
+      end
+    end
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 8;
+    reread_chunks = 0;
+    u_ctl.window_open();
+    for (int t = 0; t < 4; t++) stream_tenant(t, tables[t], 48);
+    repeat (4000) @(posedge clk);
+    u_mon.share_start(65536);
+    repeat (2 * 65536 + 2) @(posedge clk);
+    u_mon.share_stop();
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+    require(u_mon.share_windows.size() == 2, "fewer than two share windows");
+    foreach (u_mon.share_windows[w]) begin
+      int unsigned total = 0;
+      for (int t = 0; t < 4; t++) total += u_mon.share_windows[w][t];
+      for (int t = 0; t < 4; t++) begin
+        real share = total == 0 ? 0.0 : real'(u_mon.share_windows[w][t]) / real'(total);
+        real error = share - real'(weights[t]) / 15.0;
+        if (error < 0.0) error = -error;
+        if (error > error_max) error_max = error;
+        tb_measure($sformatf("rank_fairness_window%0d_tenant%0d_share", w, t), share);
+      end
+    end
+    tb_measure("rank_fairness_error_max", error_max);
+    require(error_max <= 0.03, $sformatf("burst share off its weight share by %0.4f, target 0.03", error_max));
+  endtask
+
+  // Fifteen tenants backlogged at weight 15, then tenant 15 becomes active four times.
+  typedef enum int {
+    FIRST_BF16,
+    FIRST_INT4,
+    FIRST_ONE_BANK
+  } first_case_e;
+
+  task automatic test_first_burst(first_case_e kind);
+    int unsigned tables[NUM_TENANTS][$];
+    longint latency_max = 0;
+    string label;
+    watchdog_cycles = 120000;
+    start_rank();
+    for (int t = 0; t < NUM_TENANTS; t++) set_tenant(t, t < 15 ? 15 : 1, 2, 8 * t, 8, 2 * t, 2);
+    for (int t = 0; t < 15; t++) begin
+      case (kind)
+        FIRST_INT4: add_table_auto(t + 1, t, FMT_INT4, 256, 3, 4096);
+        FIRST_ONE_BANK: add_table(t + 1, t, FMT_BF16, 32, 1, 2048 * 64, 2048 * 64 * t);
+        default: add_table_auto(t + 1, t, FMT_BF16, 128, 4, 4096);
+      endcase
+      tables[t].push_back(t + 1);
+    end
+    if (kind == FIRST_ONE_BANK) next_base = 2048 * 64 * 15;
+    add_table_auto(16, 15, FMT_BF16, 128, 4, 4096);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 8;
+    u_ctl.window_open();
+    for (int t = 0; t < 15; t++)
+      if (kind == FIRST_ONE_BANK) stream_tenant(t, tables[t], 8, 2048, 64);
+      else stream_tenant(t, tables[t], 16);
+    repeat (3000) @(posedge clk);
+
+    for (int arrival = 0; arrival < 4; arrival++) begin
+      cnmp_tb_bag bag = new_bag(15, 16, 4);
+      first_armed[15] = 1;
+      senders_busy[15] = 1;
+      send_bag(bag);
+      senders_busy[15] = 0;
+      while (!bag.done && !ended) @(posedge clk);
+      if (first_latency[15].size() != arrival + 1) tb_fail("new tenant's first burst not seen");
+      else if (first_latency[15][arrival] > latency_max) latency_max = first_latency[15][arrival];
+      repeat ($urandom_range(1000, 2500)) @(posedge clk);
+    end
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+    case (kind)
+      FIRST_INT4: label = "int4";
+      FIRST_ONE_BANK: label = "one_bank";
+      default: label = "bf16";
+    endcase
+    tb_measure_int({"rank_first_burst_", label, "_max"}, latency_max);
+    require(latency_max <= 1500, $sformatf("first burst %0d cycles after the first packet, target 1500", latency_max));
+  endtask
+
+  // PROBE
+  // One shape of bag on every tenant, set by plusargs, to narrow down a failure.
+  function automatic int unsigned probe_arg(string name, int unsigned fallback);
+    int unsigned value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  function automatic bit probe_flag(string name, int unsigned fallback);
+    int unsigned value = probe_arg(name, fallback);
+    return value == 2 ? bit'($urandom_range(0, 1)) : value[0];
+  endfunction
+
+  task automatic test_probe();
+    int unsigned tenants = probe_arg("tenants", 1);
+    fmt_e fmt = fmt_e'(probe_arg("fmt", 0));
+    int unsigned dim = probe_arg("dim", 32);
+    int unsigned row_bursts = probe_arg("rb", min_row_bursts(fmt, dim));
+    int unsigned rows = probe_arg("rows", 200);
+    int unsigned bags = probe_arg("bags", 10);
+    int unsigned len_min = probe_arg("len_min", 1);
+    int unsigned len_max = probe_arg("len_max", 8);
+    int unsigned stride = probe_arg("stride", 1);
+    watchdog_cycles = probe_arg("watchdog", 100000);
+    start_rank();
+    if (probe_arg("col_bits", 5) != 5) u_ctl.reg_write(16'h0010, probe_arg("col_bits", 5));
+    plain_tenants(tenants, probe_arg("quota", 2), probe_arg("depth", 8));
+    for (int t = 0; t < tenants; t++) add_table_auto(t + 1, t, fmt, dim, row_bursts, rows * stride);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = probe_arg("poll", 16);
+    for (int t = 0; t < tenants; t++)
+      for (int i = 0; i < bags; i++) begin
+        cnmp_tb_bag bag = new_bag(t, t + 1, 0, probe_flag("weighted", 0), probe_flag("det", 0));
+        int unsigned count = $urandom_range(len_min, len_max);
+        for (int k = 0; k < count; k++) add_row(bag, LROW_W'(stride * $urandom_range(0, rows - 1)));
+        bag.trailing_end = probe_flag("trailing", 0);
+        bag.random_split = probe_flag("split", 0);
+        bag.abort_mark = probe_flag("abort_mark", 0);
+        plan_bag(bag);
+      end
+    if (probe_arg("window", 0) != 0) u_ctl.window_random(200, 1500, 5, 200);
+    else u_ctl.window_open();
+    run_plan(probe_arg("gap", 0));
+    u_ctl.window_hold_open();
+    final_checks();
+  endtask
+
+  // TEST SELECTION
+  // Each test runs in its own process, which keeps every generated coroutine small.
+  function automatic bit known_test(string name);
+    case (name)
+      "rank_probe",
+      "rank_smoke",
+      "rank_one_bag",
+      "rank_formats",
+      "rank_row_sizes",
+      "rank_page_cross",
+      "rank_one_row_bags",
+      "rank_bags32",
+      "rank_repeat_index",
+      "rank_empty_bags",
+      "rank_tenants16",
+      "rank_ecc_single",
+      "rank_ecc_double",
+      "rank_bounds",
+      "rank_window",
+      "rank_reset",
+      "rank_abort",
+      "rank_errors",
+      "rank_random",
+      "rank_bus_busy",
+      "rank_fairness",
+      "rank_first_burst",
+      "rank_first_burst_int4",
+      "rank_first_burst_one_bank": return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  initial
+    if (test_selected("rank_probe")) begin
+      test_probe();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_smoke")) begin
+      test_smoke();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_one_bag")) begin
+      test_one_bag();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_formats")) begin
+      test_formats();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_row_sizes")) begin
+      test_row_sizes();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_page_cross")) begin
+      test_page_cross();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_one_row_bags")) begin
+      test_one_row_bags();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_bags32")) begin
+      test_bags32();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_repeat_index")) begin
+      test_repeat_index();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_empty_bags")) begin
+      test_empty_bags();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_tenants16")) begin
+      test_tenants16();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_ecc_single")) begin
+      test_ecc_single();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_ecc_double")) begin
+      test_ecc_double();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_bounds")) begin
+      test_bounds();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_window")) begin
+      test_window();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_reset")) begin
+      test_reset();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_abort")) begin
+      test_abort();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_errors")) begin
+      test_errors();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_random")) begin
+      test_random();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_bus_busy")) begin
+      test_bus_busy();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_fairness")) begin
+      test_fairness();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_first_burst")) begin
+      test_first_burst(FIRST_BF16);
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_first_burst_int4")) begin
+      test_first_burst(FIRST_INT4);
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_first_burst_one_bank")) begin
+      test_first_burst(FIRST_ONE_BANK);
+      end_test();
+    end

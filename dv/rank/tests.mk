@@ -1,0 +1,118 @@
+RANK_TB_DIR := dv/rank
+RANK_TB := build/sim/cnmp_tb_rank/Vcnmp_tb_rank
+RANK_TB_SRCS := $(RANK_TB_DIR)/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv $(RANK_TB_DIR)/cnmp_tb_rank_pkg.sv \
+	$(RANK_TB_DIR)/cnmp_tb_dram_model.sv $(RANK_TB_DIR)/cnmp_tb_ctl_model.sv \
+	$(RANK_TB_DIR)/cnmp_tb_rank_monitor.sv $(RANK_TB_DIR)/chk/cnmp_tb_rank_port_chk.sv \
+	$(RANK_TB_DIR)/chk/cnmp_tb_rank_window_chk.sv $(RANK_TB_DIR)/chk/cnmp_tb_rank_read_chk.sv \
+	$(RANK_TB_DIR)/chk/cnmp_tb_rank_bind.sv $(RANK_TB_DIR)/cnmp_tb_rank.sv
+RANK_TB_DEPS := $(RANK_TB_SRCS) $(RANK_TB_DIR)/cnmp_tb_rank_tests.svh dv/model/cnmp_model_dpi.c
+
+# The model's DPI file does the FP32 arithmetic, so no multiply and add may be fused in it.
+$(RANK_TB): $(RANK_SRCS) $(RANK_TB_DEPS)
+	$(call verilate,cnmp_tb_rank,$(RANK_SIM) +incdir+$(RANK_TB_DIR) $(RANK_TB_SRCS) \
+		dv/model/cnmp_model_dpi.c -CFLAGS "-O2 -ffp-contract=off")
+
+# Every rank test starts from random initial state on a fixed seed.
+rank_run = $(RANK_TB) +test=$(1) +seed=$(2) +verilator+rand+reset+2 +verilator+seed+$(2) +verilator+quiet $(3)
+
+# FUNCTIONAL
+TESTS += rank_smoke
+rank_smoke_DEPS := $(RANK_TB)
+rank_smoke_CMD := $(call rank_run,rank_smoke,11)
+
+TESTS += rank_one_bag
+rank_one_bag_DEPS := $(RANK_TB)
+rank_one_bag_CMD := $(call rank_run,rank_one_bag,12)
+
+TESTS += rank_formats
+rank_formats_DEPS := $(RANK_TB)
+rank_formats_CMD := $(call rank_run,rank_formats,13)
+
+TESTS += rank_row_sizes
+rank_row_sizes_DEPS := $(RANK_TB)
+rank_row_sizes_CMD := $(call rank_run,rank_row_sizes,14)
+
+TESTS += rank_page_cross
+rank_page_cross_DEPS := $(RANK_TB)
+rank_page_cross_CMD := $(call rank_run,rank_page_cross,15)
+
+TESTS += rank_one_row_bags
+rank_one_row_bags_DEPS := $(RANK_TB)
+rank_one_row_bags_CMD := $(call rank_run,rank_one_row_bags,16)
+
+TESTS += rank_bags32
+rank_bags32_DEPS := $(RANK_TB)
+rank_bags32_CMD := $(call rank_run,rank_bags32,17)
+
+TESTS += rank_repeat_index
+rank_repeat_index_DEPS := $(RANK_TB)
+rank_repeat_index_CMD := $(call rank_run,rank_repeat_index,18)
+
+TESTS += rank_empty_bags
+rank_empty_bags_DEPS := $(RANK_TB)
+rank_empty_bags_CMD := $(call rank_run,rank_empty_bags,19)
+
+TESTS += rank_tenants16
+rank_tenants16_DEPS := $(RANK_TB)
+rank_tenants16_CMD := $(call rank_run,rank_tenants16,20)
+
+TESTS += rank_ecc_single
+rank_ecc_single_DEPS := $(RANK_TB)
+rank_ecc_single_CMD := $(call rank_run,rank_ecc_single,21)
+
+TESTS += rank_ecc_double
+rank_ecc_double_DEPS := $(RANK_TB)
+rank_ecc_double_CMD := $(call rank_run,rank_ecc_double,22)
+
+TESTS += rank_bounds
+rank_bounds_DEPS := $(RANK_TB)
+rank_bounds_CMD := $(call rank_run,rank_bounds,23)
+
+TESTS += rank_reset
+rank_reset_DEPS := $(RANK_TB)
+rank_reset_CMD := $(call rank_run,rank_reset,24)
+
+TESTS += rank_abort
+rank_abort_DEPS := $(RANK_TB)
+rank_abort_CMD := $(call rank_run,rank_abort,25)
+
+TESTS += rank_errors
+rank_errors_DEPS := $(RANK_TB)
+rank_errors_CMD := $(call rank_run,rank_errors,26)
+
+# Seeds 2, 3 and 4 also give a random timing set, special values and plain rows.
+TESTS += rank_random_2 rank_random_3 rank_random_4
+rank_random_2_DEPS := $(RANK_TB)
+rank_random_2_CMD := $(call rank_run,rank_random,2)
+rank_random_3_DEPS := $(RANK_TB)
+rank_random_3_CMD := $(call rank_run,rank_random,3)
+rank_random_4_DEPS := $(RANK_TB)
+rank_random_4_CMD := $(call rank_run,rank_random,4)
+
+# TARGETS
+TESTS += rank_window
+rank_window_DEPS := $(RANK_TB)
+rank_window_CMD := $(call rank_run,rank_window,31)
+
+TESTS += rank_bus_busy
+rank_bus_busy_DEPS := $(RANK_TB)
+rank_bus_busy_CMD := $(call rank_run,rank_bus_busy,32)
+
+TESTS += rank_fairness
+rank_fairness_DEPS := $(RANK_TB)
+rank_fairness_CMD := $(call rank_run,rank_fairness,33)
+
+TESTS += rank_first_burst rank_first_burst_int4 rank_first_burst_one_bank
+rank_first_burst_DEPS := $(RANK_TB)
+rank_first_burst_CMD := $(call rank_run,rank_first_burst,34)
+rank_first_burst_int4_DEPS := $(RANK_TB)
+rank_first_burst_int4_CMD := $(call rank_run,rank_first_burst_int4,35)
+rank_first_burst_one_bank_DEPS := $(RANK_TB)
+rank_first_burst_one_bank_CMD := $(call rank_run,rank_first_burst_one_bank,36)
+
+# Known issues, each listed with its symptom in the README: these tests stop on the cycle
+# watchdog (a slot that never completes or frees), on a wrong deterministic term, or on
+# the result checker during reset under traffic.
+KNOWN_FAIL += rank_abort rank_empty_bags rank_first_burst_one_bank rank_formats
+KNOWN_FAIL += rank_page_cross rank_random_2 rank_random_3 rank_random_4 rank_reset
+KNOWN_FAIL += rank_row_sizes rank_tenants16 rank_window

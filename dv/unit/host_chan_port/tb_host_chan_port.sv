@@ -1,0 +1,1049 @@
+// One channel port joined to two rank engines through a controller model.
+module tb_host_chan_port;
+  import cnmp_pkg::*;
+
+  localparam int Channel = 5;
+  localparam int Ranks = RANKS_PER_CHANNEL;
+  localparam int Tenants = 4;  // tenant t owns table t
+  localparam int TableRows = 4096;
+  localparam int TableShift = 20;
+  localparam int MbxDepth = 8;
+  localparam int SlotQuota = 32;
+  localparam int RowsMax = 48;
+  localparam int TimeoutCycles = 1500;
+  localparam longint CycleLimit = 100000;
+  localparam logic [REG_ADDR_W-1:0] RegRankId = 16'h0000;
+  localparam logic [REG_ADDR_W-1:0] RegTenantCfg = 16'h0100;
+  localparam logic [REG_ADDR_W-1:0] RegTableCfg = 16'h1000;
+
+  // SCOREBOARD RECORDS
+  class tb_part;
+    bit active;
+    int rank;
+    int slot;
+    int rows;
+    int chunks;
+    logic [FP32_W-1:0] expected;
+    bit [15:0] seen;
+    int seen_count;
+    bit pushed_all;
+    bit freed;
+    bit aborted;
+    bit timed_out;
+  endclass
+
+  class tb_bag;
+    int id;
+    int tenant;
+    int table_id;
+    bit weighted;
+    int merge_slot;
+    int gen;
+    tb_part part[Ranks];
+    function new();
+      for (int r = 0; r < Ranks; r++) begin
+        part[r] = new();
+      end
+    endfunction
+  endclass
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [Ranks-1:0] rank_rst_n = '1;
+  always #2 clk = ~clk;
+
+  // Resets fall before the first edge, so every asynchronous reset sees an edge.
+  initial begin
+    #1;
+    rst_n = 1'b0;
+    rank_rst_n = '0;
+  end
+
+  // DUT PORTS
+  host_cfg_t regs_cfg;
+  host_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg;
+  host_table_t [NUM_TABLES-1:0] regs_tables;
+  logic regs_cp_rreg_valid;
+  logic [DEST_W-1:0] regs_cp_rreg_dest;
+  logic regs_cp_rreg_write;
+  logic [REG_ADDR_W-1:0] regs_cp_rreg_addr;
+  logic [REG_DATA_W-1:0] regs_cp_rreg_wdata;
+  logic cp_regs_rreg_done;
+  logic [REG_DATA_W-1:0] cp_regs_rreg_rdata;
+  logic [Ranks-1:0] cp_regs_link_up;
+  logic [NUM_TENANTS-1:0] cp_regs_tenant_idle;
+  logic sp_cp_valid;
+  host_entry_t sp_cp_entry;
+  logic cp_sp_ready;
+  logic cp_sp_credit_valid;
+  logic cp_sp_credit_rank;
+  logic [TENANT_W-1:0] cp_sp_credit_tenant;
+  logic [CREDIT_W-1:0] cp_sp_credit_count;
+  logic cp_sp_slot_free_valid;
+  logic cp_sp_slot_free_rank;
+  logic [RSLOT_W-1:0] cp_sp_slot_free_slot;
+  logic [TENANT_W-1:0] cp_sp_slot_free_tenant;
+  logic [Ranks-1:0] cp_sp_link_up;
+  logic cp_mg_chunk_valid;
+  host_chunk_t cp_mg_chunk;
+  logic mg_cp_chunk_ready;
+  logic cp_mg_timeout_valid;
+  host_abort_report_t cp_mg_timeout;
+  logic mg_cp_timeout_ready;
+  logic mg_cp_abort_valid;
+  host_abort_t mg_cp_abort;
+  logic cp_mg_abort_ack;
+  logic [Ranks-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms;
+  logic host_ctl_req_valid;
+  logic ctl_host_req_ready;
+  chan_req_t host_ctl_req;
+  logic ctl_host_rsp_valid;
+  chan_rsp_t ctl_host_rsp;
+
+  // RANK PORTS
+  logic [Ranks-1:0] ctl_rank_pkt_wr_valid;
+  pkt_hdr_t [Ranks-1:0] ctl_rank_pkt_wr_hdr;
+  logic [Ranks-1:0][PAYLOAD_W-1:0] ctl_rank_pkt_wr_payload;
+  logic [Ranks-1:0] ctl_rank_pkt_rd_valid;
+  pkt_rd_req_t [Ranks-1:0] ctl_rank_pkt_rd_req;
+  logic [Ranks-1:0] rank_ctl_pkt_rsp_valid;
+  rsp_hdr_t [Ranks-1:0] rank_ctl_pkt_rsp_hdr;
+  logic [Ranks-1:0][PAYLOAD_W-1:0] rank_ctl_pkt_rsp_payload;
+  logic [Ranks-1:0] ctl_rank_win_grant;
+  logic [Ranks-1:0] ctl_rank_win_close;
+  logic [Ranks-1:0] rank_ctl_win_released;
+  logic [Ranks-1:0][NUM_SUBCH-1:0] rank_dram_cmd_valid;
+  dram_cmd_t [Ranks-1:0][NUM_SUBCH-1:0] rank_dram_cmd;
+  logic [Ranks-1:0][NUM_SUBCH-1:0] dram_rank_rd_valid;
+  logic [Ranks-1:0][NUM_SUBCH-1:0][DRAM_DATA_W-1:0] dram_rank_rd_data;
+  logic [NUM_TABLES-1:0][4:0] row_bursts_log2;
+
+  // TESTBENCH STATE
+  string scenario;
+  int unsigned errors;
+  longint unsigned cycle;
+  int dims[Tenants] = '{16, 64, 128, 256};
+  tb_bag bags[$];
+  tb_bag live[int];
+  tb_bag slot_owner[Ranks][RANK_SLOTS];
+  int free_slots[Ranks][$];
+  int credits[Tenants][Ranks];
+  host_entry_t stream[Ranks][$];
+  tb_bag stream_bag[Ranks][$];
+  bit stream_end[Ranks][$];
+  int push_rank;
+  bit push_taken;
+  bit pushing;
+  int unsigned push_percent;
+  int unsigned chunk_percent;
+  int unsigned timeout_percent;
+  bit expect_timeouts;
+  bit trace;
+  int rows_max;
+  status_t last_status[Ranks];
+  logic [REG_DATA_W-1:0] rreg_rdata_q;
+  int unsigned timeouts;
+  tb_bag timeout_queue[$];
+  int unsigned acks;
+  int unsigned rreg_dones;
+  int unsigned chunks_taken;
+  int unsigned link_drops[Ranks];
+  logic [Ranks-1:0] link_up_q;
+
+  // DUT
+  cnmp_host_chan_port #(
+      .CHANNEL(Channel)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_cfg              (regs_cfg),
+      .regs_tenant_cfg       (regs_tenant_cfg),
+      .regs_tables           (regs_tables),
+      .regs_cp_rreg_valid    (regs_cp_rreg_valid),
+      .regs_cp_rreg_dest     (regs_cp_rreg_dest),
+      .regs_cp_rreg_write    (regs_cp_rreg_write),
+      .regs_cp_rreg_addr     (regs_cp_rreg_addr),
+      .regs_cp_rreg_wdata    (regs_cp_rreg_wdata),
+      .cp_regs_rreg_done     (cp_regs_rreg_done),
+      .cp_regs_rreg_rdata    (cp_regs_rreg_rdata),
+      .cp_regs_link_up       (cp_regs_link_up),
+      .cp_regs_tenant_idle   (cp_regs_tenant_idle),
+      .sp_cp_valid           (sp_cp_valid),
+      .sp_cp_entry           (sp_cp_entry),
+      .cp_sp_ready           (cp_sp_ready),
+      .cp_sp_credit_valid    (cp_sp_credit_valid),
+      .cp_sp_credit_rank     (cp_sp_credit_rank),
+      .cp_sp_credit_tenant   (cp_sp_credit_tenant),
+      .cp_sp_credit_count    (cp_sp_credit_count),
+      .cp_sp_slot_free_valid (cp_sp_slot_free_valid),
+      .cp_sp_slot_free_rank  (cp_sp_slot_free_rank),
+      .cp_sp_slot_free_slot  (cp_sp_slot_free_slot),
+      .cp_sp_slot_free_tenant(cp_sp_slot_free_tenant),
+      .cp_sp_link_up         (cp_sp_link_up),
+      .cp_mg_chunk_valid     (cp_mg_chunk_valid),
+      .cp_mg_chunk           (cp_mg_chunk),
+      .mg_cp_chunk_ready     (mg_cp_chunk_ready),
+      .cp_mg_timeout_valid   (cp_mg_timeout_valid),
+      .cp_mg_timeout         (cp_mg_timeout),
+      .mg_cp_timeout_ready   (mg_cp_timeout_ready),
+      .mg_cp_abort_valid     (mg_cp_abort_valid),
+      .mg_cp_abort           (mg_cp_abort),
+      .cp_mg_abort_ack       (cp_mg_abort_ack),
+      .cp_mg_terms           (cp_mg_terms),
+      .mg_cp_term_grant_valid(1'b0),
+      .mg_cp_term_grant_dest ('0),
+      .mg_cp_term_grant_slot ('0),
+      .host_ctl_req_valid    (host_ctl_req_valid),
+      .ctl_host_req_ready    (ctl_host_req_ready),
+      .host_ctl_req          (host_ctl_req),
+      .ctl_host_rsp_valid    (ctl_host_rsp_valid),
+      .ctl_host_rsp          (ctl_host_rsp)
+  );
+
+  // CONTROLLER
+  tb_cp_ctl u_ctl (
+      .clk                     (clk),
+      .host_ctl_req_valid      (host_ctl_req_valid),
+      .ctl_host_req_ready      (ctl_host_req_ready),
+      .host_ctl_req            (host_ctl_req),
+      .ctl_host_rsp_valid      (ctl_host_rsp_valid),
+      .ctl_host_rsp            (ctl_host_rsp),
+      .ctl_rank_pkt_wr_valid   (ctl_rank_pkt_wr_valid),
+      .ctl_rank_pkt_wr_hdr     (ctl_rank_pkt_wr_hdr),
+      .ctl_rank_pkt_wr_payload (ctl_rank_pkt_wr_payload),
+      .ctl_rank_pkt_rd_valid   (ctl_rank_pkt_rd_valid),
+      .ctl_rank_pkt_rd_req     (ctl_rank_pkt_rd_req),
+      .rank_ctl_pkt_rsp_valid  (rank_ctl_pkt_rsp_valid),
+      .rank_ctl_pkt_rsp_hdr    (rank_ctl_pkt_rsp_hdr),
+      .rank_ctl_pkt_rsp_payload(rank_ctl_pkt_rsp_payload),
+      .ctl_rank_win_grant      (ctl_rank_win_grant),
+      .ctl_rank_win_close      (ctl_rank_win_close),
+      .rank_ctl_win_released   (rank_ctl_win_released)
+  );
+
+  // RANKS
+  for (genvar r = 0; r < Ranks; r++) begin : g_rank
+    cnmp_rank_top u_rank (
+        .clk                     (clk),
+        .rst_n                   (rank_rst_n[r]),
+        .ctl_rank_pkt_wr_valid   (ctl_rank_pkt_wr_valid[r]),
+        .ctl_rank_pkt_wr_hdr     (ctl_rank_pkt_wr_hdr[r]),
+        .ctl_rank_pkt_wr_payload (ctl_rank_pkt_wr_payload[r]),
+        .ctl_rank_pkt_rd_valid   (ctl_rank_pkt_rd_valid[r]),
+        .ctl_rank_pkt_rd_req     (ctl_rank_pkt_rd_req[r]),
+        .rank_ctl_pkt_rsp_valid  (rank_ctl_pkt_rsp_valid[r]),
+        .rank_ctl_pkt_rsp_hdr    (rank_ctl_pkt_rsp_hdr[r]),
+        .rank_ctl_pkt_rsp_payload(rank_ctl_pkt_rsp_payload[r]),
+        .ctl_rank_win_grant      (ctl_rank_win_grant[r]),
+        .ctl_rank_win_close      (ctl_rank_win_close[r]),
+        .rank_ctl_win_released   (rank_ctl_win_released[r]),
+        .rank_dram_cmd_valid     (rank_dram_cmd_valid[r]),
+        .rank_dram_cmd           (rank_dram_cmd[r]),
+        .dram_rank_rd_valid      (dram_rank_rd_valid[r]),
+        .dram_rank_rd_data       (dram_rank_rd_data[r])
+    );
+
+    tb_cp_dram #(
+        .TABLE_SHIFT(TableShift)
+    ) u_dram (
+        .clk                (clk),
+        .row_bursts_log2    (row_bursts_log2),
+        .rank_dram_cmd_valid(rank_dram_cmd_valid[r]),
+        .rank_dram_cmd      (rank_dram_cmd[r]),
+        .dram_rank_rd_valid (dram_rank_rd_valid[r]),
+        .dram_rank_rd_data  (dram_rank_rd_data[r])
+    );
+  end
+
+  // CHECK HELPERS
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int bag_key(int tenant, int merge_slot, int gen);
+    return (tenant << 12) | (merge_slot << 4) | gen;
+  endfunction
+
+  function automatic bit present(int r);
+    return regs_cfg.channel_mask[Channel] && (r == 0 || regs_cfg.second_rank_mask[Channel]);
+  endfunction
+
+  function automatic bit part_finished(tb_part p);
+    if (!p.active) return 1;
+    if (p.aborted) return p.freed;
+    return p.freed && p.seen_count == p.chunks;
+  endfunction
+
+  function automatic bit all_finished();
+    foreach (bags[i]) begin
+      for (int r = 0; r < Ranks; r++) begin
+        if (!part_finished(bags[i].part[r])) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // MONITORS
+  always @(posedge clk) begin
+    cycle++;
+    link_up_q <= cp_sp_link_up;
+    for (int r = 0; r < Ranks; r++) begin
+      if (link_up_q[r] && !cp_sp_link_up[r]) begin
+        link_drops[r]++;
+      end
+      if (cp_sp_link_up[r] != cp_regs_link_up[r]) begin
+        fail("link up differs between splitter and registers");
+      end
+    end
+
+    if (rst_n && host_ctl_req_valid && host_ctl_req.rank == 1'b1 && !present(1)) begin
+      fail("request to a rank that is not populated");
+    end
+
+    // Splitter handshake
+    if (sp_cp_valid && cp_sp_ready) begin
+      host_entry_t e;
+      tb_bag b;
+      if (stream[push_rank].size() == 0 || stream_bag[push_rank].size() == 0) begin
+        fail($sformatf(
+             "entry taken from empty stream %0d (%0d, %0d)",
+             push_rank,
+             stream[push_rank].size(),
+             stream_bag[push_rank].size()
+             ));
+        finish_test();
+      end
+      e = stream[push_rank].pop_front();
+      b = stream_bag[push_rank].pop_front();
+      if (stream_end[push_rank].pop_front()) begin
+        b.part[push_rank].pushed_all = 1;
+      end
+      if ((e.kind == ENTRY_ROW && e.pkt_first) || e.kind == ENTRY_END) begin
+        credits[e.tenant][push_rank]--;
+      end
+      push_taken = 1;
+      if (trace) begin
+        $display("%0d push r%0d kind %0d t%0d slot %0d pf %0d pl %0d bf %0d bl %0d bag %0d", cycle,
+                 push_rank, e.kind, e.tenant, e.rank_slot, e.pkt_first, e.pkt_last, e.bag_first,
+                 e.bag_last, b.id);
+      end
+    end
+
+    // Credits
+    if (cp_sp_credit_valid) begin
+      if (cp_sp_credit_tenant >= Tenants) begin
+        fail($sformatf("credit for unused tenant %0d", cp_sp_credit_tenant));
+      end else begin
+        credits[cp_sp_credit_tenant][cp_sp_credit_rank] += int'(cp_sp_credit_count);
+        if (credits[cp_sp_credit_tenant][cp_sp_credit_rank] > MbxDepth) begin
+          fail($sformatf(
+               "tenant %0d rank %0d credits %0d past the mailbox depth",
+               cp_sp_credit_tenant,
+               cp_sp_credit_rank,
+               credits[cp_sp_credit_tenant][cp_sp_credit_rank]
+               ));
+        end
+      end
+    end
+
+    // Slot free
+    if (cp_sp_slot_free_valid) begin
+      tb_bag b;
+      b = slot_owner[cp_sp_slot_free_rank][cp_sp_slot_free_slot];
+      if (b == null) begin
+        fail($sformatf(
+             "free report for idle slot %0d of rank %0d", cp_sp_slot_free_slot, cp_sp_slot_free_rank
+             ));
+      end else begin
+        if (b.tenant != int'(cp_sp_slot_free_tenant)) begin
+          fail("free report with the wrong tenant");
+        end
+        b.part[cp_sp_slot_free_rank].freed = 1;
+        slot_owner[cp_sp_slot_free_rank][cp_sp_slot_free_slot] = null;
+        free_slots[cp_sp_slot_free_rank].push_back(int'(cp_sp_slot_free_slot));
+      end
+    end
+
+    // Chunks
+    if (cp_mg_chunk_valid && mg_cp_chunk_ready) begin
+      int key;
+      int r;
+      tb_bag b;
+      tb_part p;
+      chunks_taken++;
+      key = bag_key(cp_mg_chunk.hdr.tenant, cp_mg_chunk.hdr.merge_slot, cp_mg_chunk.hdr.gen);
+      r   = int'(cp_mg_chunk.source) - 2 * Channel;
+      if (!live.exists(key)) begin
+        fail($sformatf("chunk for unknown bag tag %0h", key));
+      end else if (r < 0 || r >= Ranks) begin
+        fail($sformatf("chunk with source %0d", cp_mg_chunk.source));
+      end else begin
+        b = live[key];
+        p = b.part[r];
+        if (!p.active) begin
+          fail($sformatf("chunk of bag %0d from rank %0d, which holds no part", b.id, r));
+        end else if (cp_mg_chunk.hdr.rsp_type != RSP_CHUNK || cp_mg_chunk.hdr.error) begin
+          fail($sformatf(
+               "bag %0d rank %0d chunk type %0d error %0d",
+               b.id,
+               r,
+               cp_mg_chunk.hdr.rsp_type,
+               cp_mg_chunk.hdr.error
+               ));
+        end else if (int'(cp_mg_chunk.hdr.rank_slot) != p.slot) begin
+          fail($sformatf(
+               "bag %0d rank %0d chunk from slot %0d, expected %0d",
+               b.id,
+               r,
+               cp_mg_chunk.hdr.rank_slot,
+               p.slot
+               ));
+        end else if (int'(cp_mg_chunk.hdr.chunk) >= p.chunks || p.seen[cp_mg_chunk.hdr.chunk]) begin
+          fail($sformatf(
+               "bag %0d rank %0d chunk %0d unexpected or repeated", b.id, r, cp_mg_chunk.hdr.chunk
+               ));
+        end else begin
+          p.seen[cp_mg_chunk.hdr.chunk] = 1;
+          p.seen_count++;
+          for (int k = 0; k < CHUNK_FP32; k++) begin
+            if (cp_mg_chunk.payload[FP32_W*k+:FP32_W] != p.expected) begin
+              fail($sformatf(
+                   "bag %0d rank %0d chunk %0d element %0d is %h, expected %h",
+                   b.id,
+                   r,
+                   cp_mg_chunk.hdr.chunk,
+                   k,
+                   cp_mg_chunk.payload[FP32_W*k+:FP32_W],
+                   p.expected
+                   ));
+              break;
+            end
+          end
+        end
+      end
+    end
+
+    // Timeouts
+    if (cp_mg_timeout_valid && mg_cp_timeout_ready) begin
+      int key;
+      int r;
+      timeouts++;
+      key = bag_key(cp_mg_timeout.tenant, cp_mg_timeout.merge_slot, cp_mg_timeout.gen);
+      r   = int'(cp_mg_timeout.source) - 2 * Channel;
+      if (!expect_timeouts) begin
+        fail("timeout report without a timeout programmed");
+      end else if (!live.exists(key) || r < 0 || r >= Ranks) begin
+        fail("timeout report for an unknown bag");
+      end else if (cp_mg_timeout.cause != CAUSE_TIMEOUT) begin
+        fail("timeout report with another cause");
+      end else if (live[key].part[r].timed_out) begin
+        fail("repeated timeout report");
+      end else begin
+        live[key].part[r].timed_out = 1;
+        timeout_queue.push_back(live[key]);
+      end
+    end
+
+    if (cp_mg_abort_ack) begin
+      acks++;
+    end
+    if (ctl_host_rsp_valid && ctl_host_rsp.hdr.rsp_type == RSP_STATUS) begin
+      last_status[ctl_host_rsp.rank] = status_t'(ctl_host_rsp.payload);
+    end
+    if (cp_regs_rreg_done) begin
+      rreg_dones++;
+      rreg_rdata_q = cp_regs_rreg_rdata;
+    end
+  end
+
+  // SPLITTER DRIVER
+  function automatic bit entry_needs_credit(host_entry_t e);
+    return (e.kind == ENTRY_ROW && e.pkt_first) || e.kind == ENTRY_END;
+  endfunction
+
+  always @(negedge clk) begin
+    if (push_taken || !sp_cp_valid) begin
+      int candidates[$];
+      candidates.delete();
+      push_taken  = 0;
+      sp_cp_valid = 1'b0;
+      for (int r = 0; r < Ranks; r++) begin
+        if (stream[r].size() > 0 && cp_sp_link_up[r] && (!entry_needs_credit(
+                stream[r][0]
+            ) || credits[stream[r][0].tenant][r] > 0)) begin
+          candidates.push_back(r);
+        end
+      end
+      if (pushing && candidates.size() > 0 && $urandom_range(99) < push_percent) begin
+        push_rank   = candidates[$urandom_range(candidates.size()-1)];
+        sp_cp_valid = 1'b1;
+        sp_cp_entry = stream[push_rank][0];
+      end
+    end
+    mg_cp_chunk_ready   = $urandom_range(99) < chunk_percent;
+    mg_cp_timeout_ready = $urandom_range(99) < timeout_percent;
+  end
+
+  // BAG GENERATION
+  function automatic host_entry_t base_entry(tb_bag b, int r, entry_kind_e kind);
+    host_entry_t e;
+    e = '0;
+    e.kind = kind;
+    e.rank = 1'(r);
+    e.tenant = TENANT_W'(b.tenant);
+    e.rank_slot = RSLOT_W'(b.part[r].slot);
+    e.merge_slot = MSLOT_W'(b.merge_slot);
+    e.gen = GEN_W'(b.gen);
+    e.table_id = TABLE_W'(b.table_id);
+    e.weighted = b.weighted;
+    return e;
+  endfunction
+
+  function automatic void stream_push(int r, tb_bag b, host_entry_t e, bit last);
+    stream[r].push_back(e);
+    stream_bag[r].push_back(b);
+    stream_end[r].push_back(last);
+  endfunction
+
+  // Rows are split into packets of random size, and the bag end at the rank takes one of three
+  // forms: marks on the last row, a close marker, or an end-only packet.
+  function automatic void build_part(tb_bag b, int r);
+    tb_part p;
+    int per_packet;
+    int index;
+    int style;
+    bit first_packet;
+    real sum;
+    real weights[4] = '{1.0, 2.0, 3.0, 0.5};
+    p = b.part[r];
+    per_packet = b.weighted ? WEIGHTED_ENTRIES : PLAIN_ENTRIES;
+    sum = 0.0;
+    if (p.rows == 0) begin
+      host_entry_t e;
+      e = base_entry(b, r, ENTRY_END);
+      e.bag_first = 1'b1;
+      e.bag_last = 1'b1;
+      stream_push(r, b, e, 1);
+    end else begin
+      style = $urandom_range(2);
+      index = 0;
+      first_packet = 1;
+      while (index < p.rows) begin
+        int size;
+        bit last_packet;
+        bit by_close;
+        size = $urandom_range((p.rows - index < per_packet) ? p.rows - index : per_packet, 1);
+        last_packet = index + size == p.rows;
+        by_close = $urandom_range(1) == 1;
+        for (int k = 0; k < size; k++) begin
+          host_entry_t e;
+          int local_row;
+          real weight;
+          local_row = $urandom_range(TableRows - 1);
+          weight = b.weighted ? weights[$urandom_range(3)] : 1.0;
+          sum += weight * real'((local_row % 7) + 1);
+          e = base_entry(b, r, ENTRY_ROW);
+          e.local_row = LROW_W'(local_row);
+          e.weight = $shortrealtobits(weight);
+          e.pkt_first = k == 0;
+          e.bag_first = first_packet;
+          if (k == size - 1) begin
+            if (last_packet) begin
+              e.pkt_last = style != 1;
+              e.bag_last = style == 0;
+            end else begin
+              e.pkt_last = !by_close;
+            end
+          end
+          stream_push(r, b, e, last_packet && k == size - 1 && style == 0);
+          if (k == size - 1 && ((last_packet && style == 1) || (!last_packet && by_close))) begin
+            host_entry_t c;
+            c = base_entry(b, r, ENTRY_CLOSE);
+            c.bag_last = last_packet;
+            stream_push(r, b, c, last_packet);
+          end
+          if (k == size - 1 && last_packet && style == 2) begin
+            host_entry_t c;
+            c = base_entry(b, r, ENTRY_END);
+            c.bag_last = 1'b1;
+            stream_push(r, b, c, 1);
+          end
+        end
+        index += size;
+        first_packet = 0;
+      end
+    end
+    p.expected = $shortrealtobits(sum);
+  endfunction
+
+  function automatic int outstanding_parts(int r);
+    int n;
+    n = 0;
+    foreach (bags[i]) begin
+      if (bags[i].part[r].active && !part_finished(bags[i].part[r])) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic run_bags(int count, int tenant_only, int inflight_max);
+    for (int i = 0; i < count; i++) begin
+      tb_bag b;
+      bit use_rank[Ranks];
+      int choice;
+      b = new();
+      b.id = bags.size();
+      b.tenant = (tenant_only >= 0) ? tenant_only : $urandom_range(Tenants - 1);
+      b.table_id = b.tenant;
+      b.weighted = $urandom_range(1) == 1;
+      b.merge_slot = b.id % MERGE_SLOTS;
+      b.gen = (b.id / MERGE_SLOTS) % (1 << GEN_W);
+      choice = present(1) ? $urandom_range(2) : 0;
+      use_rank[0] = choice != 1;
+      use_rank[1] = choice != 0;
+      for (int r = 0; r < Ranks; r++) begin
+        if (use_rank[r]) begin
+          while (free_slots[r].size() == 0 ||
+                 outstanding_parts(r) >= inflight_max) begin @(negedge clk);
+              end
+        end
+      end
+      for (int r = 0; r < Ranks; r++) begin
+        if (use_rank[r]) begin
+          int pick;
+          tb_part p;
+          p = b.part[r];
+          pick = $urandom_range(free_slots[r].size() - 1);
+          p.active = 1;
+          p.rank = r;
+          p.slot = free_slots[r][pick];
+          free_slots[r].delete(pick);
+          p.rows = ($urandom_range(9) == 0) ? 0 : $urandom_range(rows_max, 1);
+          p.chunks = dims[b.table_id] / CHUNK_FP32;
+          slot_owner[r][p.slot] = b;
+          build_part(b, r);
+        end
+      end
+      live[bag_key(b.tenant, b.merge_slot, b.gen)] = b;
+      bags.push_back(b);
+    end
+  endtask
+
+  task automatic wait_finished(string what);
+    longint start;
+    start = cycle;
+    while (!all_finished()) begin
+      @(negedge clk);
+      if (cycle - start > CycleLimit) begin
+        fail($sformatf("%s did not finish", what));
+        foreach (bags[i]) begin
+          for (int r = 0; r < Ranks; r++) begin
+            if (!part_finished(bags[i].part[r])) begin
+              int slot;
+              slot = bags[i].part[r].slot;
+              $display("  bag %0d rank %0d slot %0d rows %0d chunks %0d/%0d freed %0d aborted %0d",
+                       bags[i].id, r, slot, bags[i].part[r].rows, bags[i].part[r].seen_count,
+                       bags[i].part[r].chunks, bags[i].part[r].freed, bags[i].part[r].aborted);
+              $display(
+                  "    port state %0d, last status complete %0d free %0d",
+                  (r == 0) ? u_dut.g_rank[0].u_slots.slots_state_q[slot] : u_dut.g_rank[1].u_slots.slots_state_q[slot],
+                  last_status[r].slot_complete[slot], last_status[r].slot_free[slot]);
+            end
+          end
+        end
+        finish_test();
+      end
+    end
+  endtask
+
+  // MERGE ABORTS
+  task automatic abort_bag(tb_bag b);
+    int unsigned acks_before;
+    logic [NUM_DEST-1:0] sources;
+    sources = '0;
+    for (int r = 0; r < Ranks; r++) begin
+      if (b.part[r].active && !part_finished(b.part[r]) && !b.part[r].aborted) begin
+        sources[2*Channel+r] = 1'b1;
+        b.part[r].aborted = 1;
+      end
+    end
+    if (sources == '0) return;
+    acks_before = acks;
+    @(negedge clk);
+    mg_cp_abort_valid = 1'b1;
+    mg_cp_abort = '{
+        tenant: TENANT_W'(b.tenant),
+        merge_slot: MSLOT_W'(b.merge_slot),
+        gen: GEN_W'(b.gen),
+        sources: sources
+    };
+    @(negedge clk);
+    mg_cp_abort_valid = 1'b0;
+    for (int i = 0; i < 200 && acks == acks_before; i++) begin
+      @(negedge clk);
+    end
+    if (acks != acks_before + 1) begin
+      fail($sformatf("abort of bag %0d acknowledged %0d times", b.id, acks - acks_before));
+    end
+  endtask
+
+  // RANK REGISTERS
+  task automatic rreg(int r, bit write, logic [REG_ADDR_W-1:0] addr, logic [REG_DATA_W-1:0] wdata,
+                      output logic [REG_DATA_W-1:0] rdata);
+    int unsigned done_before;
+    done_before = rreg_dones;
+    @(negedge clk);
+    regs_cp_rreg_valid = 1'b1;
+    regs_cp_rreg_dest  = DEST_W'(2 * Channel + r);
+    regs_cp_rreg_write = write;
+    regs_cp_rreg_addr  = addr;
+    regs_cp_rreg_wdata = wdata;
+    @(negedge clk);
+    regs_cp_rreg_valid = 1'b0;
+    for (int i = 0; i < 2000 && rreg_dones == done_before; i++) begin
+      @(negedge clk);
+    end
+    if (rreg_dones != done_before + 1) begin
+      fail($sformatf("rank register access to %h of rank %0d did not finish", addr, r));
+    end
+    rdata = rreg_rdata_q;
+  endtask
+
+  task automatic configure_rank(int r);
+    logic [REG_DATA_W-1:0] rdata;
+    for (int t = 0; t < Tenants; t++) begin
+      rreg(r, 1, RegTenantCfg + REG_ADDR_W'(4 * t), {
+           8'(MbxDepth), 8'(MbxDepth * t), 2'b00, 6'(SlotQuota), 8'd1}, rdata);
+    end
+    for (int n = 0; n < Tenants; n++) begin
+      rreg(r, 1, RegTableCfg + REG_ADDR_W'(16 * n), {
+           3'b000, 5'(dims[n] / CHUNK_FP32), 3'b000, 9'(dims[n]), 4'(FMT_FP32), 4'(n), 4'h1},
+           rdata);
+      rreg(r, 1, RegTableCfg + REG_ADDR_W'(16 * n + 4), REG_DATA_W'(n << TableShift), rdata);
+      rreg(r, 1, RegTableCfg + REG_ADDR_W'(16 * n + 8), REG_DATA_W'(TableRows), rdata);
+    end
+    rreg(r, 1, RegRankId, REG_DATA_W'(2 * Channel + r), rdata);
+    rreg(r, 0, RegRankId, '0, rdata);
+    if (rdata != REG_DATA_W'(2 * Channel + r)) begin
+      fail($sformatf("rank %0d RANK_ID reads %h", r, rdata));
+    end
+    rreg(r, 0, RegTableCfg + REG_ADDR_W'(16 * 3 + 8), '0, rdata);
+    if (rdata != REG_DATA_W'(TableRows)) begin
+      fail($sformatf("rank %0d TABLE_ROWS[3] reads %h", r, rdata));
+    end
+  endtask
+
+  task automatic wait_link(logic [Ranks-1:0] expected);
+    for (int i = 0; i < 3000 && cp_sp_link_up != expected; i++) begin
+      @(negedge clk);
+    end
+    if (cp_sp_link_up != expected) begin
+      fail($sformatf("link up %b, expected %b", cp_sp_link_up, expected));
+      finish_test();
+    end
+  endtask
+
+  task automatic reset_splitter_state();
+    for (int r = 0; r < Ranks; r++) begin
+      free_slots[r].delete();
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        free_slots[r].push_back(s);
+        slot_owner[r][s] = null;
+      end
+      for (int t = 0; t < Tenants; t++) begin
+        credits[t][r] = MbxDepth;
+      end
+    end
+  endtask
+
+  task automatic check_idle_state();
+    for (int r = 0; r < Ranks; r++) begin
+      if (!present(r)) continue;
+      if (free_slots[r].size() != RANK_SLOTS) begin
+        fail($sformatf("rank %0d has %0d free slots at the end", r, free_slots[r].size()));
+      end
+      for (int t = 0; t < Tenants; t++) begin
+        if (credits[t][r] != MbxDepth) begin
+          fail($sformatf("tenant %0d rank %0d ends with %0d credits", t, r, credits[t][r]));
+        end
+      end
+    end
+  endtask
+
+  task automatic finish_test();
+    $display("%s: %0d bags, %0d chunks, %0d timeouts, %0d acks, %0d cycles", scenario, bags.size(),
+             chunks_taken, timeouts, acks, cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  // SCENARIOS
+  task automatic start(bit second_rank);
+    regs_cfg.enable = 1'b1;
+    regs_cfg.channel_mask[Channel] = 1'b1;
+    regs_cfg.second_rank_mask[Channel] = second_rank;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    rank_rst_n = '1;
+    wait_link({second_rank, 1'b1});
+    for (int r = 0; r < Ranks; r++) begin
+      if (present(r)) configure_rank(r);
+    end
+    pushing = 1;
+  endtask
+
+  task automatic scenario_traffic(bit second_rank, int count);
+    start(second_rank);
+    run_bags(count, -1, 24);
+    wait_finished("traffic");
+    check_idle_state();
+  endtask
+
+  task automatic scenario_timeout();
+    start(1);
+    regs_cfg.timeout = TimeoutCycles;
+    expect_timeouts = 1;
+    u_ctl.win_enable[1] = 0;
+    // Bags are small, so every packet fits the mailbox and every bag end is sent.
+    rows_max = 4;
+    fork
+      run_bags(12, -1, 16);
+      forever begin
+        @(negedge clk);
+        if (timeout_queue.size() > 0) begin
+          abort_bag(timeout_queue.pop_front());
+        end
+      end
+    join_any
+    for (int i = 0; i < 20000 && !all_finished(); i++) begin
+      @(negedge clk);
+    end
+    u_ctl.win_enable[1] = 1;
+    wait_finished("timeout");
+    disable fork;
+    foreach (bags[i]) begin
+      if (bags[i].part[1].active && !bags[i].part[1].timed_out) begin
+        fail($sformatf("bag %0d rank 1 never timed out", bags[i].id));
+      end
+      if (bags[i].part[0].active && bags[i].part[0].aborted) begin
+        if (bags[i].part[0].seen_count != 0 && bags[i].part[0].seen_count
+            != bags[i].part[0].chunks) begin
+          $display("bag %0d rank 0 aborted after %0d chunks", bags[i].id,
+                   bags[i].part[0].seen_count);
+        end
+      end
+    end
+    check_idle_state();
+  endtask
+
+  task automatic scenario_abort();
+    start(1);
+    fork
+      run_bags(200, -1, 24);
+      forever begin
+        repeat ($urandom_range(400, 50)) @(negedge clk);
+        begin
+          tb_bag candidates[$];
+          foreach (bags[i]) begin
+            bit pushed;
+            bit open;
+            pushed = 1;
+            open   = 0;
+            for (int r = 0; r < Ranks; r++) begin
+              if (bags[i].part[r].active) begin
+                pushed &= bags[i].part[r].pushed_all;
+                open |= !part_finished(bags[i].part[r]);
+              end
+            end
+            if (pushed && open) candidates.push_back(bags[i]);
+          end
+          if (candidates.size() > 0) begin
+            abort_bag(candidates[$urandom_range(candidates.size()-1)]);
+          end
+        end
+      end
+    join_any
+    wait_finished("abort");
+    disable fork;
+    check_idle_state();
+  endtask
+
+  task automatic scenario_host_reset();
+    start(1);
+    run_bags(60, -1, 24);
+    wait_finished("before reset");
+    check_idle_state();
+    pushing = 0;
+    repeat ($urandom_range(40)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    reset_splitter_state();
+    wait_link(2'b11);
+    pushing = 1;
+    run_bags(60, -1, 24);
+    wait_finished("after reset");
+    check_idle_state();
+  endtask
+
+  task automatic scenario_rank_reset();
+    logic [REG_DATA_W-1:0] rdata;
+    start(1);
+    run_bags(40, -1, 24);
+    wait_finished("before rank reset");
+    pushing = 0;
+    rank_rst_n[1] = 1'b0;
+    repeat (3) @(negedge clk);
+    rank_rst_n[1] = 1'b1;
+    repeat (10) @(negedge clk);
+    // A register read makes the port poll, and the status shows the reset epoch.
+    rreg(1, 0, RegRankId, '0, rdata);
+    wait_link(2'b11);
+    if (link_drops[1] != 1 || link_drops[0] != 0) begin
+      fail($sformatf("link drops %0d and %0d after a reset of rank 1", link_drops[0], link_drops[1]
+           ));
+    end
+    configure_rank(1);
+    pushing = 1;
+    run_bags(40, -1, 24);
+    wait_finished("after rank reset");
+    check_idle_state();
+  endtask
+
+  task automatic scenario_teardown();
+    int victim;
+    victim = 2;
+    start(1);
+    run_bags(60, -1, 24);
+    wait_finished("before teardown");
+    // Bags of the victim wait behind a closed window of rank 1 when the teardown comes.
+    u_ctl.win_enable[1] = 0;
+    run_bags(6, victim, 24);
+    for (int i = 0; i < 3000; i++) begin
+      bit pushed;
+      pushed = 1;
+      foreach (bags[j]) begin
+        for (int r = 0; r < Ranks; r++) begin
+          if (bags[j].part[r].active) pushed &= bags[j].part[r].pushed_all;
+        end
+      end
+      if (pushed) break;
+      @(negedge clk);
+    end
+    foreach (bags[j]) begin
+      if (bags[j].tenant == victim) begin
+        for (int r = 0; r < Ranks; r++) begin
+          if (bags[j].part[r].active && !part_finished(bags[j].part[r])) begin
+            bags[j].part[r].aborted = 1;
+          end
+        end
+      end
+    end
+    regs_tenant_cfg[victim].teardown = 1'b1;
+    for (int i = 0; i < 5000 && !cp_regs_tenant_idle[victim]; i++) begin
+      @(negedge clk);
+    end
+    if (!cp_regs_tenant_idle[victim]) begin
+      fail("torn down tenant never reported idle");
+    end
+    if (cp_regs_tenant_idle != (NUM_TENANTS'(1) << victim)) begin
+      fail($sformatf("tenant idle %b during teardown of tenant %0d", cp_regs_tenant_idle, victim));
+    end
+    u_ctl.win_enable[1] = 1;
+    wait_finished("teardown");
+    regs_tenant_cfg[victim].teardown = 1'b0;
+    repeat (5) @(negedge clk);
+    if (cp_regs_tenant_idle != '0) begin
+      fail("tenant idle held after the teardown request was removed");
+    end
+    run_bags(60, -1, 24);
+    wait_finished("after teardown");
+    check_idle_state();
+  endtask
+
+  // MAIN
+  initial begin
+    errors = 0;
+    cycle = 0;
+    pushing = 0;
+    push_taken = 0;
+    push_rank = 0;
+    push_percent = 100;
+    chunk_percent = 100;
+    timeout_percent = 100;
+    expect_timeouts = 0;
+    rows_max = RowsMax;
+    timeouts = 0;
+    acks = 0;
+    rreg_dones = 0;
+    chunks_taken = 0;
+    link_up_q = '0;
+    sp_cp_valid = 1'b0;
+    sp_cp_entry = '0;
+    mg_cp_abort_valid = 1'b0;
+    mg_cp_abort = '0;
+    regs_cp_rreg_valid = 1'b0;
+    regs_cp_rreg_dest = '0;
+    regs_cp_rreg_write = 1'b0;
+    regs_cp_rreg_addr = '0;
+    regs_cp_rreg_wdata = '0;
+    regs_tenant_cfg = '0;
+    regs_tables = '0;
+    regs_cfg = '0;
+    regs_cfg.poll_interval = 16'd16;
+    for (int r = 0; r < Ranks; r++) begin
+      link_drops[r] = 0;
+    end
+    for (int n = 0; n < NUM_TABLES; n++) begin
+      row_bursts_log2[n] = '0;
+    end
+    for (int n = 0; n < Tenants; n++) begin
+      regs_tables[n].valid = 1'b1;
+      regs_tables[n].owner = TENANT_W'(n);
+      regs_tables[n].fmt   = FMT_FP32;
+      regs_tables[n].dim   = DIM_W'(dims[n]);
+      row_bursts_log2[n]   = 5'($clog2(dims[n] / CHUNK_FP32));
+    end
+    reset_splitter_state();
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    trace = $test$plusargs("trace");
+
+    case (scenario)
+      "basic": scenario_traffic(1, 150);
+      "backpressure": begin
+        u_ctl.ready_percent = 40;
+        chunk_percent = 25;
+        push_percent = 60;
+        regs_cfg.poll_interval = 16'd5;
+        scenario_traffic(1, 150);
+      end
+      "one_rank": begin
+        scenario_traffic(0, 80);
+        if (u_ctl.requests[1] != 0) fail("requests reached the absent rank");
+        begin
+          logic [REG_DATA_W-1:0] rdata;
+          rreg(1, 0, RegRankId, '0, rdata);
+        end
+      end
+      "timeout": scenario_timeout();
+      "abort": scenario_abort();
+      "host_reset": scenario_host_reset();
+      "rank_reset": scenario_rank_reset();
+      "teardown": scenario_teardown();
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    finish_test();
+  end
+
+  initial begin
+    #(4 * CycleLimit * 4);
+    fail("cycle limit");
+    finish_test();
+  end
+
+endmodule
