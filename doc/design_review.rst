@@ -26,7 +26,10 @@ that none exists yet.
        index order per slot, and the host adds the bag in one FP32 chain in
        index order from a per-tenant order trace written by the splitter.
        Copies, fold and arrival-order merge stay in default mode.
-     - Golden case in ``model_golden``. No rank or system test yet.
+     - Golden case in ``model_golden`` (the model's chain gives 0x3F800000,
+       the one-rank fold 0x3F800001). The system test of this bag does not
+       exist yet, and random deterministic rank bags run in ``rank_random_2``,
+       which is on the known-issues list.
    * - R2
      - A bag's last row is still in the address generator, or its later
        bursts wait for a full read queue, when every burst counted so far has
@@ -36,7 +39,9 @@ that none exists yet.
      - The last allocation of a bag's last row carries an end mark (a refused
        row sends a poison marker with the mark). A slot completes only when
        the mark has been processed and every allocation has been added.
-     - Not yet.
+     - ``rank_one_row_bags`` (one-row bags on two tenants, split rows, with
+       the reduction checker asserting that no burst is added to an inactive
+       slot). It does not force the other subchannel's queue full.
    * - R3
      - Both subchannels at 70% deliver 1.4 half-bursts per cycle into a
        return buffer with one write port.
@@ -44,7 +49,9 @@ that none exists yet.
      - Each subchannel assembles whole bursts in its own staging register, and
        whole bursts share the write port with a one-burst skid per
        subchannel.
-     - Not yet.
+     - ``rank_bus_busy`` on both subchannels with the read return checker
+       asserting that no beat is dropped, and the unit test
+       ``rank_read_return``.
    * - R4
      - Fifteen tenants at weight 15 are backlogged and a sixteenth arrives
        just after its turn. A 900-burst round plus carried deficit and queued
@@ -56,7 +63,10 @@ that none exists yet.
        next in the round, and the scheduler picks only a tenant whose head row
        fits now in the read queues and the return buffer, with one queue entry
        reserved for every backlogged tenant holding none.
-     - Not yet.
+     - ``rank_first_burst`` (BF16) and ``rank_first_burst_int4`` pass.
+       ``rank_first_burst_one_bank`` is on the known-issues list. The
+       scheduler unit tests ``rank_sched_first_pick`` and
+       ``rank_sched_first_pick_int4`` check the pick latency alone.
    * - R5
      - Twenty-four ranks at 70% on 256-byte rows deliver 4.2 rows per cycle
        against a four-index splitter, and small bags over 24 ranks return up
@@ -65,7 +75,8 @@ that none exists yet.
      - Per-table interleave regions (one rank up to 24) and a merge that takes
        up to four chunks per cycle with the bank chosen from slot and chunk.
        Four indices per cycle stays as the host's design point.
-     - Not yet.
+     - The splitter rate test ``host_splitter_rate`` reports indices per
+       cycle. The all-channel system throughput run does not exist yet.
    * - R6
      - Accumulator banks asked for up to 7 accesses per cycle out of 4 by the
        read-modify-write of every burst plus a four-copy fold per chunk read
@@ -74,7 +85,8 @@ that none exists yet.
      - The fold reads only the copies a bag touched, each word once, into a
        one-word staging register that serves the word's second chunk, and the
        write-back goes through a buffer with forwarding.
-     - Not yet.
+     - ``rank_bus_busy`` measures the bus with partials read concurrently,
+       on four-row bags. The one- and two-row bag variant does not exist yet.
    * - R7
      - A mid-bag tenant switch leaves an open packet of tenant 3 in channel
        queue 6 with tenant 9's entry behind it, and channel 6 stops for every
@@ -83,7 +95,8 @@ that none exists yet.
      - An entry of another bag, a bag end or a close marker closes the open
        packet, which goes out short under its reserved credit. The splitter
        pushes close markers on a switch.
-     - Not yet.
+     - Splitter unit test ``host_splitter_stall``. The system test does not
+       exist yet.
    * - R8
      - An AXI read error or a teardown in the middle of a long bag leaves rank
        slots open with no last instruction and no timeout, so the completion
@@ -94,7 +107,9 @@ that none exists yet.
        every touched destination, under one credit per tenant and rank held
        back for it. Abort tenant goes out after the tenant's last queued
        packet and frees the tenant's slots without a last instruction.
-     - Not yet.
+     - Splitter unit tests ``host_splitter_errors`` and
+       ``host_splitter_teardown`` end every bag. The system tests do not
+       exist yet.
    * - R9
      - A bag aborted at the merge leaves its other partials alive. With a
        merge quota of 1 the 4-bit generation wraps in 16 bags and the old
