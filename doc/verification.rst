@@ -336,9 +336,11 @@ tenant, reset rank and deterministic term order.
 Test plan
 ---------
 
-The status column says what exists now. Only ``model_golden``,
-``model_golden_fresh`` and ``model_rank`` have been run against this plan,
-and all three pass. Unit tests
+The status column says what exists now. The rank tests exist under the
+names in ``dv/rank/tests.mk``, where a planned row was split or renamed the
+status names the test that covers it, and the README lists the tests that
+fail as known issues. The system tests ``sys_smoke``, ``sys_example``,
+``sys_formats`` and ``sys_empty_repeat`` exist and do not pass yet. Unit tests
 under ``dv/unit/`` exist for the FP library, the common library, the tenant
 scheduler, the DRAM scheduler and the reduction datapath, and are listed
 where they measure a target.
@@ -355,50 +357,50 @@ Rank level
    * - ``rank_smoke``
      - one tenant, one FP32 table, bags of 1 to 8 rows, window always open,
        every chunk checked by the model
-     - not written
+     - passes
    * - ``rank_formats``
      - every format, dim 16 to 256, rows of 64 B to 1 KiB, SUM and WSUM,
        default and deterministic, random windows
-     - not written
+     - ``rank_formats`` and ``rank_row_sizes`` exist, known issue
    * - ``rank_det_order``
      - deterministic bags whose rows return out of order across subchannels,
        terms bit-exact and in index order, term FIFO filled to capacity
-     - not written
+     - not written, deterministic bags run in ``rank_random_2``
    * - ``rank_one_row_bags``
      - one-row bags split across subchannels with the other subchannel's
        read queue full (R2); assertion that no burst is added to a slot that
        is not active
-     - not written
+     - ``rank_one_row_bags`` passes without the full queue
    * - ``rank_full_rate``
      - both subchannels at full bus rate with one- and two-row bags and
        concurrent chunk reads (R3, R6); no beat dropped, 70% target held
-     - not written
+     - covered in part by ``rank_bus_busy`` (four-row bags)
    * - ``rank_window``
      - random grant and close, close in the middle of a 1 KiB row, close
        with banks open and with none; last command within 48 cycles, every
        bank closed, bursts of one row across two windows
-     - not written
+     - exists, known issue
    * - ``rank_ecc``
      - single-bit errors in every beat position, double-bit errors in a
        parameter burst and in a bag's last burst in deterministic mode;
        counters and flags
-     - not written
+     - ``rank_ecc_single`` and ``rank_ecc_double`` pass
    * - ``rank_errors``
      - bounds and owner failures, packets without room, quota overrun,
        unknown slot, depth 0; drops and counters, other tenants unaffected
-     - not written
+     - ``rank_errors`` and ``rank_bounds`` pass
    * - ``rank_abort``
      - abort slot before, during and after the last packet and against an
        issued chunk read; abort tenant with rows in flight; slots free only
        after reads drain
-     - not written
+     - exists, known issue
    * - ``rank_reset``
      - reset rank and ``rst_n`` under traffic, epoch, credit counters that
        keep counting, clean status before new work, random initial state
-     - not written
+     - exists, known issue
    * - ``rank_bus_busy``, ``rank_fairness``, ``rank_first_burst``
      - the targets below
-     - not written
+     - pass, ``rank_first_burst_one_bank`` is a known issue
 
 System level
 ~~~~~~~~~~~~
@@ -411,7 +413,7 @@ System level
      - Status
    * - ``sys_smoke``
      - one tenant, one channel, one rank, SUM on FP32
-     - not written
+     - exists, known issue
    * - ``sys_r1``
      - the R1 bag in deterministic SUM on one rank and split over two ranks,
        bit-exact against the golden cases (R1)
