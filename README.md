@@ -112,6 +112,9 @@ fail CI.
   descriptor, so no system test reaches its checks.
 - Deterministic mode is not built in the host (order trace and term grants),
   so a deterministic bag ends by its timeout.
+- `host_chan_abort`, `host_chan_timeout` and `host_chan_teardown` stop with
+  fenced rank slots that the rank never frees: an aborted slot whose bag end
+  mark has already left the rank decoder gets no abort end marker.
 - Host timeouts, abort fences and teardown in the channel port, and the
   completion feedback that limits a tenant to two descriptors in progress, are
   incomplete.
