@@ -47,8 +47,10 @@ This list names only what runs in the tests listed under Testing.
   return with Hsiao correction, the 32-lane reduction datapath and the result
   unit. The rank tests that pass are listed below.
 - Host (`cnmp_host_top`) with descriptor fetch, registers, bag splitter, 12
-  channel ports and merge, clean in lint. The splitter passes its unit tests
-  (`host_splitter_` tests). No system test passes yet.
+  channel ports and merge, clean in lint and elaboration. The splitter,
+  descriptor fetch and register unit tests pass (`host_splitter_`,
+  `host_desc_fetch_` and `host_regs_` tests), and the channel port passes five
+  of its eight unit tests. No system test passes yet.
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
 - Murphi models of the host-to-rank protocol and of the merge slot pipeline
@@ -124,7 +126,8 @@ fail CI.
 - The Murphi message model has passed only at one tenant with rank and host
   resets. The teardown run at the reduced size has not finished, so `make
   model` has not been seen to pass.
-- CI misses its ten-minute aim: the rank and system testbench builds and the
-  host elaboration take several minutes each.
+- CI misses its ten-minute aim. A full `.ci/run` on a clean clone took 48
+  minutes on this machine with other jobs running, most of it in the rank and
+  system testbench builds and the host elaboration.
 - The test plan's cover points, coverage, formal, mutation, synthesis and
   layout runs are not done.
