@@ -5,6 +5,9 @@ SHELL := /bin/bash
 
 export TMPDIR := /tmp
 
+# Every output goes under BUILD_DIR, so that separate builds can run side by side.
+BUILD_DIR ?= build
+
 NPROC := $(shell nproc)
 
 # USER KNOBS
@@ -55,7 +58,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j $(NPROC) \
 	-MAKEFLAGS "-s OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-verilate = mkdir -p build/sim/$(1) && verilator $(SIM_FLAGS) --top-module $(1) -Mdir build/sim/$(1) $(2)
+verilate = mkdir -p $(BUILD_DIR)/sim/$(1) && verilator $(SIM_FLAGS) --top-module $(1) -Mdir $(BUILD_DIR)/sim/$(1) $(2)
 
 # TESTS
 TESTS :=
@@ -93,15 +96,15 @@ help:
 build-tests: $(sort $(foreach t,$(SELECTED),$($(t)_DEPS)))
 
 test:
-	$(file >$(call ensure_dir,build/results)/tests.$(RUN_ID).manifest,$(foreach t,$(SELECTED),$(call test_line,$(t))))
+	$(file >$(call ensure_dir,$(BUILD_DIR)/results)/tests.$(RUN_ID).manifest,$(foreach t,$(SELECTED),$(call test_line,$(t))))
 	@$(MAKE) --no-print-directory -k -j$(BUILD_JOBS) build-tests || echo "build of some test prerequisites failed"
-	@$(RUN_CHECKS) build/results build/results/tests.$(RUN_ID).manifest
+	@$(RUN_CHECKS) $(BUILD_DIR)/results $(BUILD_DIR)/results/tests.$(RUN_ID).manifest
 
 test-%:
 	$(if $(filter $*,$(TESTS)),,$(error no test named $*))
-	$(file >$(call ensure_dir,build/results)/test-$*.$(RUN_ID).manifest,$(call test_line,$*))
+	$(file >$(call ensure_dir,$(BUILD_DIR)/results)/test-$*.$(RUN_ID).manifest,$(call test_line,$*))
 	@$(MAKE) --no-print-directory -k -j$(BUILD_JOBS) $($*_DEPS) || echo "build of $* prerequisites failed"
-	@$(RUN_CHECKS) build/results build/results/test-$*.$(RUN_ID).manifest
+	@$(RUN_CHECKS) $(BUILD_DIR)/results $(BUILD_DIR)/results/test-$*.$(RUN_ID).manifest
 
 # LINT
 VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS)
@@ -128,23 +131,23 @@ LINT_LINES = $(foreach t,$(TOPS), \
 	$(call manifest_line,lint-slang-ram-asap7,,,$(ram_slang_lint))
 
 lint:
-	$(file >$(call ensure_dir,build/lint)/lint.$(RUN_ID).manifest,$(LINT_LINES))
-	@$(RUN_CHECKS) build/lint build/lint/lint.$(RUN_ID).manifest
+	$(file >$(call ensure_dir,$(BUILD_DIR)/lint)/lint.$(RUN_ID).manifest,$(LINT_LINES))
+	@$(RUN_CHECKS) $(BUILD_DIR)/lint $(BUILD_DIR)/lint/lint.$(RUN_ID).manifest
 
 # ELABORATION
-elab_cmd = mkdir -p build/elab/$(1) && ELAB_TOP=$(1) ELAB_REPORTS=build/elab/$(1) \
+elab_cmd = mkdir -p $(BUILD_DIR)/elab/$(1) && ELAB_TOP=$(1) ELAB_REPORTS=$(BUILD_DIR)/elab/$(1) \
 	ELAB_LISTS="$(COMMON_F) $(RAM_MODEL_F) $(call top_f,$(1))" \
-	yosys -q -l build/elab/$(1)/yosys.log -c syn/elab.tcl
+	yosys -q -l $(BUILD_DIR)/elab/$(1)/yosys.log -c syn/elab.tcl
 
 ELAB_LINES = $(foreach t,$(TOPS),$(call manifest_line,elab-$(t),ELAB PASSED,,$(call elab_cmd,$(t))))
 
 elab:
-	$(file >$(call ensure_dir,build/elab)/elab.$(RUN_ID).manifest,$(ELAB_LINES))
-	@TEST_TIMEOUT=$(ELAB_TIMEOUT) TEST_JOBS=$(TEST_JOBS) bash dv/scripts/run_tests.sh build/elab build/elab/elab.$(RUN_ID).manifest
+	$(file >$(call ensure_dir,$(BUILD_DIR)/elab)/elab.$(RUN_ID).manifest,$(ELAB_LINES))
+	@TEST_TIMEOUT=$(ELAB_TIMEOUT) TEST_JOBS=$(TEST_JOBS) bash dv/scripts/run_tests.sh $(BUILD_DIR)/elab $(BUILD_DIR)/elab/elab.$(RUN_ID).manifest
 
 # PROTOCOL MODELS
 model:
 	$(MAKE) -C dv/protocol
 
 clean:
-	rm -rf build
+	rm -rf $(BUILD_DIR)

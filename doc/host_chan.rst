@@ -133,7 +133,7 @@ open packet of one rank never holds back an entry of the other. A packer opens
 a packet on ``pkt_first`` with the header fields of the entry, places weighted
 entries at ``[64k+63:64k]`` and plain ones at ``[32k+31:32k]``, and closes it on
 ``pkt_last`` or ``ENTRY_CLOSE``. ``ENTRY_END`` becomes a packet of its own with
-count 0 and ``last`` set. ``bag_first`` of the opening entry gives ``first``,
+count 0 and ``last`` set, and leaves an open packet of another bag open. ``bag_first`` of the opening entry gives ``first``,
 and ``bag_last`` and ``abort_bag`` of the closing entry give ``last`` and
 ``abort_bag``. The splitter has already reserved the credit of every packet,
 so the port never waits for one.
@@ -180,6 +180,9 @@ and chunk reads are sent only while the link is up.
 
 A status with another epoch drops link up, fences every slot in use and
 starts link start again. The slots are reported free once the new link is up.
+A rank reset can also lose reads in flight. When the oldest read of a rank has
+waited 256 cycles, the port gives up its reads, releases their chunk places
+and starts link start again from the drain step.
 
 Timeouts, aborts and teardown
 -----------------------------
@@ -190,10 +193,12 @@ Timeouts, aborts and teardown
 * An abort from the merge is held until every entry that was in the channel
   queue when it arrived has reached the slot table, and then fences each
   matching slot of the named ranks and is acknowledged. A fenced slot drops
-  every later response and sends abort slot. A slot whose last packet has not
-  been sent yet sends abort slot right after it, so the rank sees the slot
-  open. The slot is reported free when a status issued after abort slot shows
-  it free.
+  every later response. A slot that status has already shown complete is
+  read out instead of aborted: one read of its last chunk frees it, and the
+  response (or an empty one, if an earlier read had freed it) frees the slot
+  here. Any other fenced slot sends abort slot, right after its last packet if
+  that has not been sent yet, so the rank sees the slot open. It is reported
+  free when a status issued after abort slot shows it free.
 * On a teardown request the port waits until the tenant has no entry in the
   channel queue and no bag open at the port, sends abort tenant to each rank,
   fences the tenant's slots, and reports the tenant idle once a status issued
@@ -223,7 +228,8 @@ controller model with random request backpressure. The DRAM model returns, for
 every element of local row ``n``, the FP32 value ``(n mod 7) + 1`` with valid
 Hsiao check bits, so the scoreboard predicts every chunk from the rows and
 weights it sent. The splitter model packs random bags with every form of
-packet end and tracks credits and slots. The merge model checks the tags,
+packet end (marks on the last row, a close marker, an end-only packet, which
+may pass the next bag's open packet) and tracks credits and slots. The merge model checks the tags,
 source, slot and value of every chunk, takes each chunk once and drives
 aborts.
 
@@ -249,10 +255,18 @@ aborts.
    * - ``host_chan_teardown``
      - tenant torn down with bags held at rank 1, other tenants unaffected
 
-Every test runs on seeds 1 and 2 with random initial state and with the port,
-rank and common checkers bound. The port checker asserts at most 8 reads in
+Every test runs on seeds 1 and 2 with random initial state and with the port
+and common checkers bound. The rank's own checkers are left to the rank
+tests. The port checker asserts at most 8 reads in
 flight per rank (counted at the channel), no response without a read in
 flight, no chunk response without a reserved place, packet counts of 0 to 16
 (0 to 8 weighted) with count 0 only on a last packet, no instruction before
 link up, packet marks consistent with the open packet, and stable requests,
 chunks and timeout reports while they wait for ready.
+
+``host_chan_timeout``, ``host_chan_abort`` and ``host_chan_teardown`` are
+known failures. The rank engine frees an aborted slot only after an abort
+marker that its decoder sends when the bag's end mark has not yet left it, so
+a slot aborted later stays in use and the tests stop on the watchdog with the
+slot fenced here. The five other tests pass on both seeds, and on seeds 3 to
+20 as well.

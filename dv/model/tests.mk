@@ -6,21 +6,21 @@ GOLDEN_DIR := dv/tests/cases/golden
 MODEL_CFLAGS := -CFLAGS "-O2 -ffp-contract=off"
 
 TESTS += model_golden
-model_golden_DEPS := build/sim/tb_model_golden/Vtb_model_golden
-model_golden_CMD := build/sim/tb_model_golden/Vtb_model_golden +golden=$(GOLDEN_DIR) +verilator+quiet
+model_golden_DEPS := $(BUILD_DIR)/sim/tb_model_golden/Vtb_model_golden
+model_golden_CMD := $(BUILD_DIR)/sim/tb_model_golden/Vtb_model_golden +golden=$(GOLDEN_DIR) +verilator+quiet
 
-build/sim/tb_model_golden/Vtb_model_golden: $(MODEL_SRCS) $(MODEL_DIR)/tb_model_golden.sv
+$(BUILD_DIR)/sim/tb_model_golden/Vtb_model_golden: $(MODEL_SRCS) $(MODEL_DIR)/tb_model_golden.sv
 	$(call verilate,tb_model_golden,$(MODEL_SRCS) $(MODEL_DIR)/tb_model_golden.sv $(MODEL_CFLAGS))
 
 TESTS += model_rank
-model_rank_DEPS := build/sim/tb_model_rank/Vtb_model_rank
-model_rank_CMD := build/sim/tb_model_rank/Vtb_model_rank +verilator+quiet
+model_rank_DEPS := $(BUILD_DIR)/sim/tb_model_rank/Vtb_model_rank
+model_rank_CMD := $(BUILD_DIR)/sim/tb_model_rank/Vtb_model_rank +verilator+quiet
 
-build/sim/tb_model_rank/Vtb_model_rank: $(MODEL_SRCS) $(MODEL_DIR)/tb_model_rank.sv
+$(BUILD_DIR)/sim/tb_model_rank/Vtb_model_rank: $(MODEL_SRCS) $(MODEL_DIR)/tb_model_rank.sv
 	$(call verilate,tb_model_rank,$(MODEL_SRCS) $(MODEL_DIR)/tb_model_rank.sv $(MODEL_CFLAGS))
 
 # The committed cases must be exactly what the script writes.
 TESTS += model_golden_fresh
-model_golden_fresh_CMD := rm -rf build/results/golden_fresh && \
-	python3 dv/scripts/gen_golden.py --out build/results/golden_fresh && \
-	diff -r $(GOLDEN_DIR) build/results/golden_fresh && echo "TEST PASSED"
+model_golden_fresh_CMD := rm -rf $(BUILD_DIR)/results/golden_fresh && \
+	python3 dv/scripts/gen_golden.py --out $(BUILD_DIR)/results/golden_fresh && \
+	diff -r $(GOLDEN_DIR) $(BUILD_DIR)/results/golden_fresh && echo "TEST PASSED"

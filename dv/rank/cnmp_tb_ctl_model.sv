@@ -27,7 +27,6 @@ module cnmp_tb_ctl_model
     WIN_IDLE,
     WIN_OPEN,
     WIN_CLOSING,
-    WIN_LOWER,
     WIN_CLOSED
   } win_state_e;
 
@@ -39,7 +38,6 @@ module cnmp_tb_ctl_model
   bit poll_enable;
   int unsigned poll_interval = 16;
   int unsigned poll_wait;
-  bit hold_writes;
   bit rank_held = 1;  // the rank is in reset, so nothing is sent to it and nothing read from it
 
   // WINDOW CONTROL
@@ -106,16 +104,17 @@ module cnmp_tb_ctl_model
     end
 
     // Packet writes, one per cycle
-    if (pkt_queue.size() != 0 && !hold_writes && !rank_held) begin
+    if (pkt_queue.size() != 0 && !rank_held) begin
       packet = pkt_queue.pop_front();
       packet.sample_cycle = cycle + 1;
       ctl_rank_pkt_wr_valid <= 1'b1;
       ctl_rank_pkt_wr_hdr <= packet.hdr;
       ctl_rank_pkt_wr_payload <= packet.payload;
       if (verbose)
-        $display("%0d pkt type %0d tenant %0d slot %0d first %0d last %0d count %0d abort %0d", cycle,
-                 packet.hdr.pkt_type, packet.hdr.tenant, packet.hdr.rank_slot, packet.hdr.first, packet.hdr.last,
-                 packet.hdr.count, packet.hdr.abort_bag);
+        $display("%0d pkt type %0d tenant %0d slot %0d first %0d last %0d count %0d abort %0d det %0d weighted %0d reg %04h %08h",
+                 cycle, packet.hdr.pkt_type, packet.hdr.tenant, packet.hdr.rank_slot, packet.hdr.first, packet.hdr.last,
+                 packet.hdr.count, packet.hdr.abort_bag, packet.hdr.det, packet.hdr.weighted, packet.hdr.reg_addr,
+                 packet.hdr.reg_data);
       apply_packet(packet);
       packet.sent = 1;
     end else begin
@@ -238,15 +237,11 @@ module cnmp_tb_ctl_model
   // The rank was reset, so its reads are lost and the window is taken back.
   task automatic rank_reset_seen();
     foreach (outstanding[i]) begin
-      outstanding[i].lost = 1;
       outstanding[i].done = 1;
       if (outstanding[i].bag != null) outstanding[i].bag.reads_in_flight--;
     end
     outstanding.delete();
-    foreach (read_queue[i]) begin
-      read_queue[i].lost = 1;
-      read_queue[i].done = 1;
-    end
+    foreach (read_queue[i]) read_queue[i].done = 1;
     read_queue.delete();
     win_drop_request = 1;
     poll_wait = poll_interval;

@@ -49,10 +49,8 @@ module cnmp_tb_dram_model
   int unsigned rd_count;
   int unsigned pre_count;
   int unsigned prea_count;
-  int unsigned error_count;
 
   function automatic void device_error(string msg);
-    error_count++;
     tb_fail($sformatf("%s: %s", name, msg));
   endfunction
 

@@ -129,7 +129,13 @@ module cnmp_tb_rank;
   );
 
   // Closes the window when the monitor sees an RD inside a row, while a test asks for it.
-  always @(posedge clk) if (u_mon.mid_row_seen && u_mon.mid_row_arm) u_ctl.win_close_request = 1;
+  int unsigned mid_row_closes;
+
+  always @(posedge clk)
+    if (u_mon.mid_row_seen && u_mon.mid_row_arm && u_ctl.win_state == u_ctl.WIN_OPEN && !u_ctl.win_close_request) begin
+      u_ctl.win_close_request = 1;
+      mid_row_closes++;
+    end
 
   // END OF TEST
   function automatic void end_test();
@@ -153,7 +159,7 @@ module cnmp_tb_rank;
   bit senders_halt;
   bit senders_busy[NUM_TENANTS];
   cnmp_tb_bag plan[NUM_TENANTS][$];
-  int unsigned bags_planned;
+  bit det_rows_only;
 
   task automatic rank_reset_pulse(int unsigned cycles);
     @(posedge clk);
@@ -245,9 +251,14 @@ module cnmp_tb_rank;
     end
   endtask
 
+  // +det_rows_only keeps deterministic bags away from packets without rows, to look past that
+  // failure while it stands. No test in the suite sets it.
   function automatic void plan_bag(cnmp_tb_bag bag);
+    if (det_rows_only && bag.det) begin
+      bag.trailing_end = 0;
+      if (bag.rows.size() == 0) bag.det = 0;
+    end
     plan[bag.tenant].push_back(bag);
-    bags_planned++;
   endfunction
 
   // Starts one sender per tenant with planned bags.
@@ -326,6 +337,7 @@ module cnmp_tb_rank;
     if (!$value$plusargs("test=%s", wanted) || wanted != name) return 0;
     test_name = name;
     verbose = $test$plusargs("verbose");
+    det_rows_only = $test$plusargs("det_rows_only");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     hsiao = hsiao_self_check();

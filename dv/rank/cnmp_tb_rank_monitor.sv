@@ -41,6 +41,12 @@ module cnmp_tb_rank_monitor
 
   // MID-ROW CLOSE TRIGGER
   longint last_rd_cycle[NUM_SUBCH];
+
+  // ROWS ACROSS WINDOWS
+  bit grant_q;
+  int unsigned grants;
+  int unsigned row_window[longint unsigned];  // window of a row's first burst, by table and row
+  int unsigned rows_across_windows;
   bit mid_row_arm;
   bit mid_row_seen;
   int unsigned mid_row_min_bursts = 3;
@@ -115,6 +121,12 @@ module cnmp_tb_rank_monitor
                                     open_row[s][bank], rank_dram_cmd[s].col);
             last_rd_cycle[s] = cycle;
             if (map_burst(addr, table_id, tenant, row, burst)) begin
+              longint unsigned key = (longint'(table_id) << 32) | longint'(row);
+              if (burst == 0) row_window[key] = grants;
+              else if (row_window.exists(key) && row_window[key] != grants) begin
+                rows_across_windows++;
+                row_window.delete(key);
+              end
               if (share_on) share_count[tenant]++;
               if (first_waiting[tenant]) begin
                 first_waiting[tenant] = 0;
@@ -145,6 +157,8 @@ module cnmp_tb_rank_monitor
         banks_open_at_release.push_back(total_open_banks());
       end
     end
+    if (ctl_rank_win_grant && !grant_q) grants++;
+    grant_q = ctl_rank_win_grant;
     close_q = ctl_rank_win_close;
     released_q = rank_ctl_win_released;
   end

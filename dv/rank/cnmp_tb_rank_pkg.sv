@@ -71,7 +71,6 @@ package cnmp_tb_rank_pkg;
     int unsigned seq;
     longint issue_cycle;  // edge at which the rank samples the request
     bit done;
-    bit lost;
     bit late_reported;
     rsp_hdr_t hdr;
     line_t payload;
@@ -94,13 +93,10 @@ package cnmp_tb_rank_pkg;
   logic [CREDIT_W-1:0] credits_seen[NUM_TENANTS];
   status_t last_status;
   int unsigned last_status_seq;
-  longint last_status_cycle;
-  int unsigned status_count;
   bit collect_enable = 1;
   bit reread_chunks = 1;
   int unsigned bags_created;
   int unsigned bags_done;
-  int unsigned bursts_sent[NUM_TENANTS];  // bursts of rows handed to the rank
 
   // FIRST-BURST ARMING
   bit first_armed[NUM_TENANTS];
@@ -152,7 +148,6 @@ package cnmp_tb_rank_pkg;
     end
     last_status = '0;
     last_status_seq = 0;
-    last_status_cycle = 0;
   endfunction
 
   // REGISTER WORDS
@@ -377,10 +372,15 @@ package cnmp_tb_rank_pkg;
           first_waiting[tenant] = 1;
           first_arm_cycle[tenant] = packet.sample_cycle;
         end
-        if (model.err_max[ERR_PROTO][tenant] != drops) return;
-        if (hdr.first) begin
+
+        // A first packet for a free slot names its owner for the quota check even when it must
+        // be dropped, so that a rank that takes it anyway is caught.
+        if (hdr.first && before_phase == SLOT_FREE) begin
           slot_owner[slot] = TENANT_W'(tenant);
           slot_owned[slot] = 1;
+        end
+        if (model.err_max[ERR_PROTO][tenant] != drops) return;
+        if (hdr.first) begin
           slot_reads[slot].delete();
           first_term = 0;
         end else begin
@@ -391,7 +391,6 @@ package cnmp_tb_rank_pkg;
           cnmp_term term = model_slot.terms[j];
           rank_table_t cfg = model.tables[model_slot.table_id];
           if (term.poison && (term.cause == CAUSE_BOUNDS || term.cause == CAUSE_OWNER)) continue;
-          bursts_sent[tenant] += cfg.row_bursts;
           for (int b = 0; b < cfg.row_bursts; b++) begin
             int unsigned addr = model.burst_address(model_slot.table_id, term.local_row, b);
             if (!reads_due.exists(addr)) reads_due[addr] = 0;
@@ -581,8 +580,6 @@ package cnmp_tb_rank_pkg;
     end
     last_status = st;
     last_status_seq = rec.seq;
-    last_status_cycle = rec.issue_cycle;
-    status_count++;
     if (collect_enable) collect(st, rec);
   endfunction
 
@@ -609,6 +606,23 @@ package cnmp_tb_rank_pkg;
                  s, active[s].describe(), active[s].sent_all, active[s].reading, active[s].aborted,
                  active[s].reads_in_flight, active[s].terms_popped, active[s].rows.size(), last_status.term_avail[s],
                  model.slots[s].phase.name());
+    begin
+      int unsigned missing = 0;
+      foreach (reads_due[addr]) begin
+        int unsigned seen = reads_seen.exists(addr) ? reads_seen[addr] : 0;
+        if (seen < reads_due[addr]) begin
+          if (missing < 8) $display("  not yet read: %s", read_place(addr));
+          missing++;
+        end
+      end
+      $display("  %0d bursts of live rows not yet read", missing);
+    end
+    foreach (active[s])
+      if (active[s] != null) begin
+        rank_table_t cfg = model.tables[active[s].table_id];
+        $display("  table %0d: owner %0d %s dim %0d row bursts %0d rows %0d base %0h", active[s].table_id, cfg.owner,
+                 cfg.fmt.name(), cfg.dim, cfg.row_bursts, cfg.rows, cfg.base);
+      end
     for (int t = 0; t < NUM_TENANTS; t++)
       if (32'(CREDIT_W'(queued_count[t] - credits_seen[t])) != 0)
         $display("  tenant %0d: %0d packets held, %0d credits free, %0d slots in pool", t,

@@ -54,7 +54,7 @@
 
   // SMOKE, ONE BAG, FORMATS
   task automatic test_smoke();
-    watchdog_cycles = 40000;
+    watchdog_cycles = 10000;
     start_rank();
     set_tenant(0, 1, 2, 0, 8, 0, 2);
     add_table_auto(1, 0, FMT_FP32, 32, 2, 64);
@@ -65,7 +65,7 @@
   endtask
 
   task automatic test_one_bag();
-    watchdog_cycles = 20000;
+    watchdog_cycles = 10000;
     start_rank();
     set_tenant(0, 1, 2, 0, 8, 0, 2);
     add_table_auto(3, 0, FMT_FP32, 64, 4, 32);
@@ -77,7 +77,7 @@
 
   task automatic test_formats();
     int unsigned owner[$];
-    watchdog_cycles = 150000;
+    watchdog_cycles = 40000;
     start_rank();
     plain_tenants(4, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 16, 1, 200);
@@ -103,7 +103,7 @@
   endtask
 
   task automatic test_row_sizes();
-    watchdog_cycles = 100000;
+    watchdog_cycles = 30000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 16, 1, 300);
@@ -124,7 +124,7 @@
   // Rows start one burst short of a page end, so that every row crosses a page or a subchannel.
   task automatic test_page_cross();
     int unsigned col_bits[3] = '{1, 2, 3};
-    watchdog_cycles = 150000;
+    watchdog_cycles = 30000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table(1, 0, FMT_FP32, 256, 16, 60, alloc_region(60 * 16, 8, 7));
@@ -148,7 +148,7 @@
   // subchannel. With col_bits 1, row 64k of table 1 is read from subchannel 0 and then from bank 0
   // of subchannel 1, where table 2's rows 128j all miss in the same bank.
   task automatic test_one_row_bags();
-    watchdog_cycles = 120000;
+    watchdog_cycles = 40000;
     start_rank();
     u_ctl.reg_write(16'h0010, 1);
     set_tenant(0, 1, 4, 0, 16, 0, 4);
@@ -176,8 +176,7 @@
 
   // BAG SHAPES
   task automatic test_bags32();
-    status_t st;
-    watchdog_cycles = 100000;
+    watchdog_cycles = 30000;
     start_rank();
     set_tenant(0, 3, 32, 0, 64, 0, 32);
     add_table_auto(1, 0, FMT_BF16, 64, 2, 1000);
@@ -193,7 +192,6 @@
     foreach (active[s]) require(active[s] != null, $sformatf("slot %0d holds no bag with 32 in flight", s));
     u_ctl.settle(6000, "32 bags in flight");
     collect_enable = 1;
-    u_ctl.status_read(st);
     wait_bags_done();
     for (int i = 0; i < 32; i++) plan_bag(random_bag(0, 1, 16));
     run_plan();
@@ -201,7 +199,7 @@
   endtask
 
   task automatic test_repeat_index();
-    watchdog_cycles = 80000;
+    watchdog_cycles = 20000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 32, 2, 100);
@@ -232,7 +230,7 @@
   endtask
 
   task automatic test_empty_bags();
-    watchdog_cycles = 80000;
+    watchdog_cycles = 20000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 16, 1, 100);
@@ -251,7 +249,7 @@
   endtask
 
   task automatic test_tenants16();
-    watchdog_cycles = 200000;
+    watchdog_cycles = 50000;
     start_rank();
     for (int t = 0; t < NUM_TENANTS; t++) begin
       fmt_e fmt;
@@ -270,7 +268,7 @@
 
   // ECC
   task automatic test_ecc_single();
-    watchdog_cycles = 100000;
+    watchdog_cycles = 20000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 64, 4, 40);
@@ -302,7 +300,7 @@
   // deterministic bag, with clean bags of both tenants around them.
   task automatic test_ecc_double();
     cnmp_tb_bag bag;
-    watchdog_cycles = 100000;
+    watchdog_cycles = 20000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 64, 4, 40);
@@ -363,7 +361,7 @@
   task automatic test_bounds();
     cnmp_tb_bag bag;
     logic [LROW_W-1:0] bad_rows[4] = '{50, 51, 1000, 32'hFFFF_FFFF};
-    watchdog_cycles = 80000;
+    watchdog_cycles = 20000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 32, 2, 50);
@@ -410,7 +408,7 @@
   task automatic test_window();
     int unsigned latency_max = 0;
     int unsigned open_max = 0;
-    watchdog_cycles = 250000;
+    watchdog_cycles = 60000;
     start_rank();
     plain_tenants(2, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 256, 16, 400);
@@ -445,6 +443,10 @@
     tb_measure_int("rank_window_closes", u_mon.close_latency.size());
     tb_measure_int("rank_close_to_last_command_max", latency_max);
     tb_measure_int("rank_banks_open_at_release_max", open_max);
+    tb_measure_int("rank_window_mid_row_closes", mid_row_closes);
+    tb_measure_int("rank_rows_across_windows", u_mon.rows_across_windows);
+    require(mid_row_closes >= 5, $sformatf("only %0d closes inside a row", mid_row_closes));
+    require(u_mon.rows_across_windows != 0, "no row was read across two windows");
     require(u_mon.close_latency.size() >= 20, $sformatf("only %0d window closes", u_mon.close_latency.size()));
     require(latency_max <= 48, $sformatf("last command %0d cycles after close, target 48", latency_max));
     require(open_max == 0, $sformatf("%0d banks open at release", open_max));
@@ -467,7 +469,7 @@
 
   task automatic test_reset();
     status_t st;
-    watchdog_cycles = 150000;
+    watchdog_cycles = 60000;
     start_rank();
     setup_reset_traffic();
     u_ctl.window_open();
@@ -529,7 +531,7 @@
     cnmp_tb_packet packets[$];
     cnmp_tb_read rec;
     status_t st;
-    watchdog_cycles = 120000;
+    watchdog_cycles = 40000;
     start_rank();
     plain_tenants(3, 4, 16);
     add_table_auto(1, 0, FMT_FP32, 32, 2, 100);
@@ -555,21 +557,6 @@
     end_manual_sends(bag, packets);
     u_ctl.abort_slot(0, bag.slot);
 
-    // Abort slot in the cycle of a chunk read of the complete slot
-    bag = new_bag(1, 2, 6);
-    begin_manual_bag(bag, packets);
-    foreach (packets[i]) u_ctl.send_instr(packets[i]);
-    end_manual_sends(bag, packets);
-    wait_complete(bag);
-    begin
-      cnmp_tb_packet abort_packet = new;
-      abort_packet.hdr = control_hdr(PKT_ABORT_SLOT, 1, bag.slot);
-      @(posedge clk);
-      issue_chunk_read(bag, 0, 0, 0);
-      pkt_queue.push_back(abort_packet);
-      while (!abort_packet.sent) @(posedge clk);
-    end
-
     // Abort tenant with rows in flight and a bag without its last packet
     for (int i = 0; i < 2; i++) begin
       bag = new_bag(1, 2, 16);
@@ -588,6 +575,21 @@
       u_ctl.status_read(st);
     end while (!st.tenant_idle[1] && !ended);
 
+    // Abort slot in the cycle of a chunk read of the complete slot
+    bag = new_bag(1, 2, 6);
+    begin_manual_bag(bag, packets);
+    foreach (packets[i]) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+    wait_complete(bag);
+    begin
+      cnmp_tb_packet abort_packet = new;
+      abort_packet.hdr = control_hdr(PKT_ABORT_SLOT, 1, bag.slot);
+      @(posedge clk);
+      issue_chunk_read(bag, 0, 0, 0);
+      pkt_queue.push_back(abort_packet);
+      while (!abort_packet.sent) @(posedge clk);
+    end
+
     wait_senders();
     wait_bags_done();
     u_ctl.settle(3000, "after aborts");
@@ -605,7 +607,7 @@
     cnmp_tb_packet packets[$];
     cnmp_tb_packet extra;
     longint stable;
-    watchdog_cycles = 120000;
+    watchdog_cycles = 30000;
     start_rank();
     set_tenant(0, 1, 1, 0, 16, 0, 2);
     set_tenant(2, 1, 2, 16, 2, 2, 2);
@@ -700,7 +702,7 @@
     int unsigned slot_next = 0;
     int unsigned table_next = 1;
     int unsigned owned[NUM_TENANTS][$];
-    watchdog_cycles = 400000;
+    watchdog_cycles = 80000;
     start_rank();
     specials = seed % 3 == 0;
 
@@ -848,35 +850,41 @@
   typedef enum int {
     FIRST_BF16,
     FIRST_INT4,
-    FIRST_ONE_BANK
+    FIRST_ONE_BANK,  // tenant 0's rows all in one bank, the others random
+    FIRST_ALL_ONE_BANK  // every backlogged tenant's rows in that one bank
   } first_case_e;
 
   task automatic test_first_burst(first_case_e kind);
     int unsigned tables[NUM_TENANTS][$];
     longint latency_max = 0;
     string label;
-    watchdog_cycles = 120000;
+    int unsigned arrivals = kind == FIRST_ALL_ONE_BANK ? 2 : 4;
+    watchdog_cycles = kind == FIRST_ALL_ONE_BANK ? 250000 : 150000;
     start_rank();
     for (int t = 0; t < NUM_TENANTS; t++) set_tenant(t, t < 15 ? 15 : 1, 2, 8 * t, 8, 2 * t, 2);
     for (int t = 0; t < 15; t++) begin
       case (kind)
         FIRST_INT4: add_table_auto(t + 1, t, FMT_INT4, 256, 3, 4096);
-        FIRST_ONE_BANK: add_table(t + 1, t, FMT_BF16, 32, 1, 2048 * 64, 2048 * 64 * t);
+        FIRST_ALL_ONE_BANK: add_table(t + 1, t, FMT_BF16, 32, 1, 2048 * 64, 2048 * 64 * t);
+        FIRST_ONE_BANK:
+        if (t == 0) add_table(t + 1, t, FMT_BF16, 32, 1, 2048 * 64, 0);
+        else add_table(t + 1, t, FMT_BF16, 128, 4, 4096, 2048 * 64 + 4096 * 4 * t);
         default: add_table_auto(t + 1, t, FMT_BF16, 128, 4, 4096);
       endcase
       tables[t].push_back(t + 1);
     end
-    if (kind == FIRST_ONE_BANK) next_base = 2048 * 64 * 15;
+    if (kind == FIRST_ALL_ONE_BANK) next_base = 2048 * 64 * 15;
+    if (kind == FIRST_ONE_BANK) next_base = 2048 * 64 + 4096 * 4 * 16;
     add_table_auto(16, 15, FMT_BF16, 128, 4, 4096);
     u_ctl.wait_writes_done();
     u_ctl.poll_interval = 8;
     u_ctl.window_open();
     for (int t = 0; t < 15; t++)
-      if (kind == FIRST_ONE_BANK) stream_tenant(t, tables[t], 8, 2048, 64);
+      if (kind == FIRST_ALL_ONE_BANK || (kind == FIRST_ONE_BANK && t == 0)) stream_tenant(t, tables[t], 8, 2048, 64);
       else stream_tenant(t, tables[t], 16);
     repeat (3000) @(posedge clk);
 
-    for (int arrival = 0; arrival < 4; arrival++) begin
+    for (int arrival = 0; arrival < arrivals; arrival++) begin
       cnmp_tb_bag bag = new_bag(15, 16, 4);
       first_armed[15] = 1;
       senders_busy[15] = 1;
@@ -884,7 +892,11 @@
       senders_busy[15] = 0;
       while (!bag.done && !ended) @(posedge clk);
       if (first_latency[15].size() != arrival + 1) tb_fail("new tenant's first burst not seen");
-      else if (first_latency[15][arrival] > latency_max) latency_max = first_latency[15][arrival];
+      else begin
+        $display("arrival %0d: first burst after %0d cycles, bag done after %0d cycles", arrival,
+                 first_latency[15][arrival], cycle - first_arm_cycle[15]);
+        if (first_latency[15][arrival] > latency_max) latency_max = first_latency[15][arrival];
+      end
       repeat ($urandom_range(1000, 2500)) @(posedge clk);
     end
     stop_traffic = 1;
@@ -894,6 +906,7 @@
     case (kind)
       FIRST_INT4: label = "int4";
       FIRST_ONE_BANK: label = "one_bank";
+      FIRST_ALL_ONE_BANK: label = "all_one_bank";
       default: label = "bf16";
     endcase
     tb_measure_int({"rank_first_burst_", label, "_max"}, latency_max);
@@ -927,7 +940,10 @@
     start_rank();
     if (probe_arg("col_bits", 5) != 5) u_ctl.reg_write(16'h0010, probe_arg("col_bits", 5));
     plain_tenants(tenants, probe_arg("quota", 2), probe_arg("depth", 8));
-    for (int t = 0; t < tenants; t++) add_table_auto(t + 1, t, fmt, dim, row_bursts, rows * stride);
+    for (int t = 0; t < tenants; t++) begin
+      if (probe_arg("mixed", 0) != 0) random_shape(fmt, dim, row_bursts);
+      add_table_auto(t + 1, t, fmt, dim, row_bursts, rows * stride);
+    end
     u_ctl.wait_writes_done();
     u_ctl.poll_interval = probe_arg("poll", 16);
     for (int t = 0; t < tenants; t++)
@@ -940,6 +956,17 @@
         bag.abort_mark = probe_flag("abort_mark", 0);
         plan_bag(bag);
       end
+    // Faults planted in the testbench's own expectations, each of which a check must report
+    case (probe_arg("plant", 0))
+      1: model.timing.t_rcd = 8'(model.timing.t_rcd + 3);
+      2: begin
+        int unsigned addr = model.burst_address(1, plan[0][0].rows[0], 0);
+        store.flip(addr, 3, 40'h3);
+      end
+      3: reads_seen[model.burst_address(1, plan[0][0].rows[0], 0)] = 1;
+      4: model.tenant_cfg[0].slot_quota = 1;
+      default: ;
+    endcase
     if (probe_arg("window", 0) != 0) u_ctl.window_random(200, 1500, 5, 200);
     else u_ctl.window_open();
     run_plan(probe_arg("gap", 0));
@@ -974,7 +1001,8 @@
       "rank_fairness",
       "rank_first_burst",
       "rank_first_burst_int4",
-      "rank_first_burst_one_bank": return 1;
+      "rank_first_burst_one_bank",
+      "rank_first_burst_all_one_bank": return 1;
       default: return 0;
     endcase
   endfunction
@@ -1120,5 +1148,11 @@
   initial
     if (test_selected("rank_first_burst_one_bank")) begin
       test_first_burst(FIRST_ONE_BANK);
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_first_burst_all_one_bank")) begin
+      test_first_burst(FIRST_ALL_ONE_BANK);
       end_test();
     end

@@ -1,5 +1,5 @@
 RANK_TB_DIR := dv/rank
-RANK_TB := build/sim/cnmp_tb_rank/Vcnmp_tb_rank
+RANK_TB := $(BUILD_DIR)/sim/cnmp_tb_rank/Vcnmp_tb_rank
 RANK_TB_SRCS := $(RANK_TB_DIR)/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv $(RANK_TB_DIR)/cnmp_tb_rank_pkg.sv \
 	$(RANK_TB_DIR)/cnmp_tb_dram_model.sv $(RANK_TB_DIR)/cnmp_tb_ctl_model.sv \
 	$(RANK_TB_DIR)/cnmp_tb_rank_monitor.sv $(RANK_TB_DIR)/chk/cnmp_tb_rank_port_chk.sv \
@@ -80,6 +80,12 @@ TESTS += rank_errors
 rank_errors_DEPS := $(RANK_TB)
 rank_errors_CMD := $(call rank_run,rank_errors,26)
 
+# Sixteen tenants of mixed row shapes whose bags often end with an end-only packet, window open
+TESTS += rank_end_packets
+rank_end_packets_DEPS := $(RANK_TB)
+rank_end_packets_CMD := $(call rank_run,rank_probe,3,+tenants=16 +mixed=1 +bags=10 +len_min=1 +len_max=12 \
+	+det=2 +weighted=2 +split=2 +trailing=2 +watchdog=40000)
+
 # Seeds 2, 3 and 4 also give a random timing set, special values and plain rows.
 TESTS += rank_random_2 rank_random_3 rank_random_4
 rank_random_2_DEPS := $(RANK_TB)
@@ -102,7 +108,7 @@ TESTS += rank_fairness
 rank_fairness_DEPS := $(RANK_TB)
 rank_fairness_CMD := $(call rank_run,rank_fairness,33)
 
-TESTS += rank_first_burst rank_first_burst_int4 rank_first_burst_one_bank
+TESTS += rank_first_burst rank_first_burst_int4 rank_first_burst_one_bank rank_first_burst_all_one_bank
 rank_first_burst_DEPS := $(RANK_TB)
 rank_first_burst_CMD := $(call rank_run,rank_first_burst,34)
 rank_first_burst_int4_DEPS := $(RANK_TB)
@@ -115,4 +121,6 @@ rank_first_burst_one_bank_CMD := $(call rank_run,rank_first_burst_one_bank,36)
 # the result checker during reset under traffic.
 KNOWN_FAIL += rank_abort rank_empty_bags rank_first_burst_one_bank rank_formats
 KNOWN_FAIL += rank_page_cross rank_random_2 rank_random_3 rank_random_4 rank_reset
-KNOWN_FAIL += rank_row_sizes rank_tenants16 rank_window
+KNOWN_FAIL += rank_row_sizes rank_tenants16 rank_window rank_end_packets rank_first_burst_all_one_bank
+rank_first_burst_all_one_bank_DEPS := $(RANK_TB)
+rank_first_burst_all_one_bank_CMD := $(call rank_run,rank_first_burst_all_one_bank,37)

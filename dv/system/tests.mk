@@ -1,5 +1,5 @@
 SYS_TB_DIR := dv/system
-SYS_TB := build/sim/cnmp_tb_system/Vcnmp_tb_system
+SYS_TB := $(BUILD_DIR)/sim/cnmp_tb_system/Vcnmp_tb_system
 SYS_TB_SRCS := dv/rank/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv dv/rank/cnmp_tb_dram_model.sv \
 	$(SYS_TB_DIR)/cnmp_tb_axi_mem.sv $(SYS_TB_DIR)/cnmp_tb_apb_bfm.sv $(SYS_TB_DIR)/cnmp_tb_db_bfm.sv \
 	$(SYS_TB_DIR)/cnmp_tb_chan_ctl.sv $(SYS_TB_DIR)/cnmp_tb_system.sv

@@ -19,7 +19,6 @@ module cnmp_tb_rank_port_chk
   longint unsigned edges;
   int unsigned outstanding;  // reads without a response after this edge
   int unsigned oldest_age;  // edges since the oldest of them was sampled
-  int unsigned quota_max_seen[NUM_TENANTS];
 
   // RESPONSE ORDER AND QUOTA
   function automatic void check_response(pkt_rd_req_t req);
@@ -32,7 +31,6 @@ module cnmp_tb_rank_port_chk
       for (int t = 0; t < NUM_TENANTS; t++) begin
         int unsigned open_slots = 0;
         for (int s = 0; s < RANK_SLOTS; s++) if (!st.slot_free[s] && slot_owned[s] && slot_owner[s] == t) open_slots++;
-        if (open_slots > quota_max_seen[t]) quota_max_seen[t] = open_slots;
         a_quota :
         assert (open_slots <= model.tenant_cfg[t].slot_quota)
         else tb_fail($sformatf("tenant %0d holds %0d slots, quota %0d", t, open_slots, model.tenant_cfg[t].slot_quota));

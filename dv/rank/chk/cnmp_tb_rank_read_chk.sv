@@ -9,7 +9,6 @@ module cnmp_tb_rank_read_chk
 );
 
   logic [DRAM_ROW_W-1:0] open_row[NUM_SUBCH][BANKS_PER_SUBCH];
-  int unsigned rd_count[NUM_SUBCH];
 
   // Every RD must be explained by a row of a live or aborted bag, within its table.
   always @(posedge clk) begin
@@ -22,7 +21,6 @@ module cnmp_tb_rank_read_chk
           string msg;
           msg = note_read(burst_address_of(model.col_bits, s[0], rank_dram_cmd[s].bg, rank_dram_cmd[s].bank,
                                            open_row[s][bank], rank_dram_cmd[s].col));
-          rd_count[s]++;
           a_read_explained :
           assert (msg == "")
           else tb_fail($sformatf("subchannel %0d: %s", s, msg));

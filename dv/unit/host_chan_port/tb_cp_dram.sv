@@ -27,7 +27,7 @@ module tb_cp_dram
     int unsigned local_row;
     table_id  = int'(address >> TABLE_SHIFT);
     local_row = int'(address & ((1 << TABLE_SHIFT) - 1)) >> row_bursts_log2[table_id];
-    return $shortrealtobits(real'((local_row % 7) + 1));
+    return tb_cp_pkg::fp32_of(real'((local_row % 7) + 1));
   endfunction
 
   initial begin

@@ -130,6 +130,8 @@ module tb_host_chan_port;
   int free_slots[Ranks][$];
   int credits[Tenants][Ranks];
   host_entry_t stream[Ranks][$];
+  host_entry_t deferred_end[Ranks];
+  tb_bag deferred_bag[Ranks];
   tb_bag stream_bag[Ranks][$];
   bit stream_end[Ranks][$];
   int push_rank;
@@ -507,6 +509,13 @@ module tb_host_chan_port;
     stream_end[r].push_back(last);
   endfunction
 
+  function automatic void flush_deferred(int r);
+    if (deferred_bag[r] != null) begin
+      stream_push(r, deferred_bag[r], deferred_end[r], 1);
+      deferred_bag[r] = null;
+    end
+  endfunction
+
   // Rows are split into packets of random size, and the bag end at the rank takes one of three
   // forms: marks on the last row, a close marker, or an end-only packet.
   function automatic void build_part(tb_bag b, int r);
@@ -519,6 +528,9 @@ module tb_host_chan_port;
     real weights[4] = '{1.0, 2.0, 3.0, 0.5};
     p = b.part[r];
     per_packet = b.weighted ? WEIGHTED_ENTRIES : PLAIN_ENTRIES;
+    if (p.rows == 0 || $urandom_range(1) == 0) begin
+      flush_deferred(r);
+    end
     sum = 0.0;
     if (p.rows == 0) begin
       host_entry_t e;
@@ -546,7 +558,7 @@ module tb_host_chan_port;
           sum += weight * real'((local_row % 7) + 1);
           e = base_entry(b, r, ENTRY_ROW);
           e.local_row = LROW_W'(local_row);
-          e.weight = $shortrealtobits(weight);
+          e.weight = tb_cp_pkg::fp32_of(weight);
           e.pkt_first = k == 0;
           e.bag_first = first_packet;
           if (k == size - 1) begin
@@ -568,14 +580,20 @@ module tb_host_chan_port;
             host_entry_t c;
             c = base_entry(b, r, ENTRY_END);
             c.bag_last = 1'b1;
-            stream_push(r, b, c, 1);
+            flush_deferred(r);
+            deferred_end[r] = c;
+            deferred_bag[r] = b;
+          end
+          // The end-only packet of the previous bag may pass this bag's open packet.
+          if (k == 0 && !e.pkt_last && deferred_bag[r] != null && deferred_bag[r] != b) begin
+            flush_deferred(r);
           end
         end
         index += size;
         first_packet = 0;
       end
     end
-    p.expected = $shortrealtobits(sum);
+    p.expected = tb_cp_pkg::fp32_of(sum);
   endfunction
 
   function automatic int outstanding_parts(int r);
@@ -604,9 +622,13 @@ module tb_host_chan_port;
       use_rank[1] = choice != 0;
       for (int r = 0; r < Ranks; r++) begin
         if (use_rank[r]) begin
-          while (free_slots[r].size() == 0 ||
-                 outstanding_parts(r) >= inflight_max) begin @(negedge clk);
-              end
+          while (free_slots[r].size() == 0 || outstanding_parts(
+              r
+          ) >= inflight_max) begin
+            flush_deferred(0);
+            flush_deferred(1);
+            @(negedge clk);
+          end
         end
       end
       for (int r = 0; r < Ranks; r++) begin
@@ -628,6 +650,9 @@ module tb_host_chan_port;
       live[bag_key(b.tenant, b.merge_slot, b.gen)] = b;
       bags.push_back(b);
     end
+    for (int r = 0; r < Ranks; r++) begin
+      flush_deferred(r);
+    end
   endtask
 
   task automatic wait_finished(string what);
@@ -636,7 +661,12 @@ module tb_host_chan_port;
     while (!all_finished()) begin
       @(negedge clk);
       if (cycle - start > CycleLimit) begin
-        fail($sformatf("%s did not finish", what));
+        fail($sformatf(
+             "%s did not finish, %0d and %0d entries left to push",
+             what,
+             stream[0].size(),
+             stream[1].size()
+             ));
         foreach (bags[i]) begin
           for (int r = 0; r < Ranks; r++) begin
             if (!part_finished(bags[i].part[r])) begin
@@ -774,11 +804,10 @@ module tb_host_chan_port;
   task automatic finish_test();
     $display("%s: %0d bags, %0d chunks, %0d timeouts, %0d acks, %0d cycles", scenario, bags.size(),
              chunks_taken, timeouts, acks, cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
     end
+    $display("TEST PASSED");
     $finish;
   endtask
 
@@ -827,7 +856,8 @@ module tb_host_chan_port;
     wait_finished("timeout");
     disable fork;
     foreach (bags[i]) begin
-      if (bags[i].part[1].active && !bags[i].part[1].timed_out) begin
+      // A part without rows completes without a read, even with the window closed.
+      if (bags[i].part[1].active && bags[i].part[1].rows != 0 && !bags[i].part[1].timed_out) begin
         fail($sformatf("bag %0d rank 1 never timed out", bags[i].id));
       end
       if (bags[i].part[0].active && bags[i].part[0].aborted) begin
@@ -945,6 +975,9 @@ module tb_host_chan_port;
       end
     end
     regs_tenant_cfg[victim].teardown = 1'b1;
+    // Reads already queued at the rank drain only in a window.
+    repeat (200) @(negedge clk);
+    u_ctl.win_enable[1] = 1;
     for (int i = 0; i < 5000 && !cp_regs_tenant_idle[victim]; i++) begin
       @(negedge clk);
     end
@@ -954,7 +987,6 @@ module tb_host_chan_port;
     if (cp_regs_tenant_idle != (NUM_TENANTS'(1) << victim)) begin
       fail($sformatf("tenant idle %b during teardown of tenant %0d", cp_regs_tenant_idle, victim));
     end
-    u_ctl.win_enable[1] = 1;
     wait_finished("teardown");
     regs_tenant_cfg[victim].teardown = 1'b0;
     repeat (5) @(negedge clk);

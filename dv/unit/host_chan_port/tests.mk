@@ -1,11 +1,11 @@
 HOST_CHAN_TB := dv/unit/host_chan_port
-HOST_CHAN_BIN := build/sim/tb_host_chan_port/Vtb_host_chan_port
+HOST_CHAN_BIN := $(BUILD_DIR)/sim/tb_host_chan_port/Vtb_host_chan_port
 HOST_CHAN_RTL := rtl/host/cnmp_host_cp_pkg.sv rtl/host/cnmp_host_cp_pack.sv \
 	rtl/host/cnmp_host_cp_slots.sv rtl/host/cnmp_host_cp_poll.sv rtl/host/cnmp_host_cp_read.sv \
 	rtl/host/cnmp_host_chan_port.sv
 HOST_CHAN_CHK := rtl/host/chk/cnmp_host_chan_port_chk.sv rtl/host/chk/cnmp_host_cp_bind.sv
-HOST_CHAN_TB_SRCS := $(HOST_CHAN_TB)/tb_cp_dram.sv $(HOST_CHAN_TB)/tb_cp_ctl.sv \
-	$(HOST_CHAN_TB)/tb_host_chan_port.sv
+HOST_CHAN_TB_SRCS := $(HOST_CHAN_TB)/tb_cp_pkg.sv $(HOST_CHAN_TB)/tb_cp_dram.sv \
+	$(HOST_CHAN_TB)/tb_cp_ctl.sv $(HOST_CHAN_TB)/tb_host_chan_port.sv
 HOST_CHAN_SCENARIOS := basic backpressure one_rank timeout abort host_reset rank_reset teardown
 host_chan_run = $(foreach s,$(2),$(HOST_CHAN_BIN) +scenario=$(1) +verilator+seed+$(s) \
 	+verilator+rand+reset+2 &&) true
@@ -25,5 +25,5 @@ endef
 $(foreach s,$(HOST_CHAN_SCENARIOS),$(eval $(call host_chan_test,$(s))))
 
 # Known issues: an aborted rank slot whose bag end mark has already left the rank decoder is
-# never freed by the rank, so these stop with fenced slots waiting for a free.
+# never freed by the rank, so these stop on the watchdog with fenced slots waiting for a free.
 KNOWN_FAIL += host_chan_abort host_chan_timeout host_chan_teardown

@@ -1,5 +1,5 @@
 HOST_DF_TB := dv/unit/host_desc_fetch
-HOST_DF_BIN := build/sim/tb_host_desc_fetch/Vtb_host_desc_fetch
+HOST_DF_BIN := $(BUILD_DIR)/sim/tb_host_desc_fetch/Vtb_host_desc_fetch
 HOST_DF_RTL := rtl/host/cnmp_host_df_pkg.sv rtl/host/cnmp_host_df_rings.sv \
 	rtl/host/cnmp_host_df_axi.sv rtl/host/cnmp_host_df_pf.sv rtl/host/cnmp_host_df_items.sv \
 	rtl/host/cnmp_host_desc_fetch.sv
@@ -23,7 +23,7 @@ endef
 $(foreach s,$(HOST_DF_SCENARIOS),$(eval $(call host_df_test,$(s))))
 
 # The host registers alone, with their checker.
-HOST_REGS_BIN := build/sim/tb_host_regs/Vtb_host_regs
+HOST_REGS_BIN := $(BUILD_DIR)/sim/tb_host_regs/Vtb_host_regs
 HOST_REGS_RTL := rtl/host/cnmp_host_regs_db.sv rtl/host/cnmp_host_regs.sv
 HOST_REGS_CHK := rtl/host/chk/cnmp_host_regs_chk.sv
 

@@ -1,5 +1,5 @@
 HOST_SPLIT_TB := dv/unit/host_splitter
-HOST_SPLIT_BIN := build/sim/tb_host_splitter/Vtb_host_splitter
+HOST_SPLIT_BIN := $(BUILD_DIR)/sim/tb_host_splitter/Vtb_host_splitter
 HOST_SPLIT_RTL := rtl/host/cnmp_host_sp_pkg.sv rtl/host/cnmp_host_sp_queue.sv \
 	rtl/host/cnmp_host_sp_slots.sv rtl/host/cnmp_host_sp_sel.sv rtl/host/cnmp_host_sp_map.sv \
 	rtl/host/cnmp_host_sp_pack.sv rtl/host/cnmp_host_splitter.sv

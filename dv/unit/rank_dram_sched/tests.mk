@@ -1,5 +1,5 @@
 RANK_DS_TB_DIR := dv/unit/rank_dram_sched
-RANK_DS_TB := build/sim/cnmp_rank_dram_sched_tb/Vcnmp_rank_dram_sched_tb
+RANK_DS_TB := $(BUILD_DIR)/sim/cnmp_rank_dram_sched_tb/Vcnmp_rank_dram_sched_tb
 RANK_DS_SRCS := rtl/common/cnmp_pkg.sv rtl/common/cnmp_prio_enc.sv \
 	rtl/rank/cnmp_rank_ds_oldest.sv rtl/rank/cnmp_rank_ds_bank_timer.sv \
 	rtl/rank/cnmp_rank_dram_sched.sv rtl/rank/cnmp_rank_window.sv \

@@ -1,5 +1,5 @@
 RANK_REDUCE_TB := dv/unit/rank_reduce
-RANK_REDUCE_BIN := build/sim/tb_rank_reduce/Vtb_rank_reduce
+RANK_REDUCE_BIN := $(BUILD_DIR)/sim/tb_rank_reduce/Vtb_rank_reduce
 RANK_REDUCE_RTL := rtl/rank/cnmp_rank_rd_pkg.sv rtl/rank/cnmp_rank_rd_step.sv \
 	rtl/rank/cnmp_rank_rd_slots.sv rtl/rank/cnmp_rank_unpack.sv rtl/rank/cnmp_rank_acc.sv \
 	rtl/rank/cnmp_rank_reduce.sv
@@ -34,7 +34,7 @@ rank_reduce_rate_DEPS := $(RANK_REDUCE_BIN)
 rank_reduce_rate_CMD := $(call rank_reduce_run,rate,1)
 
 # READ RETURN
-RANK_RR_BIN := build/sim/tb_rank_read_return/Vtb_rank_read_return
+RANK_RR_BIN := $(BUILD_DIR)/sim/tb_rank_read_return/Vtb_rank_read_return
 RANK_RR_RTL := rtl/rank/cnmp_rank_rr_ecc.sv rtl/rank/cnmp_rank_rr_release.sv \
 	rtl/rank/cnmp_rank_read_return.sv
 RANK_RR_CHK := $(filter rtl/common/%,$(CHK_SRCS)) rtl/rank/chk/cnmp_rank_read_return_chk.sv \

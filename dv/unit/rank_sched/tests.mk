@@ -1,5 +1,5 @@
 RANK_SCHED_TB := dv/unit/rank_sched
-RANK_SCHED_BIN := build/sim/tb_rank_sched/Vtb_rank_sched
+RANK_SCHED_BIN := $(BUILD_DIR)/sim/tb_rank_sched/Vtb_rank_sched
 RANK_SCHED_SRCS := rtl/rank/cnmp_rank_sched.sv rtl/rank/chk/cnmp_rank_sched_chk.sv \
 	rtl/rank/chk/cnmp_rank_ctl_bind.sv
 RANK_SCHED_SCENARIOS := fair fair_mixed first_pick first_pick_int4 rate rate_turns

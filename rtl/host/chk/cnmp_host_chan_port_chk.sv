@@ -114,12 +114,6 @@ module cnmp_host_chan_port_chk
         queue_pop && queue_out_entry.rank == 1'(r) && queue_out_entry.kind == ENTRY_ROW
         && !queue_out_entry.pkt_first |-> pack_open_q[r])
     else $error("entry continues a packet while rank %0d has none open", r);
-
-    a_end_closed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        queue_pop && queue_out_entry.rank == 1'(r) && queue_out_entry.kind == ENTRY_END
-        |-> !pack_open_q[r])
-    else $error("end-only packet while rank %0d has a packet open", r);
   end
 
   // CHUNK PLACES
