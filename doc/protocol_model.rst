@@ -147,8 +147,27 @@ Results
      - 192,205
      - 10 s
      - pass, liveness checked
+   * - ``make model``: message model A (``cnmp_link_teardown``) at the Makefile size, with the bag end fix
+     - 41,844
+     - 139,143
+     - 1 s
+     - pass, liveness checked
+   * - ``make model``: message model B (``cnmp_link_reset``) at the Makefile size
+     - 41,366
+     - 192,205
+     - 2 s
+     - pass, liveness checked
+   * - ``make model``: merge pipeline
+     - 6,222
+     - 22,198
+     - under 1 s
+     - pass
 
-The one-tenant run of configuration B finished with its liveness check, so deadlock freedom was checked at that size. It was made before the bag end fix, which changes no rule that configuration B can fire with a bag at the rank. The run of configuration A at the Makefile size with the fix had not finished compiling when these results were written, so deadlock freedom with teardown has not been checked, and ``make model`` has not been seen to pass. The C1 to C3 reverts were not rerun at the smaller size. Compiles of the generated C took between 6 and 19 minutes each on the loaded machine.
+The last three rows are one run of ``make model`` with Rumur 2025.02.02 on the current
+model files. Every run finished well inside the 300 s limit, so deadlock freedom with
+teardown is now checked at the Makefile size. Most of the 14 minutes of that run went into
+compiling the generated C (about 10 MB per message model) at ``-O2`` on a loaded machine.
+The C1 to C3 reverts were not rerun at the smaller size.
 
 The first message model runs used two indices per bag, four epoch values, a credit counter modulus of 4, three request entries and two response entries, with teardown and both resets together. They found the counterexamples below within about 6 million states, but after the fixes, no such run finished inside 300 s. The largest reached 13.3 million states. The sizes were then cut to two tenants, two rank slots, two merge slots and a 2-bit generation, and no run at those sizes finished inside 300 s either. The Makefile sizes in the table above came after that. Other jobs were running on the machine at the time, so the times are only a guide.
 
