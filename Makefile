@@ -10,14 +10,22 @@ BUILD_DIR ?= build
 
 NPROC := $(shell nproc)
 
+# Optional machine settings, never committed (for example JOBS on a shared machine).
+-include local.mk
+
 # USER KNOBS
 TOPS ?= cnmp_rank_top cnmp_host_top
+JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 600
 # Elaboration of the flattened host takes several minutes on a loaded machine.
 ELAB_TIMEOUT ?= 2400
-TEST_JOBS ?= $(NPROC)
-BUILD_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 TESTS_FILTER ?=
+
+# Builds, tests, lint and elaboration take their jobs from one pool. A -j given to make
+# sets its size, otherwise it holds one job per core.
+JOBS_GIVEN := $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS)))
+JOBS_FLAG := $(if $(JOBS_GIVEN),,-j$(JOBS))
+POOL := $(or $(JOBS_GIVEN),$(JOBS))
 
 # FILE LISTS
 COMMON_F := rtl/common.f
@@ -52,13 +60,27 @@ HOST_SIM := -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(HOST_F) -f $(CHK_F) -f $(HOST_
 LIB_SRCS := $(COMMON_SRCS) $(COMMON_CHK_SRCS)
 
 # VERILATOR BUILDS
-# Generated C++ is compiled quietly at -O1, which builds twice as fast as the default -Os
+# The generated C++ is compiled by a sub-make that joins the job pool, in as many units as
+# the pool has jobs. It is compiled at -O1, which builds twice as fast as the default -Os
 # and runs faster too. The initialization code runs once, so it is compiled at -O0.
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j $(NPROC) \
-	-MAKEFLAGS "-s OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+SIM_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 --verilate-jobs 1 --output-groups $(POOL)
+SIM_CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-verilate = mkdir -p $(BUILD_DIR)/sim/$(1) && verilator $(SIM_FLAGS) --top-module $(1) -Mdir $(BUILD_DIR)/sim/$(1) $(2)
+# The third argument names the build folder when it is not the top.
+sim_dir = $(BUILD_DIR)/sim/$(or $(3),$(1))
+
+define verilate
+mkdir -p $(sim_dir) && verilator $(SIM_FLAGS) --top-module $(1) -Mdir $(sim_dir) $(2)
++$(MAKE) -s --no-print-directory -C $(sim_dir) -f V$(1).mk $(SIM_CXX_FLAGS)
+endef
+
+# The model's DPI file does the FP32 arithmetic, so it is compiled on its own at -O2 with
+# contraction off, to keep one rounding per operation. The testbenches link its object.
+MODEL_DPI := $(abspath $(BUILD_DIR))/sim/dpi/cnmp_model_dpi.o
+
+$(MODEL_DPI): dv/model/cnmp_model_dpi.c
+	mkdir -p $(@D) && $(CXX) -O2 -ffp-contract=off -c -o $@ $<
 
 # TESTS
 TESTS :=
@@ -84,7 +106,27 @@ endef
 manifest_line = $(1)$(tab)$(if $(filter $(1),$(KNOWN_FAIL)),1,0)$(tab)$(or $(2),-)$(tab)$(or $(strip $(3)),-)$(tab)$(strip $(4))$(newline)
 test_line = $(call manifest_line,$(1),TEST PASSED,$($(1)_DEPS),$($(1)_CMD))
 
-RUN_CHECKS = TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_JOBS=$(TEST_JOBS) bash dv/scripts/run_tests.sh
+RUN_CHECKS = TEST_TIMEOUT=$(TEST_TIMEOUT) bash dv/scripts/run_tests.sh
+
+# CHECK RUNS
+# Each check is a target of its own, so a test starts as soon as its binary is built. Its
+# manifest line holds the command as make expanded it. Status files are cleared first,
+# because a test whose binary fails to build never runs.
+manifest = $(call ensure_dir,$(BUILD_DIR)/$(1))/$(2).$(RUN_ID).manifest
+run_checks = rm -f $(patsubst %,$(BUILD_DIR)/$(1)/%.status,$(3)) && \
+	$(MAKE) --no-print-directory -k $(JOBS_FLAG) RUN_MANIFEST=$(2) $(4) $(addprefix run-$(1)/,$(3)) || \
+	echo "build of some prerequisites failed"; \
+	$(RUN_CHECKS) --summary $(BUILD_DIR)/$(1) $(2)
+
+.SECONDEXPANSION:
+run-results/%: $$($$*_DEPS)
+	@$(RUN_CHECKS) $(BUILD_DIR)/results $(RUN_MANIFEST) $*
+
+run-lint/%:
+	@$(RUN_CHECKS) $(BUILD_DIR)/lint $(RUN_MANIFEST) $*
+
+run-elab/%:
+	@TEST_TIMEOUT=$(ELAB_TIMEOUT) bash dv/scripts/run_tests.sh $(BUILD_DIR)/elab $(RUN_MANIFEST) $*
 
 .PHONY: help test build-tests lint elab model clean
 
@@ -93,18 +135,20 @@ help:
 	@echo "make test-<name>, make test TESTS_FILTER=<pattern>"
 	@echo "tests: $(TESTS)"
 
-build-tests: $(sort $(foreach t,$(SELECTED),$($(t)_DEPS)))
+# The largest testbenches are started first, as they take longest to build.
+LARGE_BINS := $(SYS_TB_ALL) $(SYS_TB) $(RANK_TB) $(HOST_CHAN_BIN)
+SELECTED_DEPS := $(sort $(foreach t,$(SELECTED),$($(t)_DEPS)))
+
+build-tests: $(SELECTED_DEPS)
 
 test:
-	$(file >$(call ensure_dir,$(BUILD_DIR)/results)/tests.$(RUN_ID).manifest,$(foreach t,$(SELECTED),$(call test_line,$(t))))
-	@$(MAKE) --no-print-directory -k -j$(BUILD_JOBS) build-tests || echo "build of some test prerequisites failed"
-	@$(RUN_CHECKS) $(BUILD_DIR)/results $(BUILD_DIR)/results/tests.$(RUN_ID).manifest
+	$(file >$(call manifest,results,tests),$(foreach t,$(SELECTED),$(call test_line,$(t))))
+	@$(call run_checks,results,$(call manifest,results,tests),$(SELECTED),$(filter $(LARGE_BINS),$(SELECTED_DEPS)))
 
 test-%:
 	$(if $(filter $*,$(TESTS)),,$(error no test named $*))
-	$(file >$(call ensure_dir,$(BUILD_DIR)/results)/test-$*.$(RUN_ID).manifest,$(call test_line,$*))
-	@$(MAKE) --no-print-directory -k -j$(BUILD_JOBS) $($*_DEPS) || echo "build of $* prerequisites failed"
-	@$(RUN_CHECKS) $(BUILD_DIR)/results $(BUILD_DIR)/results/test-$*.$(RUN_ID).manifest
+	$(file >$(call manifest,results,test-$*),$(call test_line,$*))
+	@$(call run_checks,results,$(call manifest,results,test-$*),$*)
 
 # LINT
 VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS)
@@ -115,7 +159,7 @@ SLANG_LINT = slang -q -Wextra -Wno-useless-cast -Werror --error-limit 0
 lint_files = -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(call top_f,$(1)) -f $(CHK_F) -f $(patsubst %.f,%_chk.f,$(call top_f,$(1)))
 
 # The macro tiling is linted once per RAM size the design instantiates.
-RAM_ASAP7_SIZES := 1rw:512:256 1rw:1024:256 1r1w:512:128 1r1w:640:128 1r1w:80:1024 1r1w:512:512 \
+RAM_ASAP7_SIZES := 1rw:512:256 1rw:1024:256 1r1w:512:128 1r1w:640:128 1r1w:80:2048 1r1w:512:512 \
 	1rw:32:64 1r1w:16:8
 ram_module = cnmp_ram_$(word 1,$(subst :, ,$(1)))
 ram_params = -GWIDTH=$(word 2,$(subst :, ,$(1))) -GDEPTH=$(word 3,$(subst :, ,$(1)))
@@ -130,20 +174,25 @@ LINT_LINES = $(foreach t,$(TOPS), \
 	$(call manifest_line,lint-verilator-ram-asap7,,,$(ram_verilator_lint)) \
 	$(call manifest_line,lint-slang-ram-asap7,,,$(ram_slang_lint))
 
+LINT_NAMES = $(foreach t,$(TOPS),lint-verilator-$(t) lint-slang-$(t)) lint-verilator-ram-asap7 lint-slang-ram-asap7
+
 lint:
-	$(file >$(call ensure_dir,$(BUILD_DIR)/lint)/lint.$(RUN_ID).manifest,$(LINT_LINES))
-	@$(RUN_CHECKS) $(BUILD_DIR)/lint $(BUILD_DIR)/lint/lint.$(RUN_ID).manifest
+	$(file >$(call manifest,lint,lint),$(LINT_LINES))
+	@$(call run_checks,lint,$(call manifest,lint,lint),$(LINT_NAMES))
 
 # ELABORATION
 elab_cmd = mkdir -p $(BUILD_DIR)/elab/$(1) && ELAB_TOP=$(1) ELAB_REPORTS=$(BUILD_DIR)/elab/$(1) \
 	ELAB_LISTS="$(COMMON_F) $(RAM_MODEL_F) $(call top_f,$(1))" \
 	yosys -q -l $(BUILD_DIR)/elab/$(1)/yosys.log -c syn/elab.tcl
 
+# The host is started first, as it takes longest.
+ELAB_ORDER = $(filter %host_top,$(TOPS)) $(filter-out %host_top,$(TOPS))
+
 ELAB_LINES = $(foreach t,$(TOPS),$(call manifest_line,elab-$(t),ELAB PASSED,,$(call elab_cmd,$(t))))
 
 elab:
-	$(file >$(call ensure_dir,$(BUILD_DIR)/elab)/elab.$(RUN_ID).manifest,$(ELAB_LINES))
-	@TEST_TIMEOUT=$(ELAB_TIMEOUT) TEST_JOBS=$(TEST_JOBS) bash dv/scripts/run_tests.sh $(BUILD_DIR)/elab $(BUILD_DIR)/elab/elab.$(RUN_ID).manifest
+	$(file >$(call manifest,elab,elab),$(ELAB_LINES))
+	@$(call run_checks,elab,$(call manifest,elab,elab),$(addprefix elab-,$(ELAB_ORDER)))
 
 # PROTOCOL MODELS
 model:
@@ -151,3 +200,4 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+include syn/synth.mk

@@ -1,19 +1,27 @@
 #!/usr/bin/env bash
 set -u
 
+# Usage: run_tests.sh <results> <manifest> <name> runs one entry of the manifest, and
+# run_tests.sh --summary <results> <manifest> counts the verdicts of every entry.
+summary=0
+if [[ ${1:-} == --summary ]]; then
+  summary=1
+  shift
+fi
 results=$1
 manifest=$2
 timeout_s=${TEST_TIMEOUT:-600}
-max_jobs=${TEST_JOBS:-1}
 mkdir -p "$results"
 
 # An entry passes when every prerequisite exists, its command exits 0 within the time
 # limit, its log reports no error, and the marker (if not -) starts a line of the log.
+# The wall and CPU seconds of the command go to <name>.time.
 run_one() {
   local name=$1 known=$2 marker=$3 deps=$4 cmd=$5
   local log=$results/$name.log rc=0 verdict=PASS reason=""
 
   : > "$log"
+  rm -f "$results/$name.time"
   if [[ $deps != - ]]; then
     for dep in $deps; do
       if [[ ! -e $dep ]]; then
@@ -24,7 +32,9 @@ run_one() {
   fi
 
   if [[ -z $reason ]]; then
-    timeout --kill-after=10 "$timeout_s" bash -c "$cmd" < /dev/null >> "$log" 2>&1 || rc=$?
+    local TIMEFORMAT='%1R %1U %1S'
+    { time timeout --kill-after=10 "$timeout_s" bash -c "$cmd" < /dev/null >> "$log" 2>&1; } \
+      2> "$results/$name.time" || rc=$?
     if (( rc == 124 || rc == 137 )); then
       reason="timed out after ${timeout_s} s"
     elif (( rc != 0 )); then
@@ -51,46 +61,58 @@ run_one() {
 
 # RUN
 # Manifest fields are tab separated: name, known-fail flag, marker, prerequisites, command.
-names=()
-while IFS=$'\t' read -r name known marker deps cmd; do
-  name=${name#"${name%%[![:space:]]*}"}
-  [[ -z $name ]] && continue
-  if [[ -z ${cmd:-} ]]; then
-    echo "FAIL $name (no command defined)"
-    echo "FAIL" > "$results/$name.status"
-    names+=("$name")
-    continue
-  fi
-  rm -f "$results/$name.status"
-  names+=("$name")
-  while (( $(jobs -rp | wc -l) >= max_jobs )); do
-    wait -n
-  done
-  run_one "$name" "$known" "$marker" "$deps" "$cmd" &
-done < "$manifest"
-wait
+if (( ! summary )); then
+  wanted=$3
+  while IFS=$'\t' read -r name known marker deps cmd; do
+    name=${name#"${name%%[![:space:]]*}"}
+    [[ $name != "$wanted" ]] && continue
+    if [[ -z ${cmd:-} ]]; then
+      echo "FAIL $name (no command defined)"
+      echo "FAIL" > "$results/$name.status"
+    else
+      run_one "$name" "$known" "$marker" "$deps" "$cmd"
+    fi
+    exit 0
+  done < "$manifest"
+  echo "FAIL $wanted (not in $manifest)"
+  echo "FAIL" > "$results/$wanted.status"
+  exit 0
+fi
 
 # SUMMARY
+# An entry without a status never ran, because a prerequisite failed to build, and it
+# counts as failed unless it is a known issue.
 passed=0
 failed=0
 known_failed=0
 known_passed=0
-for name in "${names[@]}"; do
-  status=$(cat "$results/$name.status" 2>/dev/null || echo FAIL)
+entries=0
+while IFS=$'\t' read -r name known _; do
+  name=${name#"${name%%[![:space:]]*}"}
+  [[ -z $name ]] && continue
+  entries=$((entries + 1))
+  if [[ -f $results/$name.status ]]; then
+    status=$(< "$results/$name.status")
+  else
+    status=FAIL
+    [[ $known == 1 ]] && status=KNOWN-FAIL
+    echo "$status $name (not run, a prerequisite failed to build)"
+  fi
   case $status in
     PASS) passed=$((passed + 1)) ;;
     KNOWN-FAIL) known_failed=$((known_failed + 1)) ;;
     KNOWN-PASS) known_passed=$((known_passed + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
-done
+done < "$manifest"
 
-if (( ${#names[@]} == 0 )); then
+if (( entries == 0 )); then
   echo "no check selected"
 fi
 if (( known_failed + known_passed > 0 )); then
   echo "known issues: $known_failed known-fail, $known_passed known-pass"
 fi
 echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed" > "$results/summary"
 
-(( failed == 0 && ${#names[@]} > 0 ))
+(( failed == 0 && entries > 0 ))

@@ -1,0 +1,29 @@
+export PLATFORM = asap7
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
+
+# Sources named in a file list, with options and comments dropped
+repo_flist = $(if $(1),$(addprefix $(REPO_ROOT)/,$(filter-out -% +%,$(shell sed -e 's://.*$$::' \
+	$(REPO_ROOT)/$(1)))))
+
+# FRONT END
+export SYNTH_HDL_FRONTEND = slang
+# The SAT-based sharing pass does not finish in reasonable time on the rank engine, so it
+# is skipped at some cost in area.
+export SYNTH_ARGS = -noabc -noshare
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# The stock adder map places half and full adders of a size the platform marks dont-use,
+# so it is left empty and ABC maps the adders.
+export ADDER_MAP_FILE :=
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+include $(REPO_ROOT)/syn/asap7/ram/macros.mk
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
