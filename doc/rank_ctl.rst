@@ -48,9 +48,10 @@ The FIFOs share one ``cnmp_ram_1r1w`` of 128 entries of header and payload.
 Tenant ``t`` owns entries ``mbx_base`` to ``mbx_base + mbx_depth - 1``, with
 head, tail and count in flops. An empty FIFO restarts at its base, so a
 region moved while the tenant is idle takes effect at the next packet. Beside
-each RAM entry a 16-bit flop entry holds what the read side must know
-without reading the RAM: slot, count, ``last`` and the row cost
-(``row_bursts`` of the table, 1 if the table has 0). Each tenant also has a
+each RAM entry a 21-bit flop entry holds what the read side must know
+without reading the RAM: slot, count, ``last``, the row cost
+(``row_bursts`` of the table, 1 if the table has 0) and the term size
+(``dim/16`` of the table, 1 if the table has 0). Each tenant also has a
 copy of its head entry, loaded on a push into an empty FIFO or from the flop
 entry after the head on a pop.
 
@@ -114,20 +115,48 @@ pick and without credit being reserved. Rows picked before the abort still
 leave in order.
 
 An aborted bag must still end in the reduction so that the slot completes
-only after its reads have drained. If the bag's end mark has not left yet,
-the decoder sends an abort marker of its own (``marker``, ``end_mark`` and
-``abort_bag`` set, ``copy`` 0) once the bag is closed and none of its packets
-is still queued. A bag is closed by its ``last`` packet (accepted or dropped
-on arrival), or at once by abort tenant and reset rank. A per-slot count of
-queued packets keeps the marker behind every packet of the bag, so no old
-packet can reach a later bag of the same slot. The marker is offered to the
-scheduler as a head row of the slot's tenant, ahead of its FIFO, and costs 1
-return buffer entry.
+only after its reads have drained. Every aborted bag therefore gets exactly
+one abort marker from the decoder (``marker``, ``end_mark``, ``abort_bag``
+and ``abort_end`` set), whether or not the bag's own end mark has already
+left. A per-slot flag records that the marker was picked, separate from the
+end mark, and is cleared when the slot opens. The marker waits until the bag
+is closed and none of its packets is still queued. A bag is closed by its
+``last`` packet (accepted or dropped on arrival), or at once by abort tenant
+and reset rank. A per-slot count of queued packets keeps the marker behind
+every packet of the bag, so no old packet can reach a later bag of the same
+slot. The marker is offered to the scheduler as a head row of the slot's
+tenant, ahead of its FIFO, and costs 1 return buffer entry.
 
-The slot table frees an aborted slot on ``res_slots_free_valid``. The
-result unit must therefore free a slot that is aborted once the reduction
-reports it complete (``rd_res_complete``), since the host reads no chunk of
-an aborted slot. That rule is not part of the rank unit interfaces yet.
+A waiting marker is offered only while its slot is still active and aborted.
+A last chunk read that is decided in the cycle the abort arrives frees the
+slot two cycles later, and the marker of that slot is then dropped rather
+than sent into a freed slot.
+
+The address generator reports the marker's allocation on
+``ag_res_abort_end_*``. The result unit frees the slot once the reduction
+then reports it complete, since the host reads no chunk of an aborted slot.
+A bag whose last packet carries ``abort_bag`` is not aborted by that packet.
+Its end mark carries ``CAUSE_ABORT`` and the slot completes flagged, but only
+``abort_end`` frees a slot without a read.
+
+Term places
+~~~~~~~~~~~
+
+A deterministic slot keeps its terms in a ring of 64 halves of 16 FP32 in the
+accumulators. The decoder counts, per slot, the halves taken by terms that
+have been picked and not yet popped. A deterministic head row that is not
+end-only is offered to the scheduler only if its term still fits
+(``used + dim/16 <= 64``), and its pick adds ``dim/16``. Each
+``rd_sched_term_free`` pulse from the reduction gives back the term size of
+its slot, and the count clears when the slot opens. Refused rows take a
+place, because the reduction still writes their flagged term. End-only
+packets and abort markers take none. The reduction therefore never waits for
+a place.
+
+A tenant whose head row waits only for a place in its own slot is not
+backlogged as far as the scheduler is concerned. It loses its saved deficit,
+holds back no other tenant, and comes back as a newly backlogged tenant once
+the host has read a term.
 
 Scheduler
 ~~~~~~~~~
@@ -137,8 +166,8 @@ The scheduler runs deficit round robin over the tenants with a head row
 a marker) and a tenant's quantum is ``2 * weight`` (a weight of 0 counts as
 1). A turn starts by adding the quantum to the tenant's deficit, and the
 tenant is picked while its deficit covers its head row. A tenant that has no
-head row loses its deficit. The deficit of a tenant whose turn ends is at
-most 15 plus 30, so it fits in 6 bits.
+head row loses what it has saved but keeps a debt (see below). The deficit
+runs from -16 to 15 plus 30, so it is a 7-bit signed number.
 
 Only two tenants are candidates in a cycle: the turn holder and the next
 turn holder, which is found one cycle ahead from flops by two 16-bit
@@ -147,20 +176,35 @@ and a turn can end and the next one pick in the same cycle. After a turn
 change the next turn holder is recomputed, so two turn changes are at least
 two cycles apart.
 
-A tenant whose head row becomes ready is marked new and takes the next turn
-ahead of the round order, without moving the round position. It can take
-such an early turn only once until the round position has passed it again,
-so a tenant that empties and refills often cannot keep taking turns ahead of
-the others.
+A tenant without debt whose head row becomes ready is marked new and takes
+the next turn ahead of the round order, without moving the round position.
+Its early turn may take the first row on credit, even when the quantum is
+below the row cost, and the deficit then goes negative. Only the first early
+turn until the round position has passed the tenant again adds a quantum.
+The debt is kept while the tenant is idle and is repaid from later quanta,
+and a tenant in debt waits for its place in the round. A tenant that empties
+and refills often can therefore take at most one row ahead of the others
+before it has paid for it in round order, so it cannot hold back a tenant
+that stays backlogged. A weight-1 tenant with 4-burst rows is therefore
+picked after one turn of the current holder, not after a whole round.
 
 A pick also needs credit. The scheduler counts free entries of both read
-queues (48 each) and the return buffer (128). A row fits when each of the
-three counts is at least its cost plus one reserved entry for every other
-tenant with a head row. A pick takes ``rq_cost`` from both read queue counts
-and ``rb_cost`` from the return buffer count. ``ds_sched_rq_free``,
-``rr_sched_rb_free`` and ``ag_sched_ret`` give entries back. The turn
-holder keeps its turn while its row does not fit, so that shares follow the
-weights when the queues are the bottleneck.
+queues (48 each) and the return buffer (128). A row fits when each read queue
+count is at least its cost plus one entry for every other backlogged tenant
+that holds no entry in that queue, and the return buffer count is at least
+its cost plus one entry for every other backlogged tenant. A pick takes
+``rq_cost`` from both read queue counts and ``rb_cost`` from the return
+buffer count. ``ds_sched_rq_free``, ``rr_sched_rb_free`` and
+``ag_sched_ret`` give entries back.
+
+To know who holds what, the scheduler keeps the tenant of every return entry
+from its allocation (``ag_rr_alloc_*`` with ``rr_ag_free_idx``) and counts,
+per tenant and read queue, the bursts allocated to that queue less those that
+left it (``ds_rr_rd_*`` or ``ds_rr_discard_*``). The reserve counts are
+registered, so they lag the holdings by a cycle.
+
+The turn holder keeps its turn while its row does not fit, so that shares
+follow the weights when the queues are the bottleneck.
 
 .. list-table::
    :header-rows: 1
@@ -298,3 +342,15 @@ Signals between the three modules
      - 16
      - mbx, slots
      - same value as ``mbx_res_fifo_empty``
+   * - ``rd_mbx_term_free_valid``, ``rd_mbx_term_free_slot``
+     - 1, 5
+     - rd, mbx
+     - the ``rd_sched_term_free_*`` nets, one term place given back
+   * - ``ag_rr_alloc_valid``, ``ag_rr_alloc_meta``, ``rr_ag_free_idx``
+     - 1, ``rb_meta_t``, 7
+     - ag and rr, sched
+     - tenant and subchannel of each allocation, for the holdings
+   * - ``ds_rr_rd_*``, ``ds_rr_discard_*``
+     - 2, 2 x 7 each
+     - ds, sched
+     - entry that left a read queue, for the holdings

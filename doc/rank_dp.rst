@@ -6,8 +6,7 @@ buffers whole bursts, and adds them into the accumulator copies of their bag
 slots. It is two units. ``cnmp_rank_read_return`` owns the 128-entry return
 buffer and decides which filled entry goes next. ``cnmp_rank_reduce`` owns
 the lanes, the accumulators and the per-slot state that the result unit
-reads. Their ports are those of the rank unit interfaces note, with one
-addition on the reduction (see `Deterministic terms`_).
+reads. Their ports are those of the rank unit interfaces note.
 
 .. code-block:: text
 
@@ -39,6 +38,12 @@ flops:
 
 * ``busy`` from allocation to free, ``filled`` from the buffer write (at once
   for a marker), ``picked`` once handed over.
+* ``dropped`` when a DRAM scheduler discarded the queued burst of an aborted
+  slot (``ds_rr_discard_*``). The entry counts as filled and leaves as a
+  marker with ``poison`` and, unless already poisoned, cause
+  ``CAUSE_ABORT``. A dropped parameter burst also releases its row's data
+  bursts, whose scale and bias are then stale, which does not matter in an
+  aborted slot.
 * ``ecc_poison`` when a beat was uncorrectable. The burst then leaves with
   ``poison`` set and, unless the address generator had already poisoned it,
   cause ``CAUSE_ECC``.
@@ -184,12 +189,11 @@ A deterministic slot uses its 4 KiB as a ring of 64 halves of 16 FP32. Ring
 position ``H`` (0 to 63) is copy ``H[5:4]``, word ``H[3:1]`` and half
 ``H[0]`` of the slot, and term ``k`` element ``e`` lies at ``H = (base_k +
 e/16) mod 64``. Terms are packed, each ``dim/16`` halves long, so the ring
-holds ``floor(64 / (dim/16))`` terms (4 at dim 256, 64 at dim 16). The
-reduction counts the halves of terms issued and not yet popped, and the first
-burst of a term waits in stage 0 until the whole term fits. Nothing upstream
-reserves term places yet, so this wait holds the bursts of every slot behind
-it until the result unit pops a term of that slot. It cannot deadlock,
-because every term already in the ring has all its bursts issued.
+holds ``floor(64 / (dim/16))`` terms (4 at dim 256, 64 at dim 16). The tenant
+scheduler admits a deterministic row only while its slot has a place free,
+counting places back on ``rd_sched_term_free``, so the reduction never waits
+for ring room. The checker keeps its own count of the halves held by started,
+unpopped terms and asserts that a starting term fits (``a_term_place_free``).
 
 Bursts of a term arrive in allocation order. The step unit writes them
 without an add at the slot's tail position and moves the tail by ``dim/16``
@@ -216,6 +220,11 @@ given on an extra output.
      - 32 x 6
      - rd, res
      - ring position of the head term of each slot, in 16-element halves
+   * - ``rd_sched_term_free_valid``, ``rd_sched_term_free_slot``
+     - 1, 5
+     - rd, sched
+     - a term of the slot was popped and its place is free, one cycle after
+       ``res_rd_term_pop_valid``
 
 Verification
 ------------
@@ -242,14 +251,17 @@ touched flags.
      - rows of one word, all in copy 0, offered back to back
      - read-after-write on one word and one half
    * - ``rank_reduce_det``
-     - deterministic bags only, three at a time, terms read late
-     - term values, ring positions, waits for ring room
+     - deterministic bags only, three at a time, terms read late, rows
+       admitted only with a place free
+     - term values, ring positions, rings filled to every place
    * - ``rank_reduce_rate``
      - BF16 rows of 256 bytes, 1 to 8 rows a bag, every word read once
      - at least 0.8 bursts per cycle
    * - ``rank_read_return``
-     - DRAM and address generator stand-ins, ECC errors, three traffic mixes
-     - data, poison, parameters, deterministic order, frees, ECC counts
+     - DRAM and address generator stand-ins, ECC errors, three traffic mixes,
+       two aborted slots with about half of their bursts discarded
+     - data, poison, parameters, deterministic order, discards, frees, ECC
+       counts
 
 The rate test measures about 0.88 bursts per cycle. The loss is the result
 reads that meet a step with an accumulator read.

@@ -89,7 +89,7 @@ Read queue
 ~~~~~~~~~~
 
 The queue is 48 entries of flops. An entry holds bank (bank group and bank),
-row, column and return buffer index, plus a valid bit and a hit bit that is set
+row, column, return buffer index and slot, plus a valid bit and a hit bit that is set
 while the entry's row is open in its bank. The hit bit is kept up to date by
 the commands, so no comparator sits on the select path. An ACT sets it for
 every entry of that bank and row, PRE and PREA clear it, and a new entry
@@ -120,6 +120,18 @@ now" for the select and "legal now" for the issue. With tCCD_S of 2 this
 lets an RD issue every other cycle, with ACT and PRE in the cycles between.
 
 PREA takes priority over everything while the window controller requests it.
+
+Abort discard
+~~~~~~~~~~~~~
+
+An entry whose slot is aborted in ``slots_state`` is dropped without an RD.
+The lowest such entry is picked from flops and registered, and it leaves in
+the next cycle in which no RD issues. The drop is reported on
+``ds_sched_rq_free`` like an RD and on ``ds_rr_discard_valid`` and
+``ds_rr_discard_idx``, so the return buffer entry is handed to the reduction
+as an abort marker. Discards also run while the window is closed, which lets
+an aborted slot drain without a window. A candidate that has just left, or
+lost its cycle to an RD, is masked for one cycle.
 
 Row-hit cap
 ~~~~~~~~~~~
@@ -203,10 +215,12 @@ Bound checkers (``rtl/rank/chk``, bound by ``cnmp_rank_mem_bind.sv``) assert:
 * address generator: row stream stable while valid and not ready, every data
   burst allocated before it is queued and queued once, at most one queue
   request per cycle, refused rows send a poisoned marker;
-* DRAM scheduler: no request to a full queue, one command per cycle, no
+* DRAM scheduler: no request to a full queue, every RD or discard reported as
+  a free entry and no discard with an RD, one command per cycle, no
   command outside the window, no ACT without the ACT enable, no RD to a closed
-  bank or another row, tRCD, tRAS (PRE and PREA), tRC, tRP, tCCD_S/L,
-  tRRD_S/L and tFAW from their own reference counters;
+  bank or another row, every bank closed while the subchannel may not issue
+  (before a grant and from its PREA on), tRCD, tRAS (PRE and PREA), tRC, tRP,
+  tCCD_S/L, tRRD_S/L and tFAW from their own reference counters;
 * window controller: no ACT enable from the cycle close is sampled, PREA only
   after tRAS on both subchannels and once per close, released ``t_rp`` cycles
   after the later PREA, and the last command within 48 cycles of close with the
@@ -245,6 +259,10 @@ serves more than four hits while an older request to it waits for another row.
      - rows of 1 to 16 bursts on 3 to 8 banks and 2 to 3 rows, default and
        random timing sets
      - every rule and the hit cap hold
+   * - ``rank_dram_sched_abort``
+     - random rows and windows, one slot of 32 aborted throughout
+     - every request of that slot leaves by discard or RD, exactly once,
+       and only that slot's requests are discarded
 
 One scheduler synthesized alone (stock OpenROAD flow synthesis, ASAP7 RVT)
 has 55,930 cells and 7,663 um2, 39% of it flops. OpenSTA at the slow corner,

@@ -82,6 +82,22 @@ has a term ready. Reading chunk ``dim/16 - 1`` pops the head term through
 term, it also frees the slot. ``term_seq`` counts the pops of the slot since
 it was opened.
 
+A deterministic slot can also become complete after its last term has been
+popped, when its last packet is end-only, or with no term at all, when the
+bag has no row. Such a slot is freed without a read once it is complete, no
+term is left and no pop of it is on its way to the reduction.
+
+Aborted slots
+-------------
+
+An aborted slot is freed without a read once its abort end marker has been
+reduced. The address generator reports the marker's allocation on
+``ag_res_abort_end_*``. A slot that completed before the abort still reads as
+complete until that allocation reaches the reduction's count, so the unit
+waits 3 cycles after the allocation before it trusts ``rd_res_complete``.
+Frees without a read share the free port with chunk and term frees, which go
+first, and are picked by a priority encoder over the slots.
+
 The reduction applies a pop in the cycle it sees ``res_rd_term_pop_valid``,
 so its head and count lag the decision by two cycles. The decision stage
 adds the pop of the previous cycle back in, which lets a read of the next term
@@ -183,7 +199,8 @@ The bound checkers assert the following.
 * Accumulator data returns exactly 3 cycles after each read.
 * A pop finds a term, and the reduction moves the head by ``dim/16`` halves
   in the cycle after it sees the pop.
-* A slot free follows a chunk read of the same slot two cycles earlier.
+* A slot free follows a chunk read of the same slot two cycles earlier, or
+  is of an aborted or deterministic slot that was complete.
 * A register read finishes in the next cycle, an unmapped read returns 0, and
   configuration changes only on a mapped write.
 * Error counters change only after an event, and a corrected-ECC event adds

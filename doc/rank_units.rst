@@ -106,7 +106,7 @@ inside the mailbox unit's own files. Toward the rest of the rank:
      - a slot opened for a new bag, clear its reduction state
    * - ``slots_state``
      - 32 x ``slot_state_t``
-     - slots, res and rd
+     - slots, res, rd, ds and rr
      - tags and mode of every slot
    * - ``slots_res_free``, ``slots_res_tenant_idle``
      - 32, 16
@@ -115,7 +115,8 @@ inside the mailbox unit's own files. Toward the rest of the rank:
    * - ``res_slots_free_valid``, ``res_slots_free_slot``
      - 1, 5
      - res, slots
-     - last chunk read or last term popped
+     - last chunk read, last term popped, or a complete slot with nothing
+       left to read (aborted, or deterministic with no term)
    * - ``mbx_res_credits``, ``mbx_res_fifo_empty``, ``mbx_res_epoch``
      - 16 x 8, 16, 8
      - mbx, res
@@ -160,6 +161,10 @@ Address generator to memory path
      - 1, 5
      - ag, rd
      - one more allocation for the slot, in the same cycle as the alloc
+   * - ``ag_res_abort_end_valid``, ``ag_res_abort_end_slot``
+     - 1, 5
+     - ag, res
+     - the abort end marker of an aborted slot is allocated
    * - ``ag_ds_req_valid``, ``ag_ds_req``
      - 2, 2 x ``rq_req_t``
      - ag, ds
@@ -168,10 +173,21 @@ Address generator to memory path
      - 2, 2 x 7
      - ds, rr
      - RD issued for return buffer entry ``idx``; data follows in RD order
+   * - ``ds_rr_discard_valid``, ``ds_rr_discard_idx``
+     - 2, 2 x 7
+     - ds, rr
+     - queued burst of an aborted slot dropped without an RD
    * - ``rank_dram_cmd_valid``, ``rank_dram_cmd``
      - 2, 2 x ``dram_cmd_t``
      - ds, top
      - DRAM command ports
+
+A burst carries its slot into the read queue (``rq_req_t.rank_slot``). While
+the slot is aborted, the DRAM scheduler drops its queued bursts in cycles
+without an RD and reports each on ``ds_sched_rq_free`` and
+``ds_rr_discard_*``. The read return then hands the entry over as a marker
+poisoned with ``CAUSE_ABORT``, so the reduction counts it and the entry is
+freed. No other unit may drop a burst once its entry is allocated.
 
 A marker allocation (``marker`` set) has no DRAM read and is filled at once.
 The end mark is on the last allocation of the bag's last row, which for an
@@ -247,11 +263,29 @@ Reduction and result
      - rd, res
      - position of each deterministic slot's head term in 16-FP32 units
        (copy, word, half), applied one cycle after a pop
+   * - ``rd_sched_term_free_valid``, ``rd_sched_term_free_slot``
+     - 1, 5
+     - rd, sched
+     - one term place of the slot is free again, in the cycle after the pop
 
-An aborted slot ends with an abort end marker from the decoder once nothing of
-the bag is left queued. The reduction completes it like any other slot, and
-the result unit then frees it with ``res_slots_free_valid`` without waiting
-for a chunk read, because the host never reads an aborted slot.
+A deterministic slot holds ``floor(64 / (dim/16))`` terms for the ``dim`` of
+its table (64 at dim 16, 4 at dim 256). The decoder counts the 16-FP32 halves
+of each slot that admitted rows hold. A deterministic row that is not
+end-only, refused rows included, takes ``dim/16`` halves (one for a table of
+dim 0) when it is picked, and each ``rd_sched_term_free`` pulse gives back the
+slot's term size. End-only and abort markers take none. The reduction does not
+wait for a place, and its checker asserts that a term never finds its place
+taken.
+
+Every aborted slot ends with one abort end marker from the decoder
+(``row_req_t.abort_end``) once nothing of the bag is left queued, even when
+the bag's own end mark has already left. The address generator reports the
+marker's allocation on ``ag_res_abort_end_*``. The reduction completes the
+slot like any other, and the result unit then frees it with
+``res_slots_free_valid`` without waiting for a chunk read, because the host
+never reads an aborted slot. A deterministic slot that is complete with no
+term left (an end-only last packet after every term was popped, or a bag with
+no row) is freed the same way.
 
 Accumulator reads from the result unit take priority over the reduction's own
 read-modify-write, and they see every add of a complete slot, including adds

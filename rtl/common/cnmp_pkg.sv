@@ -161,7 +161,7 @@ package cnmp_pkg;
     logic [HDR_W-97-1:0] reserved;
     logic [REG_DATA_W-1:0] reg_data;  // register write data
     logic [REG_ADDR_W-1:0] reg_addr;  // register write and read address
-    logic [EPOCH_W-1:0] epoch;  // reset rank
+    logic [EPOCH_W-1:0] epoch;  // link tag of reset rank, never 0
     logic [COUNT_W-1:0] count;  // entries in the payload
     logic abort_bag;  // bag end that aborts the bag
     logic last;  // last packet of the bag at this rank
@@ -215,7 +215,7 @@ package cnmp_pkg;
     logic [REG_DATA_W-1:0] reg_rd_data;
     logic [REG_ADDR_W-1:0] reg_rd_addr;
     logic [7:0] reg_rd_seq;
-    logic [EPOCH_W-1:0] epoch;
+    logic [EPOCH_W-1:0] epoch;  // link tag, 0 after a rank reset
   } status_t;
 
   // DRAM COMMAND PORT
@@ -288,6 +288,7 @@ package cnmp_pkg;
     logic end_mark;  // last row of the bag at this rank
     logic marker;  // end-only packet, no row to read
     logic abort_bag;  // abort-marked bag end
+    logic abort_end;  // end marker of a slot aborted by a control packet
   } row_req_t;
 
   // Reserved by the scheduler when it picks a row, returned where unused.
@@ -309,6 +310,7 @@ package cnmp_pkg;
     logic [DRAM_ROW_W-1:0] row;
     logic [DRAM_COL_W-1:0] col;
     logic [RB_IDX_W-1:0] rb_idx;
+    logic [RSLOT_W-1:0] rank_slot;  // dropped unread when the slot is aborted
   } rq_req_t;
 
   typedef struct packed {

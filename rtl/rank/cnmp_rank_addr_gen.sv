@@ -32,6 +32,8 @@ module cnmp_rank_addr_gen
     output rb_meta_t                ag_rr_alloc_meta,
     output logic                    ag_rd_slot_alloc_valid,
     output logic     [ RSLOT_W-1:0] ag_rd_slot_alloc_slot,
+    output logic                    ag_res_abort_end_valid,
+    output logic     [ RSLOT_W-1:0] ag_res_abort_end_slot,
 
     // READ QUEUES
     output logic    [NUM_SUBCH-1:0] ag_ds_req_valid,
@@ -51,6 +53,7 @@ module cnmp_rank_addr_gen
     logic det;
     logic end_mark;
     logic marker;  // one allocation without a read
+    logic abort_end;  // end marker of an aborted slot
     logic poison;
     logic [CAUSE_W-1:0] cause;
     logic refused;  // failed the owner or bounds check
@@ -149,6 +152,7 @@ module cnmp_rank_addr_gen
     split_s2.weighted = row_s2_q.weighted;
     split_s2.det = row_s2_q.det;
     split_s2.end_mark = row_s2_q.end_mark;
+    split_s2.abort_end = row_s2_q.marker && row_s2_q.abort_end;
     split_s2.fmt = table_s2_q.fmt;
     split_s2.dim = table_s2_q.dim;
     split_s2.row_bursts = table_s2_q.row_bursts;
@@ -266,6 +270,7 @@ module cnmp_rank_addr_gen
     split_rq.bank = split_above_col[1+BG_W+:BANK_W];
     split_rq.row = split_above_col[1+BG_W+BANK_W+:DRAM_ROW_W];
     split_rq.rb_idx = rr_ag_free_idx;
+    split_rq.rank_slot = split_q.rank_slot;
   end
 
   // ALLOCATION
@@ -293,6 +298,8 @@ module cnmp_rank_addr_gen
   assign ag_rr_alloc_valid = emit;
   assign ag_rd_slot_alloc_valid = emit;
   assign ag_rd_slot_alloc_slot = split_q.rank_slot;
+  assign ag_res_abort_end_valid = emit && split_q.abort_end;
+  assign ag_res_abort_end_slot = split_q.rank_slot;
 
   // READ QUEUE REQUEST
   // The request leaves one cycle after its allocation, so the return buffer entry is

@@ -38,6 +38,10 @@ module cnmp_rank_decoder
     input  logic      [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
     input  logic                                      sched_mbx_pick_cand,
 
+    // TERM PLACES GIVEN BACK
+    input logic               rd_mbx_term_free_valid,
+    input logic [RSLOT_W-1:0] rd_mbx_term_free_slot,
+
     // ROW STREAM
     output logic     mbx_ag_row_valid,
     output row_req_t mbx_ag_row,
@@ -48,23 +52,30 @@ module cnmp_rank_decoder
   localparam int RowFifoCountWidth = $clog2(RowFifoDepth + 1);
   localparam int EntryIdxWidth = $clog2(PLAIN_ENTRIES);
   localparam int WeightedIdxWidth = $clog2(WEIGHTED_ENTRIES);
+  localparam int TermHalvesWidth = DIM_W - 4;
+  localparam int RingHalves = ACC_COPIES * ACC_WORDS_PER_COPY * 2;  // 16 FP32 each
+  localparam int RingWidth = $clog2(RingHalves + 1);
 
   // ABORT MARKERS
-  // An aborted bag whose end mark has not left gets an end-only marker of its own, so the
-  // reduction still completes the slot once its reads drain. The marker waits until the bag
-  // is closed and none of its packets is queued.
-  logic [RANK_SLOTS-1:0] end_sent_q;
+  // Every aborted bag gets one end-only marker of its own, whether or not its end mark has
+  // already left, so the result unit can free the slot once the reduction completes it. The
+  // marker waits until the bag is closed and none of its packets is queued. A waiting marker
+  // is dropped if its slot was freed meanwhile, because a last chunk read can free the slot
+  // in the cycle the abort arrives.
+  logic [RANK_SLOTS-1:0] marker_sent_q;
   logic [RANK_SLOTS-1:0] marker_due;
   logic [RSLOT_W-1:0] marker_due_slot;
   logic marker_due_valid;
   logic [NUM_TENANTS-1:0] marker_here_q;  // one-hot tenant of the waiting marker
   logic [RSLOT_W-1:0] marker_slot_q;
+  logic marker_live;
+  logic [NUM_TENANTS-1:0] marker_ready;
   logic pick_marker;
 
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
       marker_due[s] = slots_state[s].active && slots_state[s].aborted && mbx_dec_closed[s] &&
-          !mbx_dec_queued[s] && !end_sent_q[s];
+          !mbx_dec_queued[s] && !marker_sent_q[s];
     end
   end
 
@@ -91,6 +102,30 @@ module cnmp_rank_decoder
     end
   end
 
+  assign marker_live = slots_state[marker_slot_q].active && slots_state[marker_slot_q].aborted &&
+      !marker_sent_q[marker_slot_q];
+  assign marker_ready = marker_live ? marker_here_q : '0;
+
+  // TERM PLACES
+  // A deterministic row takes the place of its whole term in its slot's ring when it is
+  // picked, and the place comes back once the reduction has moved past the popped term. A
+  // head row whose term does not fit is not offered, so only its own tenant waits for the
+  // host to read.
+  logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_used_q;  // halves taken by picked, unpopped terms
+  logic [RANK_SLOTS-1:0][TermHalvesWidth-1:0] term_halves_q;
+  logic [NUM_TENANTS-1:0] term_fits;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic [RSLOT_W-1:0] slot;
+
+      slot = mbx_dec_head[t].rank_slot;
+      term_fits[t] = !slots_state[slot].det || (mbx_dec_head[t].count == '0) ||
+          ((ring_used_q[slot] + RingWidth'(mbx_dec_head[t].term_halves)) <=
+           RingWidth'(RingHalves));
+    end
+  end
+
   // HEAD STATE
   logic [NUM_TENANTS-1:0][EntryIdxWidth-1:0] row_idx_q;
   logic [NUM_TENANTS-1:0] head_aborted;
@@ -101,8 +136,9 @@ module cnmp_rank_decoder
       head_aborted[t] = mbx_dec_nonempty[t] && slots_state[mbx_dec_head[t].rank_slot].aborted;
       last_row[t] = (mbx_dec_head[t].count == '0) ||
           (COUNT_W'(row_idx_q[t]) == mbx_dec_head[t].count - 1'b1);
-      mbx_sched_ready[t] = marker_here_q[t] || (mbx_dec_nonempty[t] && !head_aborted[t]);
-      if (marker_here_q[t] || (mbx_dec_head[t].count == '0)) begin
+      mbx_sched_ready[t] = marker_ready[t] ||
+          (mbx_dec_nonempty[t] && !head_aborted[t] && term_fits[t]);
+      if (marker_ready[t] || (mbx_dec_head[t].count == '0)) begin
         mbx_sched_cost[t].rq_cost = '0;
         mbx_sched_cost[t].rb_cost = ROW_BURSTS_W'(1);
       end else begin
@@ -133,6 +169,7 @@ module cnmp_rank_decoder
   logic [1:0][EntryIdxWidth-1:0] cand_idx;
   logic [1:0][MBX_IDX_W-1:0] cand_raddr;
   logic [1:0][COPY_W-1:0] cand_copy;
+  logic [1:0][TermHalvesWidth-1:0] cand_term_halves;
   logic [RANK_SLOTS-1:0][COPY_W-1:0] copy_q;
 
   always_comb begin
@@ -140,7 +177,7 @@ module cnmp_rank_decoder
       logic [TENANT_W-1:0] tenant;
 
       tenant = sched_mbx_cand_tenant[c];
-      cand_marker[c] = marker_here_q[tenant];
+      cand_marker[c] = marker_ready[tenant];
       cand_end_only[c] = (mbx_dec_head[tenant].count == '0);
       cand_end_mark[c] = cand_marker[c] || (mbx_dec_head[tenant].last && last_row[tenant]);
       cand_slot[c] = cand_marker[c] ? marker_slot_q : mbx_dec_head[tenant].rank_slot;
@@ -148,6 +185,7 @@ module cnmp_rank_decoder
       cand_raddr[c] = mbx_dec_head_ptr[tenant];
       cand_copy[c] = copy_q[cand_slot[c]];
       cand_det[c] = slots_state[cand_slot[c]].det;
+      cand_term_halves[c] = mbx_dec_head[tenant].term_halves;
     end
   end
 
@@ -172,7 +210,7 @@ module cnmp_rank_decoder
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       pick_tenant_hit[t] = sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t)) &&
-          !marker_here_q[t];
+          !marker_ready[t];
       dec_mbx_pop[t] = pick_tenant_hit[t] && last_row[t];
     end
   end
@@ -193,23 +231,50 @@ module cnmp_rank_decoder
     end
   end
 
-  // PER-SLOT ROW COUNT AND END MARK
+  // PER-SLOT ROW COUNT AND ABORT MARKER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_q <= '0;
-      end_sent_q <= '0;
+      marker_sent_q <= '0;
     end else begin
       for (int s = 0; s < RANK_SLOTS; s++) begin
         if (mbx_dec_open_valid && (mbx_dec_open_slot == RSLOT_W'(s))) begin
           copy_q[s] <= '0;
-          end_sent_q[s] <= 1'b0;
+          marker_sent_q[s] <= 1'b0;
         end else if (pick_slot == RSLOT_W'(s)) begin
           if (pick_row && !pick_end_only) begin
             copy_q[s] <= copy_q[s] + 1'b1;
           end
-          if (pick_end_mark) begin
-            end_sent_q[s] <= 1'b1;
+          if (pick_marker) begin
+            marker_sent_q[s] <= 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_ring
+    logic taken;
+    logic popped;
+
+    assign taken = pick_row && !pick_end_only && cand_det[pick_sel] &&
+        (pick_slot == RSLOT_W'(s));
+    assign popped = rd_mbx_term_free_valid && (rd_mbx_term_free_slot == RSLOT_W'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_used_q[s] <= '0;
+        term_halves_q[s] <= '0;
+      end else if (mbx_dec_open_valid && (mbx_dec_open_slot == RSLOT_W'(s))) begin
+        ring_used_q[s] <= '0;
+      end else begin
+        if (taken || popped) begin
+          ring_used_q[s] <= ring_used_q[s]
+              + (taken ? RingWidth'(cand_term_halves[pick_sel]) : '0)
+              - (popped ? RingWidth'(term_halves_q[s]) : '0);
+        end
+        if (taken) begin
+          term_halves_q[s] <= cand_term_halves[pick_sel];
         end
       end
     end
@@ -294,6 +359,7 @@ module cnmp_rank_decoder
     if (read_synthetic_q) begin
       read_row.det = read_det_q;
       read_row.abort_bag = 1'b1;
+      read_row.abort_end = 1'b1;
     end else begin
       read_row.det = read_det_pkt;
       read_row.table_id = read_table_id;

@@ -16,9 +16,17 @@ module cnmp_rank_dram_sched
     input  rq_req_t ag_ds_req,
     output logic    ds_sched_rq_free,
 
-    // RD ISSUE TO READ RETURN
+    // SLOTS
+    // Only the abort flags are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_state_t [RANK_SLOTS-1:0] slots_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // RD ISSUE AND DISCARD TO READ RETURN
     output logic                ds_rr_rd_valid,
     output logic [RB_IDX_W-1:0] ds_rr_rd_idx,
+    output logic                ds_rr_discard_valid,
+    output logic [RB_IDX_W-1:0] ds_rr_discard_idx,
 
     // DRAM COMMAND PORT
     output logic      rank_dram_cmd_valid,
@@ -93,6 +101,7 @@ module cnmp_rank_dram_sched
   logic [Entries-1:0] entry_valid_q;
   logic [Entries-1:0] entry_hit_q;  // row open in the entry's bank
   entry_t [Entries-1:0] entry_q;
+  logic [Entries-1:0][RSLOT_W-1:0] entry_slot_q;
 
   // ISSUE STAGE
   logic issue_rd;
@@ -320,10 +329,71 @@ module cnmp_rank_dram_sched
     rank_dram_cmd.row  = issue_row;
   end
 
+  // ABORT DISCARD
+  // Entries of an aborted slot leave without an RD, one in a cycle with no RD, so that the
+  // slot drains even while the window is closed. The pick is registered, and a candidate
+  // that has just been taken or lost to an RD is masked for one cycle.
+  logic [RANK_SLOTS-1:0] slot_aborted;
+  logic [Entries-1:0] discard_req;
+  logic [Entries-1:0] discard_sel;
+  logic [EntryIdxW-1:0] discard_pick_idx;
+  logic discard_pick_valid;
+  logic discard_cand_valid_q;
+  logic [Entries-1:0] discard_cand_sel_q;
+  logic [RB_IDX_W-1:0] discard_cand_rb_q;
+  logic issue_discard;
+
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      slot_aborted[s] = slots_state[s].aborted;
+    end
+    for (int i = 0; i < Entries; i++) begin
+      discard_req[i] = entry_valid_q[i] && slot_aborted[entry_slot_q[i]]
+          && !(discard_cand_valid_q && discard_cand_sel_q[i]);
+    end
+  end
+
+  cnmp_prio_enc #(
+      .N(Entries)
+  ) u_discard_enc (
+      .in_req   (discard_req),
+      .out_idx  (discard_pick_idx),
+      .out_valid(discard_pick_valid)
+  );
+
+  assign discard_sel = discard_pick_valid ? (Entries'(1) << discard_pick_idx) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_cand_valid_q <= 1'b0;
+      discard_cand_sel_q   <= '0;
+    end else begin
+      discard_cand_valid_q <= discard_pick_valid;
+      discard_cand_sel_q   <= discard_sel;
+    end
+  end
+
+  logic [RB_IDX_W-1:0] discard_pick_rb;
+
+  always_comb begin
+    discard_pick_rb = '0;
+    for (int i = 0; i < Entries; i++) begin
+      discard_pick_rb = discard_pick_rb | (discard_sel[i] ? entry_q[i].rb_idx : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    discard_cand_rb_q <= discard_pick_rb;
+  end
+
+  assign issue_discard = discard_cand_valid_q && |(discard_cand_sel_q & entry_valid_q) && !issue_rd;
+
   assign rank_dram_cmd_valid = issue_valid;
   assign ds_rr_rd_valid = issue_rd;
   assign ds_rr_rd_idx = rd_cand_q.rb_idx;
-  assign ds_sched_rq_free = issue_rd;
+  assign ds_rr_discard_valid = issue_discard;
+  assign ds_rr_discard_idx = discard_cand_rb_q;
+  assign ds_sched_rq_free = issue_rd || issue_discard;
   assign ds_win_prea_ready = prea_ok;
   assign ds_win_prea_issued = issue_prea;
 
@@ -354,6 +424,7 @@ module cnmp_rank_dram_sched
           entry_hit_q[i]   <= insert_hit;
         end else begin
           if (issue_rd && rd_cand_sel_q[i]) entry_valid_q[i] <= 1'b0;
+          if (issue_discard && discard_cand_sel_q[i]) entry_valid_q[i] <= 1'b0;
           if (issue_act && act_match[i]) begin
             entry_hit_q[i] <= 1'b1;
           end else if ((issue_pre && pre_match[i]) || issue_prea) begin
@@ -373,6 +444,7 @@ module cnmp_rank_dram_sched
             col: ag_ds_req.col,
             rb_idx: ag_ds_req.rb_idx
         };
+        entry_slot_q[i] <= ag_ds_req.rank_slot;
       end
     end
   end

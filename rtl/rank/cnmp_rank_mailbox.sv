@@ -32,6 +32,10 @@ module cnmp_rank_mailbox
     input  logic      [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
     input  logic                                      sched_mbx_pick_cand,
 
+    // TERM PLACES GIVEN BACK
+    input logic               rd_mbx_term_free_valid,
+    input logic [RSLOT_W-1:0] rd_mbx_term_free_slot,
+
     // SLOT TABLE
     input  slot_state_t [ RANK_SLOTS-1:0] slots_state,
     input  logic        [NUM_TENANTS-1:0] slots_mbx_quota_ok,
@@ -174,7 +178,13 @@ module cnmp_rank_mailbox
   assign wr_open = wr_accept && wr_hdr_q.first;
   assign wr_close = (wr_accept || wr_discard) && wr_hdr_q.last;
 
-  // Row cost looked up once per packet
+  // Row cost looked up once per packet. A table of dim 0 is given one half per term, so
+  // its slot still holds at most 64 terms.
+  logic [DIM_W-5:0] wr_term_halves;
+
+  assign wr_term_halves = (regs_tables[wr_hdr_q.table_id].dim[DIM_W-1:4] == '0) ? (DIM_W - 4)'(1)
+      : regs_tables[wr_hdr_q.table_id].dim[DIM_W-1:4];
+
   always_comb begin
     wr_row_bursts = regs_tables[wr_hdr_q.table_id].row_bursts;
     if (wr_row_bursts == '0) begin
@@ -186,7 +196,8 @@ module cnmp_rank_mailbox
           rank_slot: wr_slot,
           count: wr_hdr_q.count,
           last: wr_hdr_q.last,
-          bursts: wr_row_bursts
+          bursts: wr_row_bursts,
+          term_halves: wr_term_halves
       };
   assign wr_addr = (wr_count == '0) ? base[wr_tenant] : tail_ptr_q[wr_tenant];
 
@@ -432,6 +443,8 @@ module cnmp_rank_mailbox
       .sched_mbx_pick_tenant (sched_mbx_pick_tenant),
       .sched_mbx_cand_tenant (sched_mbx_cand_tenant),
       .sched_mbx_pick_cand   (sched_mbx_pick_cand),
+      .rd_mbx_term_free_valid(rd_mbx_term_free_valid),
+      .rd_mbx_term_free_slot (rd_mbx_term_free_slot),
       .mbx_ag_row_valid      (mbx_ag_row_valid),
       .mbx_ag_row            (mbx_ag_row),
       .ag_mbx_row_ready      (ag_mbx_row_ready)

@@ -15,19 +15,18 @@ module cnmp_rank_rd_slots
     input logic [RANK_SLOTS-1:0] slots_active,
 
     // Lookup for the burst in hand
-    input  logic [      RSLOT_W-1:0] step_slots_slot,
-    input  logic [       COPY_W-1:0] step_slots_bank,
-    input  logic [       WORD_W-1:0] step_slots_word,
-    output logic [       HALVES-1:0] slots_step_init,
-    output logic [   TERM_POS_W-1:0] slots_step_tail,
-    output logic [ ROW_BURSTS_W-1:0] slots_step_term_bursts,
-    output logic [RING_HALVES_W-1:0] slots_step_ring_used,
+    input  logic [     RSLOT_W-1:0] step_slots_slot,
+    input  logic [      COPY_W-1:0] step_slots_bank,
+    input  logic [      WORD_W-1:0] step_slots_word,
+    output logic [      HALVES-1:0] slots_step_init,
+    output logic [  TERM_POS_W-1:0] slots_step_tail,
+    output logic [ROW_BURSTS_W-1:0] slots_step_term_bursts,
     // Update on issue
-    input  logic                     step_slots_init_valid,
-    input  logic [       HALVES-1:0] step_slots_init_halves,
-    input  logic                     step_slots_term_valid,
-    input  logic                     step_slots_term_done,
-    input  logic [      DIM16_W-1:0] step_slots_term_dim16,
+    input  logic                    step_slots_init_valid,
+    input  logic [      HALVES-1:0] step_slots_init_halves,
+    input  logic                    step_slots_term_valid,
+    input  logic                    step_slots_term_done,
+    input  logic [     DIM16_W-1:0] step_slots_term_dim16,
 
     // Update when a step's sum is in the write-back buffer
     input logic               pipe_slots_done_valid,
@@ -59,7 +58,7 @@ module cnmp_rank_rd_slots
   logic [RANK_SLOTS-1:0][TERM_POS_W-1:0] head_q;
   logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] avail_q;
   logic [RANK_SLOTS-1:0][DIM16_W-1:0] dim16_q;
-  logic [RANK_SLOTS-1:0][RING_HALVES_W-1:0] ring_used_q;  // halves of issued, unpopped terms
+
   // LOOKUP
   logic [HALFWORDS_PER_COPY-1:0] init_copy;
 
@@ -67,7 +66,7 @@ module cnmp_rank_rd_slots
   assign slots_step_init = init_copy[{step_slots_word, 1'b0}+:HALVES];
   assign slots_step_tail = tail_q[step_slots_slot];
   assign slots_step_term_bursts = term_bursts_q[step_slots_slot];
-  assign slots_step_ring_used = ring_used_q[step_slots_slot];
+
   // COUNTS AND FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,20 +81,16 @@ module cnmp_rank_rd_slots
       head_q <= '0;
       avail_q <= '0;
       dim16_q <= '0;
-      ring_used_q <= '0;
     end else begin
       for (int slot = 0; slot < RANK_SLOTS; slot++) begin
         logic alloc_here;
         logic done_here;
         logic term_here;
         logic pop_here;
-        logic term_issued;
         alloc_here = ag_rd_slot_alloc_valid && ag_rd_slot_alloc_slot == RSLOT_W'(slot);
-        done_here = pipe_slots_done_valid && pipe_slots_done_slot == RSLOT_W'(slot);
-        term_here = done_here && pipe_slots_done_term;
-        pop_here = res_rd_term_pop_valid && res_rd_term_pop_slot == RSLOT_W'(slot);
-        term_issued = step_slots_slot == RSLOT_W'(slot) && step_slots_term_valid
-            && step_slots_term_done;
+        done_here  = pipe_slots_done_valid && pipe_slots_done_slot == RSLOT_W'(slot);
+        term_here  = done_here && pipe_slots_done_term;
+        pop_here   = res_rd_term_pop_valid && res_rd_term_pop_slot == RSLOT_W'(slot);
         if (slots_rd_open_valid && slots_rd_open_slot == RSLOT_W'(slot)) begin
           outstanding_q[slot] <= OUTSTANDING_W'(alloc_here);
           end_seen_q[slot] <= 1'b0;
@@ -107,7 +102,6 @@ module cnmp_rank_rd_slots
           term_bursts_q[slot] <= '0;
           head_q[slot] <= '0;
           avail_q[slot] <= '0;
-          ring_used_q[slot] <= '0;
         end else begin
           if (alloc_here != (done_here && pipe_slots_done_last)) begin
             outstanding_q[slot] <= alloc_here ? outstanding_q[slot] + OUTSTANDING_W'(1)
@@ -130,11 +124,6 @@ module cnmp_rank_rd_slots
           end
           if (pop_here) begin
             head_q[slot] <= head_q[slot] + TERM_POS_W'(dim16_q[slot]);
-          end
-          if (term_issued || pop_here) begin
-            ring_used_q[slot] <= ring_used_q[slot]
-                + (term_issued ? RING_HALVES_W'(step_slots_term_dim16) : '0)
-                - (pop_here ? RING_HALVES_W'(dim16_q[slot]) : '0);
           end
           if (step_slots_slot == RSLOT_W'(slot)) begin
             if (step_slots_init_valid) begin

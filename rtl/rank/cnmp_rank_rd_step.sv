@@ -14,19 +14,18 @@ module cnmp_rank_rd_step
     input slot_state_t [RANK_SLOTS-1:0] slots_state,
 
     // Slot state lookup for the burst in hand
-    output logic [      RSLOT_W-1:0] step_slots_slot,
-    output logic [       COPY_W-1:0] step_slots_bank,
-    output logic [       WORD_W-1:0] step_slots_word,
-    input  logic [       HALVES-1:0] slots_step_init,
-    input  logic [   TERM_POS_W-1:0] slots_step_tail,
-    input  logic [ ROW_BURSTS_W-1:0] slots_step_term_bursts,
-    input  logic [RING_HALVES_W-1:0] slots_step_ring_used,
+    output logic [     RSLOT_W-1:0] step_slots_slot,
+    output logic [      COPY_W-1:0] step_slots_bank,
+    output logic [      WORD_W-1:0] step_slots_word,
+    input  logic [      HALVES-1:0] slots_step_init,
+    input  logic [  TERM_POS_W-1:0] slots_step_tail,
+    input  logic [ROW_BURSTS_W-1:0] slots_step_term_bursts,
     // Slot state update on issue
-    output logic                     step_slots_init_valid,
-    output logic [       HALVES-1:0] step_slots_init_halves,
-    output logic                     step_slots_term_valid,   // last step of a term's burst
-    output logic                     step_slots_term_done,
-    output logic [      DIM16_W-1:0] step_slots_term_dim16,
+    output logic                    step_slots_init_valid,
+    output logic [      HALVES-1:0] step_slots_init_halves,
+    output logic                    step_slots_term_valid,   // last step of a term's burst
+    output logic                    step_slots_term_done,
+    output logic [     DIM16_W-1:0] step_slots_term_dim16,
 
     // Steps still in the first stages, for the read-after-write gap
     input rd_step_t [HAZARD_GAP-1:1] pipe_step_recent,
@@ -154,15 +153,10 @@ module cnmp_rank_rd_step
   logic burst_done;
   logic term_member;
   logic row_last;
-  logic ring_full;
 
-  // The first burst of a term waits until the ring has room for the whole term. Nothing
-  // upstream reserves term places, so this holds every slot's bursts behind it until the
-  // result unit pops a term of this slot. An aborted slot is never popped and never waits.
-  assign ring_full = slot_ok && term_member && (slots_step_term_bursts == '0)
-      && (slots_step_ring_used + RING_HALVES_W'(meta.dim[DIM_W-1:4])
-          > RING_HALVES_W'(RING_HALVES));
-  assign issue = pipe_step_advance && burst_valid_q && !hazard && !ring_full;
+  // A term never waits for its ring place, because the tenant scheduler admits a
+  // deterministic row only with a place free for it.
+  assign issue = pipe_step_advance && burst_valid_q && !hazard;
   assign burst_done = issue && step_last;
   assign rd_rr_ready = !burst_valid_q || burst_done;
 

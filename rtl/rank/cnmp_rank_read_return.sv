@@ -18,6 +18,13 @@ module cnmp_rank_read_return
     // DRAM schedulers
     input logic [NUM_SUBCH-1:0]               ds_rr_rd_valid,
     input logic [NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rr_rd_idx,
+    input logic [NUM_SUBCH-1:0]               ds_rr_discard_valid,
+    input logic [NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rr_discard_idx,
+
+    // Slots, for the checker's idle rule
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_state_t [RANK_SLOTS-1:0] slots_state,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Scheduler
     output logic [1:0] rr_sched_rb_free,
@@ -109,6 +116,8 @@ module cnmp_rank_read_return
       .wr_rel_fill_corr_count   (ecc_wr_corr_count[wr_subch]),
       .wr_rel_fill_uncorr       (ecc_wr_uncorr[wr_subch]),
       .wr_rel_fill_param        (wr_data[PAYLOAD_W-1-:ParamWidth]),
+      .ds_rel_discard_valid     (ds_rr_discard_valid),
+      .ds_rel_discard_idx       (ds_rr_discard_idx),
       .rel_rb_rd_valid          (rel_rb_rd_valid),
       .rel_rb_rd_idx            (rel_rb_rd_idx),
       .rb_rel_rd_data           (rb_rel_rd_data),

@@ -31,7 +31,11 @@ module cnmp_rank_reduce
     output logic                                    rd_res_acc_rd_valid,
     output logic [ACC_COPIES-1:0][  ACC_WORD_W-1:0] rd_res_acc_rd_data,
     input  logic                                    res_rd_term_pop_valid,
-    input  logic [   RSLOT_W-1:0]                   res_rd_term_pop_slot
+    input  logic [   RSLOT_W-1:0]                   res_rd_term_pop_slot,
+
+    // Tenant scheduler
+    output logic               rd_sched_term_free_valid,
+    output logic [RSLOT_W-1:0] rd_sched_term_free_slot
 );
 
   // PIPELINE CONTROL
@@ -52,7 +56,6 @@ module cnmp_rank_reduce
   logic [HALVES-1:0] slots_step_init;
   logic [TERM_POS_W-1:0] slots_step_tail;
   logic [ROW_BURSTS_W-1:0] slots_step_term_bursts;
-  logic [RING_HALVES_W-1:0] slots_step_ring_used;
   logic step_slots_init_valid;
   logic [HALVES-1:0] step_slots_init_halves;
   logic step_slots_term_valid;
@@ -78,7 +81,6 @@ module cnmp_rank_reduce
       .slots_step_init       (slots_step_init),
       .slots_step_tail       (slots_step_tail),
       .slots_step_term_bursts(slots_step_term_bursts),
-      .slots_step_ring_used  (slots_step_ring_used),
       .step_slots_init_valid (step_slots_init_valid),
       .step_slots_init_halves(step_slots_init_halves),
       .step_slots_term_valid (step_slots_term_valid),
@@ -240,6 +242,20 @@ module cnmp_rank_reduce
       .acc_pipe_wb_stall   (acc_pipe_wb_stall)
   );
 
+  // TERM PLACE RETURN
+  // The place of a popped term is free once the head has moved, in the cycle after the pop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_sched_term_free_valid <= 1'b0;
+      rd_sched_term_free_slot  <= '0;
+    end else begin
+      rd_sched_term_free_valid <= res_rd_term_pop_valid;
+      if (res_rd_term_pop_valid) begin
+        rd_sched_term_free_slot <= res_rd_term_pop_slot;
+      end
+    end
+  end
+
   // SLOT STATE
   logic [RANK_SLOTS-1:0] slots_active;
 
@@ -265,7 +281,6 @@ module cnmp_rank_reduce
       .slots_step_init         (slots_step_init),
       .slots_step_tail         (slots_step_tail),
       .slots_step_term_bursts  (slots_step_term_bursts),
-      .slots_step_ring_used    (slots_step_ring_used),
       .step_slots_init_valid   (step_slots_init_valid),
       .step_slots_init_halves  (step_slots_init_halves),
       .step_slots_term_valid   (step_slots_term_valid),

@@ -39,12 +39,9 @@ module cnmp_rank_result
     // verilator lint_on UNUSEDSIGNAL
     input logic     ag_mbx_row_ready,
 
-    // ALLOCATIONS, for the end of an aborted bag
-    input logic     ag_rr_alloc_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the slot, end mark and cause of an allocation are used here.
-    input rb_meta_t ag_rr_alloc_meta,
-    // verilator lint_on UNUSEDSIGNAL
+    // ABORT MARKER ALLOCATIONS
+    input logic               ag_res_abort_end_valid,
+    input logic [RSLOT_W-1:0] ag_res_abort_end_slot,
 
     // SLOTS
     input  slot_state_t [ RANK_SLOTS-1:0] slots_state,
@@ -116,6 +113,8 @@ module cnmp_rank_result
   logic [RANK_SLOTS-1:0][TABLE_W-1:0] slot_table_q;
   logic [RANK_SLOTS-1:0] done_q;
   logic [RANK_SLOTS-1:0][TERM_SEQ_W-1:0] term_seq_q;
+  logic [RANK_SLOTS-1:0] pop_now;  // pop decided this cycle
+  logic [RANK_SLOTS-1:0] pop_pending;  // pop seen by the reduction this cycle
 
   logic req_valid_s1_q;
   pkt_rd_req_t req_s1_q;
@@ -167,18 +166,17 @@ module cnmp_rank_result
   // A default-mode slot is readable from completion until its last chunk is read. The done bit
   // covers the cycles until the slot table has seen that read and lowered active.
   for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot
-    logic pop_now;
-    logic pop_pending;
 
     assign readable[s] = slots_state[s].active && !slots_state[s].aborted &&
         !slots_state[s].det && rd_res_complete[s] && !done_q[s];
 
     // The reduction sees a pop one cycle after the decision and shows it one cycle later, so
     // the snapshot discounts the pops of the last two decisions.
-    assign pop_now = pop_s1 && slot_s1 == RSLOT_W'(s);
-    assign pop_pending = pop_valid_q && pop_slot_q == RSLOT_W'(s);
-    assign status_term_avail[s] = rd_res_term_avail[s] - TERM_COUNT_W'(pop_now) -
-        TERM_COUNT_W'(pop_pending);
+    assign pop_now[s] = pop_s1 && slot_s1 == RSLOT_W'(s);
+    assign pop_pending[s] = pop_valid_q && pop_slot_q == RSLOT_W'(s);
+    // Terms of a slot that is free or aborted cannot be read, so the status shows none.
+    assign status_term_avail[s] = (!slots_state[s].active || slots_state[s].aborted) ? '0 :
+        rd_res_term_avail[s] - TERM_COUNT_W'(pop_now[s]) - TERM_COUNT_W'(pop_pending[s]);
 
     assign status_complete[s] = slots_state[s].det ?
         (slots_state[s].active && status_term_avail[s] != '0) :
@@ -197,7 +195,7 @@ module cnmp_rank_result
         term_seq_q[s] <= '0;
       end else if (!slots_state[s].active) begin
         term_seq_q[s] <= '0;
-      end else if (pop_now) begin
+      end else if (pop_now[s]) begin
         term_seq_q[s] <= term_seq_q[s] + 1'b1;
       end
     end
@@ -341,64 +339,74 @@ module cnmp_rank_result
     end
   end
 
-  // ABORTED SLOTS
-  // An aborted slot is freed without a chunk read once its abort end marker has been reduced.
-  // A slot that completed before the abort still reads as complete until the marker's
-  // allocation reaches the reduction's count, so the free waits AbortSettle cycles after that
-  // allocation before it trusts rd_res_complete.
+  // SLOTS FREED WITHOUT A READ
+  // An aborted slot is freed once its abort end marker has been reduced. A deterministic slot
+  // is freed once it is complete with no term left, which is the case when its last packet
+  // brings no row after every term has been popped. A slot that completed before its abort
+  // still reads as complete until the marker's allocation reaches the reduction's count, so
+  // the abort free waits AbortSettle cycles after that allocation before it trusts
+  // rd_res_complete.
   localparam int AbortSettle = 3;
   localparam int SettleWidth = $clog2(AbortSettle + 1);
 
-  logic [RANK_SLOTS-1:0] abort_ready;
-  logic [RSLOT_W-1:0] abort_pick_idx;
-  logic abort_pick_valid;
-  logic abort_free;
+  logic [RANK_SLOTS-1:0] idle_ready;
+  logic [RSLOT_W-1:0] idle_pick_idx;
+  logic idle_pick_valid;
+  logic idle_free;
 
-  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_abort
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_idle
     logic end_seen_q;
     logic [SettleWidth-1:0] settle_q;
     logic sent_q;
     logic marker_now;
+    logic abort_done;
+    logic det_done;
 
-    assign marker_now = ag_rr_alloc_valid && ag_rr_alloc_meta.end_mark &&
-        ag_rr_alloc_meta.cause == CAUSE_ABORT && ag_rr_alloc_meta.rank_slot == RSLOT_W'(s);
+    assign marker_now = ag_res_abort_end_valid && ag_res_abort_end_slot == RSLOT_W'(s);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         end_seen_q <= 1'b0;
         settle_q <= '0;
-        sent_q <= 1'b0;
       end else if (!slots_state[s].active || !slots_state[s].aborted) begin
         end_seen_q <= 1'b0;
         settle_q <= '0;
-        sent_q <= 1'b0;
-      end else begin
-        if (marker_now) begin
-          end_seen_q <= 1'b1;
-          settle_q   <= '0;
-        end else if (end_seen_q && settle_q != SettleWidth'(AbortSettle)) begin
-          settle_q <= settle_q + 1'b1;
-        end
-        if (abort_free && abort_pick_idx == RSLOT_W'(s)) begin
-          sent_q <= 1'b1;
-        end
+      end else if (marker_now) begin
+        end_seen_q <= 1'b1;
+        settle_q   <= '0;
+      end else if (end_seen_q && settle_q != SettleWidth'(AbortSettle)) begin
+        settle_q <= settle_q + 1'b1;
       end
     end
 
-    assign abort_ready[s] = slots_state[s].active && slots_state[s].aborted && end_seen_q &&
-        !marker_now && settle_q == SettleWidth'(AbortSettle) && rd_res_complete[s] && !sent_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sent_q <= 1'b0;
+      end else if (!slots_state[s].active) begin
+        sent_q <= 1'b0;
+      end else if (idle_free && idle_pick_idx == RSLOT_W'(s)) begin
+        sent_q <= 1'b1;
+      end
+    end
+
+    assign abort_done = slots_state[s].aborted && end_seen_q && !marker_now &&
+        settle_q == SettleWidth'(AbortSettle);
+    assign det_done = !slots_state[s].aborted && slots_state[s].det &&
+        rd_res_term_avail[s] == '0 && !pop_now[s] && !pop_pending[s];
+    assign idle_ready[s] = slots_state[s].active && rd_res_complete[s] && !sent_q &&
+        (abort_done || det_done);
   end
 
   cnmp_prio_enc #(
       .N(RANK_SLOTS)
-  ) u_abort_pick (
-      .in_req   (abort_ready),
-      .out_idx  (abort_pick_idx),
-      .out_valid(abort_pick_valid)
+  ) u_idle_pick (
+      .in_req   (idle_ready),
+      .out_idx  (idle_pick_idx),
+      .out_valid(idle_pick_valid)
   );
 
-  // A chunk or term free of the same cycle goes first, the aborted slot waits a cycle.
-  assign abort_free = abort_pick_valid && !(last_s1 || pop_free_s1);
+  // A chunk or term free of the same cycle goes first, the idle slot waits a cycle.
+  assign idle_free = idle_pick_valid && !(last_s1 || pop_free_s1);
 
   // ACCUMULATOR READ, POP AND SLOT FREE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,7 +421,7 @@ module cnmp_rank_result
       pop_len_q <= '0;
     end else begin
       acc_rd_valid_q <= miss_s1;
-      free_valid_q   <= last_s1 || pop_free_s1 || abort_free;
+      free_valid_q   <= last_s1 || pop_free_s1 || idle_free;
       pop_valid_q    <= pop_s1;
       if (miss_s1) begin
         acc_rd_slot_q <= slot_s1;
@@ -421,8 +429,8 @@ module cnmp_rank_result
       end
       if (last_s1 || pop_free_s1) begin
         free_slot_q <= slot_s1;
-      end else if (abort_free) begin
-        free_slot_q <= abort_pick_idx;
+      end else if (idle_free) begin
+        free_slot_q <= idle_pick_idx;
       end
       if (pop_s1) begin
         pop_slot_q <= slot_s1;

@@ -21,6 +21,10 @@ module cnmp_rank_rr_release
     input logic                     wr_rel_fill_uncorr,
     input logic [   ParamWidth-1:0] wr_rel_fill_param,       // last 8 bytes of the burst
 
+    // Queued bursts of aborted slots dropped before their RD
+    input logic [NUM_SUBCH-1:0]               ds_rel_discard_valid,
+    input logic [NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rel_discard_idx,
+
     // Return buffer read
     output logic                 rel_rb_rd_valid,
     output logic [ RB_IDX_W-1:0] rel_rb_rd_idx,
@@ -54,6 +58,7 @@ module cnmp_rank_rr_release
   logic [RB_ENTRIES-1:0] filled_q;
   logic [RB_ENTRIES-1:0] picked_q;
   logic [RB_ENTRIES-1:0] ecc_poison_q;
+  logic [RB_ENTRIES-1:0] dropped_q;  // discarded from its read queue, no data
   logic [RB_ENTRIES-1:0] param_ready_q;
   logic [RB_ENTRIES-1:0] det_head_q;  // head of its slot's deterministic order
   rb_meta_t [RB_ENTRIES-1:0] meta_q;
@@ -162,17 +167,24 @@ module cnmp_rank_rr_release
   assign det_release_slot = pick_meta.rank_slot;
   assign det_release_last = det_tail_q[det_release_slot] == pick_idx_q;
 
+  // A dropped burst leaves as an abort-poisoned marker, so its slot still counts it.
   always_comb begin
     out_burst = '0;
     out_burst.meta = pick_meta;
-    out_burst.meta.poison = pick_meta.poison || ecc_poison_q[pick_idx_q];
-    out_burst.meta.cause = (!pick_meta.poison && ecc_poison_q[pick_idx_q]) ? CAUSE_ECC
-        : pick_meta.cause;
+    out_burst.meta.poison = pick_meta.poison || ecc_poison_q[pick_idx_q] || dropped_q[pick_idx_q];
+    out_burst.meta.marker = pick_meta.marker || dropped_q[pick_idx_q];
+    if (!pick_meta.poison) begin
+      if (dropped_q[pick_idx_q]) begin
+        out_burst.meta.cause = CAUSE_ABORT;
+      end else if (ecc_poison_q[pick_idx_q]) begin
+        out_burst.meta.cause = CAUSE_ECC;
+      end
+    end
     if (int_burst) begin
       out_burst.scale = param_scale_q[param_entry];
       out_burst.bias  = param_bias_q[param_entry];
     end
-    if (!pick_meta.marker) begin
+    if (!out_burst.meta.marker) begin
       out_burst.data = rb_rel_rd_data;
     end
   end
@@ -262,11 +274,35 @@ module cnmp_rank_rr_release
     end
   end
 
+  // PARAMETER ARRIVAL
+  // A parameter burst is there once it is written or dropped. A dropped one leaves its row's
+  // data bursts with stale scale and bias, which is harmless because the slot is aborted.
+  localparam int ParamSources = NUM_SUBCH + 1;
+
+  logic [ParamSources-1:0] param_src_valid;
+  logic [ParamSources-1:0][RB_IDX_W-1:0] param_src_idx;
+
+  always_comb begin
+    param_src_valid[0] = fill_param;
+    param_src_idx[0]   = wr_rel_fill_idx;
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      param_src_valid[subch+1] = ds_rel_discard_valid[subch]
+          && meta_q[ds_rel_discard_idx[subch]].param_burst;
+      param_src_idx[subch+1] = ds_rel_discard_idx[subch];
+    end
+  end
+
   // ENTRY FLAGS
   logic alloc_param_ready;
 
-  assign alloc_param_ready = filled_q[alloc_meta.param_idx]
-      || (fill_param && wr_rel_fill_idx == alloc_meta.param_idx);
+  always_comb begin
+    alloc_param_ready = filled_q[alloc_meta.param_idx];
+    for (int src = 0; src < ParamSources; src++) begin
+      if (param_src_valid[src] && param_src_idx[src] == alloc_meta.param_idx) begin
+        alloc_param_ready = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,13 +310,15 @@ module cnmp_rank_rr_release
       filled_q <= '0;
       picked_q <= '0;
       ecc_poison_q <= '0;
+      dropped_q <= '0;
       param_ready_q <= '0;
       det_head_q <= '0;
       param_count_q <= '0;
     end else begin
-      if (fill_param) begin
+      for (int src = 0; src < ParamSources; src++) begin
         for (int entry = 0; entry < RB_ENTRIES; entry++) begin
-          if (needs_param[entry] && meta_q[entry].param_idx == wr_rel_fill_idx) begin
+          if (param_src_valid[src] && needs_param[entry]
+              && meta_q[entry].param_idx == param_src_idx[src]) begin
             param_ready_q[entry] <= 1'b1;
           end
         end
@@ -288,6 +326,12 @@ module cnmp_rank_rr_release
       if (wr_rel_fill_valid) begin
         filled_q[wr_rel_fill_idx] <= 1'b1;
         ecc_poison_q[wr_rel_fill_idx] <= wr_rel_fill_uncorr;
+      end
+      for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+        if (ds_rel_discard_valid[subch]) begin
+          filled_q[ds_rel_discard_idx[subch]]  <= 1'b1;
+          dropped_q[ds_rel_discard_idx[subch]] <= 1'b1;
+        end
       end
       if (pick) begin
         picked_q[grant_idx] <= 1'b1;
@@ -312,6 +356,7 @@ module cnmp_rank_rr_release
         filled_q[alloc_idx] <= alloc_meta.marker;
         picked_q[alloc_idx] <= 1'b0;
         ecc_poison_q[alloc_idx] <= 1'b0;
+        dropped_q[alloc_idx] <= 1'b0;
         param_ready_q[alloc_idx] <= alloc_param_ready;
         det_head_q[alloc_idx] <= alloc_det && !alloc_chain;
         param_count_q[alloc_idx] <= '0;

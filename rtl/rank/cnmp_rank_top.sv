@@ -106,10 +106,14 @@ module cnmp_rank_top
   rb_meta_t ag_rr_alloc_meta;
   logic ag_rd_slot_alloc_valid;
   logic [RSLOT_W-1:0] ag_rd_slot_alloc_slot;
+  logic ag_res_abort_end_valid;
+  logic [RSLOT_W-1:0] ag_res_abort_end_slot;
   logic [NUM_SUBCH-1:0] ag_ds_req_valid;
   rq_req_t [NUM_SUBCH-1:0] ag_ds_req;
   logic [NUM_SUBCH-1:0] ds_rr_rd_valid;
   logic [NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rr_rd_idx;
+  logic [NUM_SUBCH-1:0] ds_rr_discard_valid;
+  logic [NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rr_discard_idx;
 
   logic [NUM_SUBCH-1:0] win_ds_open;
   logic [NUM_SUBCH-1:0] win_ds_act_allow;
@@ -135,6 +139,8 @@ module cnmp_rank_top
   logic [ACC_COPIES-1:0][ACC_WORD_W-1:0] rd_res_acc_rd_data;
   logic res_rd_term_pop_valid;
   logic [RSLOT_W-1:0] res_rd_term_pop_slot;
+  logic rd_sched_term_free_valid;
+  logic [RSLOT_W-1:0] rd_sched_term_free_slot;
 
   // RESET
   cnmp_rst_sync u_rst_sync (
@@ -190,6 +196,8 @@ module cnmp_rank_top
       .sched_mbx_pick_tenant       (sched_mbx_pick_tenant),
       .sched_mbx_cand_tenant       (sched_mbx_cand_tenant),
       .sched_mbx_pick_cand         (sched_mbx_pick_cand),
+      .rd_mbx_term_free_valid      (rd_sched_term_free_valid),
+      .rd_mbx_term_free_slot       (rd_sched_term_free_slot),
       .slots_state                 (slots_state),
       .slots_mbx_quota_ok          (slots_mbx_quota_ok),
       .mbx_slots_open_valid        (mbx_slots_open_valid),
@@ -224,7 +232,14 @@ module cnmp_rank_top
       .ds_sched_rq_free     (ds_sched_rq_free),
       .rr_sched_rb_free     (rr_sched_rb_free),
       .ag_sched_ret_valid   (ag_sched_ret_valid),
-      .ag_sched_ret         (ag_sched_ret)
+      .ag_sched_ret         (ag_sched_ret),
+      .ag_rr_alloc_valid    (ag_rr_alloc_valid),
+      .ag_rr_alloc_meta     (ag_rr_alloc_meta),
+      .rr_ag_free_idx       (rr_ag_free_idx),
+      .ds_rr_rd_valid       (ds_rr_rd_valid),
+      .ds_rr_rd_idx         (ds_rr_rd_idx),
+      .ds_rr_discard_valid  (ds_rr_discard_valid),
+      .ds_rr_discard_idx    (ds_rr_discard_idx)
   );
 
   // SLOT TABLE
@@ -270,6 +285,8 @@ module cnmp_rank_top
       .ag_rr_alloc_meta         (ag_rr_alloc_meta),
       .ag_rd_slot_alloc_valid   (ag_rd_slot_alloc_valid),
       .ag_rd_slot_alloc_slot    (ag_rd_slot_alloc_slot),
+      .ag_res_abort_end_valid   (ag_res_abort_end_valid),
+      .ag_res_abort_end_slot    (ag_res_abort_end_slot),
       .ag_ds_req_valid          (ag_ds_req_valid),
       .ag_ds_req                (ag_ds_req)
   );
@@ -298,8 +315,11 @@ module cnmp_rank_top
         .ag_ds_req_valid    (ag_ds_req_valid[i]),
         .ag_ds_req          (ag_ds_req[i]),
         .ds_sched_rq_free   (ds_sched_rq_free[i]),
+        .slots_state        (slots_state),
         .ds_rr_rd_valid     (ds_rr_rd_valid[i]),
         .ds_rr_rd_idx       (ds_rr_rd_idx[i]),
+        .ds_rr_discard_valid(ds_rr_discard_valid[i]),
+        .ds_rr_discard_idx  (ds_rr_discard_idx[i]),
         .rank_dram_cmd_valid(rank_dram_cmd_valid[i]),
         .rank_dram_cmd      (rank_dram_cmd[i]),
         .win_ds_open        (win_ds_open[i]),
@@ -318,6 +338,9 @@ module cnmp_rank_top
       .dram_rank_rd_data        (dram_rank_rd_data),
       .ds_rr_rd_valid           (ds_rr_rd_valid),
       .ds_rr_rd_idx             (ds_rr_rd_idx),
+      .ds_rr_discard_valid      (ds_rr_discard_valid),
+      .ds_rr_discard_idx        (ds_rr_discard_idx),
+      .slots_state              (slots_state),
       .rr_ag_free_valid         (rr_ag_free_valid),
       .rr_ag_free_idx           (rr_ag_free_idx),
       .ag_rr_alloc_valid        (ag_rr_alloc_valid),
@@ -357,7 +380,9 @@ module cnmp_rank_top
       .rd_res_acc_rd_valid   (rd_res_acc_rd_valid),
       .rd_res_acc_rd_data    (rd_res_acc_rd_data),
       .res_rd_term_pop_valid (res_rd_term_pop_valid),
-      .res_rd_term_pop_slot  (res_rd_term_pop_slot)
+      .res_rd_term_pop_slot  (res_rd_term_pop_slot),
+      .rd_sched_term_free_valid(rd_sched_term_free_valid),
+      .rd_sched_term_free_slot (rd_sched_term_free_slot)
   );
 
   // RESULT PACKER
@@ -380,8 +405,8 @@ module cnmp_rank_top
       .mbx_ag_row_valid        (mbx_ag_row_valid),
       .mbx_ag_row              (mbx_ag_row),
       .ag_mbx_row_ready        (ag_mbx_row_ready),
-      .ag_rr_alloc_valid       (ag_rr_alloc_valid),
-      .ag_rr_alloc_meta        (ag_rr_alloc_meta),
+      .ag_res_abort_end_valid  (ag_res_abort_end_valid),
+      .ag_res_abort_end_slot   (ag_res_abort_end_slot),
       .slots_state             (slots_state),
       .slots_res_free          (slots_res_free),
       .slots_res_tenant_idle   (slots_res_tenant_idle),

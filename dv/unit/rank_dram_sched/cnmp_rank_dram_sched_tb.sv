@@ -16,6 +16,7 @@ module cnmp_rank_dram_sched_tb;
   int measure_cycles;
   int hot_banks;
   int hot_rows;
+  int abort_slot;  // requests of this slot are aborted and must leave by discard or RD
 
   // DUT SIGNALS
   logic clk = 1'b0;
@@ -26,6 +27,9 @@ module cnmp_rank_dram_sched_tb;
   logic [Subch-1:0] ds_sched_rq_free;
   logic [Subch-1:0] ds_rr_rd_valid;
   logic [Subch-1:0][RB_IDX_W-1:0] ds_rr_rd_idx;
+  logic [Subch-1:0] ds_rr_discard_valid;
+  logic [Subch-1:0][RB_IDX_W-1:0] ds_rr_discard_idx;
+  slot_state_t [RANK_SLOTS-1:0] slots_state;
   logic [Subch-1:0] rank_dram_cmd_valid;
   dram_cmd_t [Subch-1:0] rank_dram_cmd;
   logic ctl_rank_win_grant;
@@ -61,8 +65,11 @@ module cnmp_rank_dram_sched_tb;
         .ag_ds_req_valid    (ag_ds_req_valid[s]),
         .ag_ds_req          (ag_ds_req[s]),
         .ds_sched_rq_free   (ds_sched_rq_free[s]),
+        .slots_state        (slots_state),
         .ds_rr_rd_valid     (ds_rr_rd_valid[s]),
         .ds_rr_rd_idx       (ds_rr_rd_idx[s]),
+        .ds_rr_discard_valid(ds_rr_discard_valid[s]),
+        .ds_rr_discard_idx  (ds_rr_discard_idx[s]),
         .rank_dram_cmd_valid(rank_dram_cmd_valid[s]),
         .rank_dram_cmd      (rank_dram_cmd[s]),
         .win_ds_open        (win_ds_open[s]),
@@ -114,6 +121,7 @@ module cnmp_rank_dram_sched_tb;
   burst_t row_bursts[$];  // bursts of the row being split
   longint arrivals;
   longint issued_total;
+  longint discarded_total;
   longint generated_total;
   bit generate_on;
 
@@ -193,6 +201,7 @@ module cnmp_rank_dram_sched_tb;
   task automatic reset_models();
     generated_total = 0;
     issued_total = 0;
+    discarded_total = 0;
     foreach (requests[t]) requests[t].valid = 1'b0;
     free_tags.delete();
     for (int t = 0; t < Tags; t++) free_tags.push_back(t);
@@ -415,6 +424,7 @@ module cnmp_rank_dram_sched_tb;
       req.row = DRAM_ROW_W'(burst.row);
       req.col = DRAM_COL_W'(burst.col);
       req.rb_idx = RB_IDX_W'(tag);
+      req.rank_slot = RSLOT_W'(tag % RANK_SLOTS);
       ag_ds_req_valid[burst.subch] <= 1'b1;
       ag_ds_req[burst.subch] <= req;
       credits[1-burst.subch]++;
@@ -448,7 +458,22 @@ module cnmp_rank_dram_sched_tb;
       end
       for (int s = 0; s < Subch; s++) begin
         if (rank_dram_cmd_valid[s]) check_command(s);
-        else if (ds_rr_rd_valid[s] || ds_sched_rq_free[s]) fail("RD report without RD");
+        else if (ds_rr_rd_valid[s] || (ds_sched_rq_free[s] && !ds_rr_discard_valid[s]))
+          fail("RD report without RD");
+        if (ds_rr_discard_valid[s]) begin
+          int tag;
+          tag = int'(ds_rr_discard_idx[s]);
+          if (rank_dram_cmd_valid[s] && rank_dram_cmd[s].op == DRAM_RD) fail("discard with an RD");
+          if (!ds_sched_rq_free[s]) fail("discard not reported as a free entry");
+          if (!requests[tag].valid || requests[tag].subch != s || tag % RANK_SLOTS != abort_slot) begin
+            fail($sformatf("subch %0d discard of tag %0d that is not an aborted request here", s, tag));
+          end else begin
+            requests[tag].valid = 1'b0;
+            free_tags.push_back(tag);
+            issued_total++;
+            discarded_total++;
+          end
+        end
         if (ds_sched_rq_free[s]) credits[s]++;
       end
       if (rank_ctl_win_released && close_seen) begin
@@ -479,6 +504,12 @@ module cnmp_rank_dram_sched_tb;
     if (!$value$plusargs("hot_rows=%d", hot_rows)) hot_rows = 3;
     if (!$value$plusargs("random_timing=%d", seed_timing)) seed_timing = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("abort_slot=%d", abort_slot)) abort_slot = -1;
+    for (int slot = 0; slot < RANK_SLOTS; slot++) begin
+      slots_state[slot] = '0;
+      slots_state[slot].active = 1'b1;
+      slots_state[slot].aborted = slot == abort_slot;
+    end
 
     cfg = '0;
     cfg.col_bits = 3'd5;
@@ -539,6 +570,10 @@ module cnmp_rank_dram_sched_tb;
 
     $display("windows %0d worst close-to-last-command %0d cycles", window_count,
              worst_close_latency);
+    if (abort_slot >= 0) begin
+      $display("%0d requests of slot %0d discarded", discarded_total, abort_slot);
+      if (discarded_total == 0) fail("no request was discarded");
+    end
     for (int s = 0; s < Subch; s++) begin
       $display("subch %0d RD %0d ACT %0d", s, rd_count[s], act_count[s]);
     end

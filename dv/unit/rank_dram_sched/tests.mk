@@ -26,6 +26,12 @@ rank_dram_sched_window_CMD := $(call rank_ds_run,2,+test=window +cycles=100000) 
 	$(call rank_ds_run,3,+test=window +cycles=100000) && \
 	$(call rank_ds_run,8,+test=window +cycles=50000 +reset_at=20011)
 
+# One slot aborted throughout, so its requests leave the queues by discard, in closed
+# windows too
+TESTS += rank_dram_sched_abort
+rank_dram_sched_abort_DEPS := $(RANK_DS_TB)
+rank_dram_sched_abort_CMD := $(call rank_ds_run,9,+test=window +cycles=50000 +abort_slot=5)
+
 # Conflicting rows on few banks, default and random timing sets
 TESTS += rank_dram_sched_hot
 rank_dram_sched_hot_DEPS := $(RANK_DS_TB)

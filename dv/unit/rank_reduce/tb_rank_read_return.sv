@@ -8,6 +8,11 @@ module tb_rank_read_return;
   localparam int Entries = 2000;  // allocations per run
   localparam int DetSlots = 8;  // slots 0 to 7 are deterministic
 
+  // Slots 2 and 30 are aborted, and about half of their bursts are discarded from the queue.
+  function automatic bit slot_aborted(int slot);
+    return slot == 2 || slot == 30;
+  endfunction
+
   // PLUSARGS
   int   read_latency;
   int   p_alloc;
@@ -33,6 +38,9 @@ module tb_rank_read_return;
   int pending_number;
   logic [NUM_SUBCH-1:0] ds_rr_rd_valid;
   logic [NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rr_rd_idx;
+  logic [NUM_SUBCH-1:0] ds_rr_discard_valid;
+  logic [NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rr_discard_idx;
+  slot_state_t [RANK_SLOTS-1:0] slots_state;
   logic [1:0] rr_sched_rb_free;
   logic rr_rd_valid;
   rr_burst_t rr_rd_burst;
@@ -56,6 +64,9 @@ module tb_rank_read_return;
       .ag_rr_alloc_meta         (ag_rr_alloc_meta),
       .ds_rr_rd_valid           (ds_rr_rd_valid),
       .ds_rr_rd_idx             (ds_rr_rd_idx),
+      .ds_rr_discard_valid      (ds_rr_discard_valid),
+      .ds_rr_discard_idx        (ds_rr_discard_idx),
+      .slots_state              (slots_state),
       .rr_sched_rb_free         (rr_sched_rb_free),
       .rr_rd_valid              (rr_rd_valid),
       .rr_rd_burst              (rr_rd_burst),
@@ -77,6 +88,7 @@ module tb_rank_read_return;
     int param;  // allocation number of the row's parameter burst, or -1
     int flips;  // bits flipped, one per beat
     bit uncorrectable;
+    bit discard;  // dropped from its read queue instead of read
     bit released;
   } alloc_t;
 
@@ -91,6 +103,7 @@ module tb_rank_read_return;
   int uncorr_expected = 0;
   int uncorr_seen = 0;
   int det_order_checked = 0;
+  int discard_checked = 0;
   int param_checked = 0;
   int both_complete = 0;  // cycles in which a subchannel's burst waits for the write port
 
@@ -136,6 +149,7 @@ module tb_rank_read_return;
     if (!rst_n) begin
       alloc_pending_q <= 1'b0;
       ds_rr_rd_valid <= '0;
+      ds_rr_discard_valid <= '0;
       dram_rank_rd_valid <= '0;
       rd_rr_ready <= 1'b0;
     end else begin
@@ -150,14 +164,23 @@ module tb_rank_read_return;
           automatic alloc_t expected = allocs[number];
           allocs[number].released = 1'b1;
           released_count++;
-          if (rr_rd_burst.meta.poison !== (expected.meta.poison || expected.uncorrectable)) begin
+          if (rr_rd_burst.meta.poison !== (expected.meta.poison || expected.uncorrectable
+                                           || expected.discard)) begin
             fail($sformatf("burst %0d poison %0b", number, rr_rd_burst.meta.poison));
+          end
+          if (expected.discard) begin
+            if (!rr_rd_burst.meta.marker || rr_rd_burst.data !== '0
+                || (!expected.meta.poison && rr_rd_burst.meta.cause !== CAUSE_ABORT)) begin
+              fail($sformatf("discarded burst %0d marker %0b cause %0d", number,
+                             rr_rd_burst.meta.marker, rr_rd_burst.meta.cause));
+            end
+            discard_checked++;
           end
           if (expected.uncorrectable && !expected.meta.poison
               && rr_rd_burst.meta.cause !== CAUSE_ECC) begin
             fail($sformatf("burst %0d cause %0d", number, rr_rd_burst.meta.cause));
           end
-          if (!expected.meta.marker && !expected.uncorrectable
+          if (!expected.meta.marker && !expected.uncorrectable && !expected.discard
               && rr_rd_burst.data !== expected.data) begin
             fail($sformatf("burst %0d data mismatch", number));
           end
@@ -176,7 +199,8 @@ module tb_rank_read_return;
               bias  = model_fp16(32'(param_data[62*8+:16]));
             end
             // a NaN parameter may keep its payload, and the dequantizer canonicalizes it
-            if (!allocs[expected.param].uncorrectable && (!(rr_rd_burst.scale === scale || (is_nan(
+            if (!allocs[expected.param].uncorrectable && !allocs[expected.param].discard
+                && !expected.discard && (!(rr_rd_burst.scale === scale || (is_nan(
                     scale
                 ) && is_nan(
                     rr_rd_burst.scale
@@ -271,8 +295,12 @@ module tb_rank_read_return;
         entry.entry = -1;
         entry.flips = chance(p_single) ? 1 + ($urandom % 3) : 0;
         entry.uncorrectable = !entry.meta.marker && chance(p_double);
+        entry.discard = !entry.meta.marker && slot_aborted(row_slot) && chance(50);
         entry.released = 1'b0;
-        if (entry.meta.marker) entry.flips = 0;
+        if (entry.meta.marker || entry.discard) begin
+          entry.flips = 0;
+          entry.uncorrectable = 1'b0;
+        end
         allocs[number] = entry;
         alloc_count++;
         row_next_burst++;
@@ -290,8 +318,15 @@ module tb_rank_read_return;
       // RD issue and read data, two cycles per burst on each subchannel
       for (int subch = 0; subch < NUM_SUBCH; subch++) begin
         ds_rr_rd_valid[subch] <= 1'b0;
+        ds_rr_discard_valid[subch] <= 1'b0;
         if (issue_gap[subch] > 0) issue_gap[subch]--;
-        if (issue_queue[subch].size() != 0 && issue_gap[subch] == 0 && chance(p_issue)) begin
+        if (issue_queue[subch].size() != 0 && allocs[issue_queue[subch][0]].discard
+            && chance(p_issue)) begin
+          automatic int number = issue_queue[subch].pop_front();
+          ds_rr_discard_valid[subch] <= 1'b1;
+          ds_rr_discard_idx[subch]   <= RB_IDX_W'(allocs[number].entry);
+        end else if (issue_queue[subch].size() != 0 && !allocs[issue_queue[subch][0]].discard
+                     && issue_gap[subch] == 0 && chance(p_issue)) begin
           automatic int number = issue_queue[subch].pop_front();
           ds_rr_rd_valid[subch] <= 1'b1;
           ds_rr_rd_idx[subch]   <= RB_IDX_W'(allocs[number].entry);
@@ -345,6 +380,14 @@ module tb_rank_read_return;
     ag_rr_alloc_meta = '0;
     ds_rr_rd_valid = '0;
     ds_rr_rd_idx = '0;
+    ds_rr_discard_valid = '0;
+    ds_rr_discard_idx = '0;
+    for (int slot = 0; slot < RANK_SLOTS; slot++) begin
+      slots_state[slot] = '0;
+      slots_state[slot].active = 1'b1;
+      slots_state[slot].det = slot < DetSlots;
+      slots_state[slot].aborted = slot_aborted(slot);
+    end
     rd_rr_ready = 1'b0;
 
     repeat (5) @(posedge clk);
@@ -360,6 +403,8 @@ module tb_rank_read_return;
     repeat (10) @(posedge clk);
     $display("read return: %0d allocated, %0d released, %0d freed, %0d in order, %0d with params",
              alloc_count, released_count, freed_count, det_order_checked, param_checked);
+    $display("read return: %0d discarded", discard_checked);
+    if (discard_checked == 0) fail("no burst was discarded");
     $display("read return: %0d write port waits, %0d corrected beats, %0d uncorrectable bursts",
              both_complete, corr_seen, uncorr_seen);
     if (released_count != alloc_count) fail("not every allocation was released");

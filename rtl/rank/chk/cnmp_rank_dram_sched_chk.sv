@@ -17,6 +17,7 @@ module cnmp_rank_dram_sched_chk
     input logic      [RQ_ENTRIES-1:0] entry_valid_q,
     input logic                       ds_sched_rq_free,
     input logic                       ds_rr_rd_valid,
+    input logic                       ds_rr_discard_valid,
     input logic                       rank_dram_cmd_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input dram_cmd_t                  rank_dram_cmd,        // column is free
@@ -129,7 +130,10 @@ module cnmp_rank_dram_sched_chk
 
   a_rd_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cmd_rd == ds_rr_rd_valid) && (cmd_rd == ds_sched_rq_free));
+      (cmd_rd == ds_rr_rd_valid) && ((cmd_rd || ds_rr_discard_valid) == ds_sched_rq_free));
+
+  a_discard_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ds_rr_discard_valid |-> !cmd_rd);
 
   // COMMANDS AND WINDOW
   a_one_command :
@@ -154,6 +158,11 @@ module cnmp_rank_dram_sched_chk
   a_rd_open_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_rd |-> open_q[cmd_bank] && (row_q[cmd_bank] == rank_dram_cmd.row));
+
+  // Outside an open window, before the first grant and from the PREA of a close on, every
+  // bank of the subchannel is closed.
+  a_closed_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !win_ds_open |-> open_q == '0);
 
   a_act_closed_bank :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_act |-> !open_q[cmd_bank]);

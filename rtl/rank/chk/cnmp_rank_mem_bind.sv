@@ -24,6 +24,7 @@ bind cnmp_rank_dram_sched cnmp_rank_dram_sched_chk u_dram_sched_chk (
     .entry_valid_q      (entry_valid_q),
     .ds_sched_rq_free   (ds_sched_rq_free),
     .ds_rr_rd_valid     (ds_rr_rd_valid),
+    .ds_rr_discard_valid(ds_rr_discard_valid),
     .rank_dram_cmd_valid(rank_dram_cmd_valid),
     .rank_dram_cmd      (rank_dram_cmd),
     .win_ds_open        (win_ds_open),

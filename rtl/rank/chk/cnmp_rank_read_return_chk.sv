@@ -14,19 +14,23 @@ module cnmp_rank_read_return_chk
     input logic [NUM_SUBCH-1:0] issue_out_valid,
 
     // Entries
-    input logic [RB_ENTRIES-1:0] busy,
-    input logic [RB_ENTRIES-1:0] filled,
-    input logic [RB_ENTRIES-1:0] param_ready,
-    input logic [RB_ENTRIES-1:0] needs_param,
-    input logic                  ag_rr_alloc_valid,
-    input logic                  rr_ag_free_valid,
-    input logic [  RB_IDX_W-1:0] rr_ag_free_idx,
-    input logic                  wr_valid,
-    input logic [  RB_IDX_W-1:0] wr_idx,
-    input logic                  pick,
-    input logic [  RB_IDX_W-1:0] pick_idx,
-    input logic                  handover_valid,
-    input logic                  handover_ready,
+    input logic        [RB_ENTRIES-1:0]               busy,
+    input logic        [RB_ENTRIES-1:0]               filled,
+    input logic        [RB_ENTRIES-1:0]               param_ready,
+    input logic        [RB_ENTRIES-1:0]               needs_param,
+    input logic                                       ag_rr_alloc_valid,
+    input logic                                       rr_ag_free_valid,
+    input logic        [  RB_IDX_W-1:0]               rr_ag_free_idx,
+    input logic                                       wr_valid,
+    input logic        [  RB_IDX_W-1:0]               wr_idx,
+    input rb_meta_t    [RB_ENTRIES-1:0]               meta,
+    input logic        [ NUM_SUBCH-1:0]               ds_rr_discard_valid,
+    input logic        [ NUM_SUBCH-1:0][RB_IDX_W-1:0] ds_rr_discard_idx,
+    input slot_state_t [RANK_SLOTS-1:0]               slots_state,
+    input logic                                       pick,
+    input logic        [  RB_IDX_W-1:0]               pick_idx,
+    input logic                                       handover_valid,
+    input logic                                       handover_ready,
 
     // Release stream
     input logic      rr_rd_valid,
@@ -64,6 +68,34 @@ module cnmp_rank_read_return_chk
   a_release_after_param :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick && needs_param[pick_idx] |-> param_ready[pick_idx]);
+
+  // An entry is held only for an open slot, so every entry is free once no slot is open.
+  logic [RB_ENTRIES-1:0] held_for_closed;
+
+  always_comb begin
+    for (int entry = 0; entry < RB_ENTRIES; entry++) begin
+      held_for_closed[entry] = busy[entry] && !slots_state[meta[entry].rank_slot].active;
+    end
+  end
+
+  a_entry_of_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) held_for_closed == '0);
+
+  for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_discard
+    a_discard_unread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ds_rr_discard_valid[subch] |-> busy[ds_rr_discard_idx[subch]]
+            && !filled[ds_rr_discard_idx[subch]]
+            && slots_state[meta[ds_rr_discard_idx[subch]].rank_slot].aborted);
+
+    a_discard_not_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ds_rr_discard_valid[subch] && wr_valid |-> ds_rr_discard_idx[subch] != wr_idx);
+  end
+
+  a_discard_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &ds_rr_discard_valid |-> ds_rr_discard_idx[0] != ds_rr_discard_idx[1]);
 
   a_handover_room :
   assert property (@(posedge clk) disable iff (!rst_n) handover_valid |-> handover_ready);

@@ -4,7 +4,10 @@ module cnmp_rank_reduce_chk
 #(
     parameter int OUTSTANDING_W,
     parameter int WORD_W,
-    parameter int HALVES
+    parameter int HALVES,
+    parameter int RING_HALVES,
+    parameter int RING_HALVES_W,
+    parameter int DIM16_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +30,11 @@ module cnmp_rank_reduce_chk
     input logic [   RSLOT_W-1:0]                    done_slot,
     input logic                                     res_rd_term_pop_valid,
     input logic [   RSLOT_W-1:0]                    res_rd_term_pop_slot,
+
+    // First burst of a deterministic term issued into an open slot
+    input logic               term_start,
+    input logic [RSLOT_W-1:0] term_slot,
+    input logic [DIM16_W-1:0] term_dim16,
 
     // Read-modify-write gap: the step in the add stage and the two steps after it
     input logic                                                        add_valid,
@@ -73,6 +81,39 @@ module cnmp_rank_reduce_chk
   a_pop_available_term :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_rd_term_pop_valid |-> term_avail[res_rd_term_pop_slot] != '0);
+
+  // TERM PLACES
+  // Reference count of ring halves held by started, unpopped terms. The scheduler admits a
+  // deterministic row only with a place free, so a starting term always fits.
+  logic [RANK_SLOTS-1:0][RING_HALVES_W-1:0] ring_used_q;
+  logic [RANK_SLOTS-1:0][DIM16_W-1:0] ring_dim16_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_used_q  <= '0;
+      ring_dim16_q <= '0;
+    end else begin
+      for (int slot = 0; slot < RANK_SLOTS; slot++) begin
+        logic start_here;
+        logic pop_here;
+        start_here = term_start && term_slot == RSLOT_W'(slot);
+        pop_here   = res_rd_term_pop_valid && res_rd_term_pop_slot == RSLOT_W'(slot);
+        if (slots_rd_open_valid && slots_rd_open_slot == RSLOT_W'(slot)) begin
+          ring_used_q[slot] <= '0;
+        end else if (start_here || pop_here) begin
+          ring_used_q[slot] <= ring_used_q[slot]
+              + (start_here ? RING_HALVES_W'(term_dim16) : '0)
+              - (pop_here ? RING_HALVES_W'(ring_dim16_q[slot]) : '0);
+        end
+        if (start_here) ring_dim16_q[slot] <= term_dim16;
+      end
+    end
+  end
+
+  a_term_place_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_start |-> ring_used_q[term_slot] + RING_HALVES_W'(term_dim16)
+          <= RING_HALVES_W'(RING_HALVES));
 
   // HAZARDS
   for (genvar ahead = 0; ahead < 2; ahead++) begin : g_gap

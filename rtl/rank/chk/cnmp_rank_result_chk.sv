@@ -198,12 +198,13 @@ module cnmp_rank_result_chk
        rd_res_term_avail[pop_check_slot_q] == pop_check_avail_q + 1'b1));
 
   // SLOT FREE
-  // A slot is freed by a chunk read two cycles earlier, or as an aborted slot that completed.
+  // A slot is freed by a chunk read two cycles earlier, or without a read as an aborted or
+  // deterministic slot that completed.
   logic [1:0] chunk_rd_q;
   logic [1:0][RSLOT_W-1:0] chunk_slot_q;
   logic [RANK_SLOTS-1:0] complete_q;
   logic free_by_read;
-  logic free_by_abort;
+  logic free_by_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,11 +219,12 @@ module cnmp_rank_result_chk
   end
 
   assign free_by_read = chunk_rd_q[1] && chunk_slot_q[1] == res_slots_free_slot;
-  assign free_by_abort = slots_state[res_slots_free_slot].active &&
-      slots_state[res_slots_free_slot].aborted && complete_q[res_slots_free_slot];
+  assign free_by_idle = slots_state[res_slots_free_slot].active &&
+      (slots_state[res_slots_free_slot].aborted || slots_state[res_slots_free_slot].det) &&
+      complete_q[res_slots_free_slot];
 
-  a_free_is_chunk_read_or_abort :
+  a_free_is_chunk_read_or_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_slots_free_valid |-> free_by_read || free_by_abort);
+      res_slots_free_valid |-> free_by_read || free_by_idle);
 
 endmodule

@@ -4,7 +4,7 @@ module cnmp_rank_sched_chk
 #(
     localparam int RqFreeWidth  = $clog2(RQ_ENTRIES + 1),
     localparam int RbFreeWidth  = $clog2(RB_ENTRIES + 1),
-    localparam int DeficitWidth = 6
+    localparam int DeficitWidth = 7
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -20,7 +20,10 @@ module cnmp_rank_sched_chk
     input logic      [NUM_TENANTS-1:0][DeficitWidth-1:0] deficit_q
 );
 
-  localparam int DeficitLimit = 2 * (2 ** ROW_BURSTS_W - 1);
+  // A carry below the largest row cost plus the largest quantum, and a debt of one row.
+  localparam int MaxRowCost = 16;
+  localparam int DeficitHigh = (MaxRowCost - 1) + 2 * (2 ** WEIGHT_W - 1);
+  localparam int DeficitLow = -MaxRowCost;
 
   // ONE PICK PER CYCLE
   a_one_pick :
@@ -51,11 +54,12 @@ module cnmp_rank_sched_chk
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_deficit
     a_deficit_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        deficit_q[t] <= DeficitWidth'(DeficitLimit));
+        (int'($signed(deficit_q[t])) <= DeficitHigh) &&
+        (int'($signed(deficit_q[t])) >= DeficitLow));
 
-    a_idle_no_deficit :
+    a_idle_no_saving :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !mbx_sched_ready[t] |=> (deficit_q[t] == '0) || mbx_sched_ready[t]);
+        !mbx_sched_ready[t] |=> ($signed(deficit_q[t]) <= 0) || mbx_sched_ready[t]);
   end
 
 endmodule
