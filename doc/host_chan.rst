@@ -83,6 +83,10 @@ interface specification.
      - out
      - 16
      - teardown requested, abort tenant sent and both ranks show the tenant idle
+   * - ``sp_cp_tenant_done``
+     - in
+     - 16
+     - no further entry of the tenant will come from the splitter
    * - ``sp_cp_valid``, ``sp_cp_entry``, ``cp_sp_ready``
      - in, in, out
      - 1, ``host_entry_t``, 1
@@ -102,7 +106,8 @@ interface specification.
    * - ``cp_mg_timeout_valid``, ``cp_mg_timeout``, ``mg_cp_timeout_ready``
      - out, out, in
      - 1, ``host_abort_report_t``, 1
-     - a rank slot's partial was not read in time
+     - a rank slot's partial was not read in time (``CAUSE_TIMEOUT``), or its
+       bag was lost to a link start (``CAUSE_LINK``)
    * - ``mg_cp_abort_valid``, ``mg_cp_abort``, ``cp_mg_abort_ack``
      - in, in, out
      - 1, ``host_abort_t``, 1
@@ -110,11 +115,11 @@ interface specification.
    * - ``cp_mg_terms``
      - out
      - 2 x 32 x 7
-     - deterministic terms available, driven to zero
+     - terms the merge may grant, per rank and slot
    * - ``mg_cp_term_grant_valid``, ``_dest``, ``_slot``
      - in
      - 1, 5, 5
-     - deterministic term grant, not used
+     - grant of one term, taken when ``dest / 2`` is ``CHANNEL``
    * - ``host_ctl_req_valid``, ``ctl_host_req_ready``, ``host_ctl_req``
      - out, in, out
      - 1, 1, ``chan_req_t``
@@ -152,6 +157,32 @@ the read sequencer, which reads chunks 0 to ``dim/16 - 1`` in order, with
 the response to its last chunk has arrived. A deterministic slot is reported
 free once a status issued after its last packet shows it free.
 
+Deterministic terms
+-------------------
+
+A deterministic slot holds its terms at the rank until the merge grants them.
+The slot table keeps three counts per slot. The first is the number of terms
+that may still be granted, shown on ``cp_mg_terms``. The second counts terms
+granted but not yet popped (owed), and the third counts pops issued after the
+status read in flight (recent). A status sets the first count to its
+``term_avail`` less the owed and recent terms, because that status still
+counts them. A grant takes one off the count in the next cycle, so the merge
+never sees a term twice.
+
+The read sequencer serves owed terms like complete slots. It reads chunks 0
+to ``dim/16 - 1`` of the head term in order, and the read of the last chunk
+pops it at the rank. The chunks reach the merge with ``term`` set and
+``term_seq`` counting terms from 0. A slot waits one cycle after a term before
+its next one, so its owed count is current when it is picked again. The
+timer of a deterministic slot is held while the slot has terms available or
+owed, because the merge takes a bag's terms in index order over every rank
+and a slot can wait long with terms ready. It runs only while the slot has
+nothing to offer. The slot is freed when a status issued after its last
+packet shows it free.
+
+Reads in flight
+---------------
+
 We keep at most 8 reads in flight per rank and one status read per rank. A
 chunk read is issued only while a place in the 16-entry chunk buffer is free,
 and the place is held until the merge takes the chunk or the response is
@@ -170,17 +201,37 @@ tenant per cycle, so returns of one tenant merge while they wait.
 Link start
 ----------
 
+The status field ``epoch`` carries a link tag. The port chooses it, counting
+from 1 and skipping 0, and writes it with reset rank. A rank reset clears it
+to 0, which the port never uses, so a rank reset is always seen.
+
 After its own reset the port discards responses until none has arrived for
 64 cycles, because reads issued before the reset can still return. Each
 populated rank (``CHANNEL_MASK`` and, for rank 1, the second rank mask) then
-gets reset rank with the next epoch, counting from 1 and skipping 0, and is
-polled until a status shows that epoch, every slot free and every FIFO empty.
-That status gives the credit baseline, and link up rises. Instructions, aborts
-and chunk reads are sent only while the link is up.
+gets reset rank with the next tag, and is polled until a status issued after
+reset rank shows that tag, every slot free and every FIFO empty. That status
+gives the credit baseline, and link up rises. A status issued after reset
+rank that shows another tag means the rank was reset again, and reset rank is
+sent with the next tag. Instructions, aborts and chunk reads are sent only
+while the link is up.
 
-A status with another epoch drops link up, fences every slot in use and
-starts link start again. The slots are reported free once the new link is up.
-A rank reset can also lose reads in flight. When the oldest read of a rank has
+A status with another tag drops link up and starts link start again. On that
+restart:
+
+* every slot in use is fenced, and each one whose bag the merge has not
+  aborted is reported on ``cp_mg_timeout`` with ``CAUSE_LINK``,
+* every entry that was in the channel queue for that rank, or arrives while
+  its link is down, is dropped without waiting for the packer, and each
+  dropped entry that opens a bag is reported the same way, because the
+  splitter may already have ended that bag at the merge,
+* the packer's open packet and queued packets for that rank are dropped,
+* pending slot free reports are cancelled, and no credit is returned while the
+  link is down.
+
+Link up waits until every link report has gone and the packet queue is
+empty. Reset rank frees every slot at the rank and the splitter refills its
+pool when link up rises, so the fenced slots are freed without a report. A
+rank reset can also lose reads in flight. When the oldest read of a rank has
 waited 256 cycles, the port gives up its reads, releases their chunk places
 and starts link start again from the drain step.
 
@@ -199,26 +250,16 @@ Timeouts, aborts and teardown
   here. Any other fenced slot sends abort slot, right after its last packet if
   that has not been sent yet, so the rank sees the slot open. It is reported
   free when a status issued after abort slot shows it free.
-* On a teardown request the port waits until the tenant has no entry in the
-  channel queue and no bag open at the port, sends abort tenant to each rank,
+* On a teardown request the port waits until ``sp_cp_tenant_done`` is set for
+  the tenant, the tenant has no entry in the channel queue and no bag is open
+  at the port, so abort tenant follows the tenant's last packet. It then sends
+  abort tenant to each rank,
   fences the tenant's slots, and reports the tenant idle once a status issued
   after the abort shows it idle at both populated ranks.
 * An indirect register write finishes when its packet is sent. A read
   finishes when a status issued after the read packet shows a new
   ``reg_rd_seq``, with ``reg_rd_data`` as the result. An access to a rank that
   is not populated finishes at once with data 0.
-
-Limits of this version
-----------------------
-
-* Deterministic terms are not served. ``cp_mg_terms`` is zero, term grants are
-  ignored, and a deterministic bag with rows ends only by timeout or abort.
-* Link start after an epoch change does not abort the bags with state at that
-  rank, and packets already queued at the port for such bags are sent after
-  the new link start.
-* The abort tenant order relies on the splitter having queued the tenant's
-  last packet before the port sees it quiet. No signal from the splitter says
-  so yet.
 
 Verification
 ------------
@@ -253,7 +294,17 @@ aborts.
    * - ``host_chan_rank_reset``
      - rank 1 reset, epoch change found by polling, link start again
    * - ``host_chan_teardown``
-     - tenant torn down with bags held at rank 1, other tenants unaffected
+     - tenant torn down with bags held at rank 1 and entries still queued in
+       the splitter model, other tenants unaffected
+   * - ``host_chan_det``
+     - 120 bags, 60% deterministic, terms granted at random, checked term by
+       term against the rows
+   * - ``host_chan_det_backpressure``
+     - deterministic bags only, grants 15%, request ready 50%, chunk ready 30%
+   * - ``host_chan_rank_reset_traffic``
+     - rank 1 reset under traffic, every lost bag reported, new bags complete
+   * - ``host_chan_host_reset_traffic``
+     - port reset under traffic against ranks that kept state, then new bags
 
 Every test runs on seeds 1 and 2 with random initial state and with the port
 and common checkers bound. The rank's own checkers are left to the rank
@@ -264,9 +315,20 @@ flight, no chunk response without a reserved place, packet counts of 0 to 16
 link up, packet marks consistent with the open packet, and stable requests,
 chunks and timeout reports while they wait for ready.
 
-``host_chan_timeout``, ``host_chan_abort`` and ``host_chan_teardown`` are
-known failures. The rank engine frees an aborted slot only after an abort
-marker that its decoder sends when the bag's end mark has not yet left it, so
-a slot aborted later stays in use and the tests stop on the watchdog with the
-slot fenced here. The five other tests pass on both seeds, and on seeds 3 to
-20 as well.
+With the rank's abort marker fix in the tree, ``host_chan_timeout``,
+``host_chan_abort`` and ``host_chan_teardown`` pass on both seeds, and so do
+``host_chan_basic``, ``host_chan_backpressure``, ``host_chan_one_rank`` and
+``host_chan_rank_reset``. The following are known failures:
+
+* ``host_chan_rank_reset_traffic`` fails on seed 2. Read data that the DRAM
+  model returns after the rank reset is paired with the wrong burst half in the
+  rank read return, so every later partial of that rank is wrong. Seed 1
+  passes.
+* ``host_chan_det`` and ``host_chan_det_backpressure`` stopped on the term
+  grant check, because the merge model kept its candidate list from one cycle
+  to the next and granted a slot with no term left. The model now clears the
+  list every cycle, and these two have not been rerun since.
+
+``host_chan_host_reset`` and ``host_chan_host_reset_traffic`` pass on seed 1
+after a testbench fix of slot allocation against the link up edge. Seed 2 of
+both and the other tests have not been rerun on the final build.

@@ -30,6 +30,7 @@ module cnmp_host_chan_port
     output logic [      NUM_TENANTS-1:0] cp_regs_tenant_idle,
 
     // SPLITTER
+    input  logic        [      NUM_TENANTS-1:0] sp_cp_tenant_done,
     input  logic                                sp_cp_valid,
     input  host_entry_t                         sp_cp_entry,
     output logic                                cp_sp_ready,
@@ -56,12 +57,9 @@ module cnmp_host_chan_port
 
     // DETERMINISTIC TERMS
     output logic [RANKS_PER_CHANNEL-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms,
-    // verilator lint_off UNUSEDSIGNAL
-    // Term grants are not served yet, so no term is ever reported available.
     input  logic                                                           mg_cp_term_grant_valid,
     input  logic [           DEST_W-1:0]                                   mg_cp_term_grant_dest,
     input  logic [          RSLOT_W-1:0]                                   mg_cp_term_grant_slot,
-    // verilator lint_on UNUSEDSIGNAL
 
     // CHANNEL
     output logic      host_ctl_req_valid,
@@ -88,6 +86,21 @@ module cnmp_host_chan_port
   logic queue_pop;
   logic [CP_QUEUE_COUNT_W-1:0] queue_count;
   logic [NUM_TENANTS-1:0][CP_QUEUE_COUNT_W-1:0] queue_tenant_q;
+  logic [Ranks-1:0][CP_QUEUE_COUNT_W-1:0] queue_rank_q;
+  logic [Ranks-1:0][CP_QUEUE_COUNT_W-1:0] stale_q;  // entries queued for a link that went down
+  logic [Ranks-1:0] queue_push_rank;
+  logic [Ranks-1:0] queue_pop_rank;
+  logic queue_drop;
+  logic queue_deliver;
+  logic drop_opens;
+  logic drop_report_ready;
+  logic drop_report_valid;
+  host_abort_report_t drop_report;
+  host_abort_report_t drop_report_in;
+  // verilator lint_off UNUSEDSIGNAL
+  // Room is taken from in_ready.
+  logic [$clog2(CP_DROP_DEPTH+1)-1:0] drop_report_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // PER RANK
   logic [Ranks-1:0] present;
@@ -98,6 +111,9 @@ module cnmp_host_chan_port
   slot_tag_t [Ranks-1:0] pack_open_tag;
   logic [Ranks-1:0] pack_pkt_valid;
   packet_t [Ranks-1:0] pack_pkt;
+  logic [Ranks-1:0] pack_pkt_drop;
+  logic [Ranks-1:0] link_hold;
+  logic [Ranks-1:0] term_grant;
   // verilator lint_off UNUSEDSIGNAL
   // Observed by the bound checker only.
   logic [Ranks-1:0] pack_open_q;
@@ -120,6 +136,7 @@ module cnmp_host_chan_port
   logic [Ranks-1:0] slots_timeout_valid;
   host_abort_report_t [Ranks-1:0] slots_timeout;
   logic [Ranks-1:0] slots_busy;
+  logic [Ranks-1:0] slots_link_hold;
   logic [Ranks-1:0][NUM_TENANTS-1:0] slots_tenant_open;
   logic [NUM_TENANTS-1:0] tenant_quiet;
 
@@ -188,8 +205,9 @@ module cnmp_host_chan_port
   logic [Ranks-1:0] free_grant;
   logic free_idx;
   logic free_any;
-  logic [Ranks-1:0] timeout_grant;
-  logic timeout_idx;
+  logic [Ranks:0] timeout_req;
+  logic [Ranks:0] timeout_grant;
+  logic [1:0] timeout_idx;
   logic timeout_any;
   logic timeout_load;
 
@@ -215,14 +233,70 @@ module cnmp_host_chan_port
       .out_count(queue_count)
   );
 
-  // The head waits only for its own rank's packet queue, never for an open packet.
-  assign queue_pop = queue_out_valid && pack_entry_ready[queue_out_entry.rank];
+  // The head waits only for its own rank's packet queue, never for an open packet. An entry
+  // queued for a link that has gone down is dropped, and one that opens a bag is reported to
+  // the merge, because the splitter may already have ended that bag there.
+  assign queue_drop = stale_q[queue_out_entry.rank] != '0 || !poll_link_up_q[queue_out_entry.rank]
+      || poll_link_restart[queue_out_entry.rank];
+  assign drop_opens = queue_out_entry.bag_first
+      && (queue_out_entry.kind == ENTRY_END
+      || (queue_out_entry.kind == ENTRY_ROW && queue_out_entry.pkt_first));
+  assign queue_pop = queue_out_valid
+      && (queue_drop ? (drop_report_ready || !drop_opens) : pack_entry_ready[queue_out_entry.rank]);
+  assign queue_deliver = queue_pop && !queue_drop;
 
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
-      pack_entry_valid[r] = queue_pop && queue_out_entry.rank == 1'(r);
+      pack_entry_valid[r] = queue_deliver && queue_out_entry.rank == 1'(r);
+      queue_push_rank[r]  = sp_cp_valid && cp_sp_ready && sp_cp_entry.rank == 1'(r);
+      queue_pop_rank[r]   = queue_pop && queue_out_entry.rank == 1'(r);
     end
   end
+
+  // Entries per rank, and those of them that belong to a link that went down
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_rank_q <= '0;
+      stale_q <= '0;
+    end else begin
+      for (int r = 0; r < Ranks; r++) begin
+        logic [CP_QUEUE_COUNT_W-1:0] after;
+        after = queue_rank_q[r] + CP_QUEUE_COUNT_W'(queue_push_rank[r])
+            - CP_QUEUE_COUNT_W'(queue_pop_rank[r]);
+        queue_rank_q[r] <= after;
+        if (poll_link_restart[r]) begin
+          stale_q[r] <= after;
+        end else begin
+          stale_q[r] <= stale_q[r]
+              + CP_QUEUE_COUNT_W'(queue_push_rank[r] && !poll_link_up_q[r])
+              - CP_QUEUE_COUNT_W'(queue_pop_rank[r] && stale_q[r] != '0);
+        end
+      end
+    end
+  end
+
+  assign drop_report_in = '{
+          tenant: queue_out_entry.tenant,
+          merge_slot: queue_out_entry.merge_slot,
+          gen: queue_out_entry.gen,
+          source: DEST_W'(2 * CHANNEL) + DEST_W'(queue_out_entry.rank),
+          cause: CAUSE_LINK
+      };
+
+  cnmp_fifo_flop #(
+      .WIDTH($bits(host_abort_report_t)),
+      .DEPTH(CP_DROP_DEPTH)
+  ) u_drop_reports (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_pop && queue_drop && drop_opens),
+      .in_ready (drop_report_ready),
+      .in_data  (drop_report_in),
+      .out_valid(drop_report_valid),
+      .out_ready(timeout_load && timeout_grant[Ranks]),
+      .out_data (drop_report),
+      .out_count(drop_report_count)
+  );
 
   // Entries per tenant in the queue, for the teardown order.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -239,8 +313,8 @@ module cnmp_host_chan_port
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_quiet[t] = queue_tenant_q[t] == '0 && !slots_tenant_open[0][t]
-          && !slots_tenant_open[1][t];
+      tenant_quiet[t] = sp_cp_tenant_done[t] && queue_tenant_q[t] == '0
+          && !slots_tenant_open[0][t] && !slots_tenant_open[1][t];
     end
   end
 
@@ -288,6 +362,7 @@ module cnmp_host_chan_port
     cnmp_host_cp_pack u_pack (
         .clk             (clk),
         .rst_n           (rst_n),
+        .link_flush      (poll_link_restart[r]),
         .in_entry_valid  (pack_entry_valid[r]),
         .in_entry        (queue_out_entry),
         .pack_entry_ready(pack_entry_ready[r]),
@@ -296,7 +371,7 @@ module cnmp_host_chan_port
         .pack_open_tag   (pack_open_tag[r]),
         .pack_pkt_valid  (pack_pkt_valid[r]),
         .pack_pkt        (pack_pkt[r]),
-        .pack_pkt_take   (take_pkt[r]),
+        .pack_pkt_take   (take_pkt[r] || pack_pkt_drop[r]),
         .pack_open_q     (pack_open_q[r])
     );
 
@@ -324,6 +399,10 @@ module cnmp_host_chan_port
         .status_valid       (poll_status_good[r]),
         .status_complete    (read_status.slot_complete),
         .status_free        (read_status.slot_free),
+        .status_terms       (read_status.term_avail),
+        .slots_terms        (cp_mg_terms[r]),
+        .term_grant_valid   (term_grant[r]),
+        .term_grant_slot    (mg_cp_term_grant_slot),
         .rsp_valid          (read_chunk_valid[r]),
         .rsp_empty          (read_rsp_q.hdr.rsp_type != RSP_CHUNK),
         .rsp_slot           (read_rsp_q.hdr.rank_slot),
@@ -346,6 +425,7 @@ module cnmp_host_chan_port
         .slots_timeout_take (timeout_load && timeout_grant[r]),
         .slots_state_q      (slots_state_q[r]),
         .slots_busy         (slots_busy[r]),
+        .slots_link_hold    (slots_link_hold[r]),
         .slots_tenant_open  (slots_tenant_open[r])
     );
 
@@ -356,6 +436,7 @@ module cnmp_host_chan_port
         .regs_poll_interval      (regs_cfg.poll_interval),
         .regs_teardown           (regs_teardown),
         .slots_busy              (slots_busy[r]),
+        .slots_link_hold         (link_hold[r]),
         .tenant_quiet            (tenant_quiet),
         .send_instr_valid        (take_pkt[r]),
         .send_instr_tenant       (pack_pkt[r].hdr.tenant),
@@ -415,6 +496,13 @@ module cnmp_host_chan_port
     assign take_read[r] = req_load && rank_grant[r] && rank_source[r] == SRC_READ;
     assign take_pkt[r] = req_load && rank_grant[r] && rank_source[r] == SRC_PKT;
     assign send_last_valid[r] = take_pkt[r] && pack_pkt[r].hdr.last;
+
+    // Packets of a link that went down are dropped, and link start waits until they are gone.
+    assign pack_pkt_drop[r] = pack_pkt_valid[r] && !poll_link_up_q[r];
+    assign link_hold[r] = slots_link_hold[r] || pack_pkt_valid[r];
+
+    assign term_grant[r] = mg_cp_term_grant_valid
+        && mg_cp_term_grant_dest == DEST_W'(2 * CHANNEL + r);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -597,15 +685,17 @@ module cnmp_host_chan_port
     end
   end
 
-  // TIMEOUT REPORTS
+  // TIMEOUT AND LINK REPORTS
+  // Requesters are the slot tables of both ranks and the reports of dropped entries.
   assign timeout_load = !cp_mg_timeout_valid || mg_cp_timeout_ready;
+  assign timeout_req  = {drop_report_valid, slots_timeout_valid};
 
   cnmp_arb_rr #(
-      .N(Ranks)
+      .N(Ranks + 1)
   ) u_timeout_arb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_req       (slots_timeout_valid),
+      .in_req       (timeout_req),
       .in_advance   (timeout_load),
       .out_grant    (timeout_grant),
       .out_grant_idx(timeout_idx),
@@ -622,7 +712,7 @@ module cnmp_host_chan_port
 
   always_ff @(posedge clk) begin
     if (timeout_load && timeout_any) begin
-      cp_mg_timeout <= slots_timeout[timeout_idx];
+      cp_mg_timeout <= (timeout_idx == 2'(Ranks)) ? drop_report : slots_timeout[timeout_idx[0]];
     end
   end
 
@@ -642,8 +732,5 @@ module cnmp_host_chan_port
           && (poll_tenant_idle[0][t] || !present[0]) && (poll_tenant_idle[1][t] || !present[1]);
     end
   end
-
-  // DETERMINISTIC TERMS
-  assign cp_mg_terms = '0;
 
 endmodule

@@ -5,6 +5,7 @@ module cnmp_host_cp_pack
 (
     input logic clk,
     input logic rst_n,
+    input logic link_flush, // link went down, the open packet is dropped
 
     // CHANNEL QUEUE
     input  logic        in_entry_valid,
@@ -130,6 +131,8 @@ module cnmp_host_cp_pack
   // OPEN PACKET
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pack_open_q <= 1'b0;
+    end else if (link_flush) begin
       pack_open_q <= 1'b0;
     end else if (accept) begin
       if (is_row) begin

@@ -10,6 +10,7 @@ package cnmp_host_cp_pkg;
   localparam int CP_CHUNK_DEPTH = 16;  // chunk buffer, one place per chunk read in flight
   localparam int CP_PLACE_W = 5;
   localparam int CP_RD_COUNT_W = 4;  // reads in flight per rank, 0 to 8
+  localparam int CP_DROP_DEPTH = 4;  // reports of dropped bag openings
 
   // LINK START
   // After its own reset the port waits for a quiet response channel before it sends reset rank,
@@ -17,6 +18,9 @@ package cnmp_host_cp_pkg;
   localparam int CP_DRAIN_CYCLES = 2 * PKT_RD_LATENCY_MAX;
   localparam int CP_DRAIN_W = 7;
   localparam int CP_RSP_HDR_USED = 60;  // rsp_hdr_t bits below the reserved field
+  // A status read shows reset rank only when issued this many cycles after it.
+  localparam int CP_TAG_SETTLE = 8;
+  localparam int CP_TAG_SETTLE_W = 4;
 
   // A read unanswered this long was lost to a rank reset, so the link starts again.
   localparam int CP_RSP_TIMEOUT = 256;

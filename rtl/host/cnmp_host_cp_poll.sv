@@ -13,6 +13,7 @@ module cnmp_host_cp_poll
 
     // WORK
     input logic                   slots_busy,
+    input logic                   slots_link_hold,   // link reports or old packets still queued
     input logic [NUM_TENANTS-1:0] tenant_quiet,      // nothing of the tenant left to send
     input logic                   send_instr_valid,
     input logic [   TENANT_W-1:0] send_instr_tenant,
@@ -80,6 +81,9 @@ module cnmp_host_cp_poll
   logic [EPOCH_W-1:0] epoch_q;
   logic [EPOCH_W-1:0] epoch_next;
   logic clean;
+  logic status_fresh_q;  // the status read in flight was issued after reset rank took effect
+  logic [CP_TAG_SETTLE_W-1:0] settle_q;
+  logic stale_tag;
 
   logic [15:0] poll_count_q;
   logic poll_due;
@@ -111,12 +115,17 @@ module cnmp_host_cp_poll
 
   // LINK STATE
   assign epoch_next = (epoch_q == '1) ? EPOCH_W'(1) : epoch_q + 1'b1;
-  assign clean = status.epoch == epoch_q && &status.slot_free && &status.fifo_empty;
+  assign clean = status_fresh_q && status.epoch == epoch_q && &status.slot_free
+      && &status.fifo_empty;
   assign poll_drain = link_q == LINK_DRAIN;
   assign poll_status_good = status_valid && link_q == LINK_UP && status.epoch == epoch_q;
   assign poll_link_restart = (status_valid && link_q == LINK_UP && status.epoch != epoch_q)
       || (read_lost && link_q != LINK_DRAIN);
-  assign poll_link_done = status_valid && link_q == LINK_WAIT && clean;
+  assign poll_link_done = status_valid && link_q == LINK_WAIT && clean && !slots_link_hold;
+
+  // A rank reset after reset rank clears the link tag again, so reset rank is sent anew.
+  assign stale_tag = status_valid && link_q == LINK_WAIT && status_fresh_q
+      && status.epoch != epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,6 +163,8 @@ module cnmp_host_cp_poll
           if (poll_link_done) begin
             link_q <= LINK_UP;
             poll_link_up_q <= 1'b1;
+          end else if (stale_tag) begin
+            link_q <= LINK_RESET;
           end
         end
         LINK_UP: begin
@@ -193,6 +204,22 @@ module cnmp_host_cp_poll
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_fresh_q <= 1'b0;
+      settle_q <= '0;
+    end else begin
+      if (poll_status_take) begin
+        status_fresh_q <= link_q == LINK_WAIT && settle_q == CP_TAG_SETTLE_W'(CP_TAG_SETTLE);
+      end
+      if (link_q == LINK_RESET && poll_ctl_take) begin
+        settle_q <= '0;
+      end else if (settle_q != CP_TAG_SETTLE_W'(CP_TAG_SETTLE)) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (poll_status_take) begin
       status_after_rreg_q <= rreg_q == RREG_WAIT;
@@ -206,7 +233,7 @@ module cnmp_host_cp_poll
   always_comb begin
     credit_out = 1'b0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      credit_pend[t] = target_q[t] != seen_q[t];
+      credit_pend[t] = target_q[t] != seen_q[t] && link_q == LINK_UP;
       credit_out = credit_out || sent_q[t] != target_q[t];
     end
   end

@@ -32,10 +32,16 @@ module cnmp_host_cp_slots
     input logic [TENANT_W-1:0] tenant_fence_tenant,
 
     // STATUS
-    input logic                  status_issue,
-    input logic                  status_valid,
-    input logic [RANK_SLOTS-1:0] status_complete,
-    input logic [RANK_SLOTS-1:0] status_free,
+    input logic                                    status_issue,
+    input logic                                    status_valid,
+    input logic [RANK_SLOTS-1:0]                   status_complete,
+    input logic [RANK_SLOTS-1:0]                   status_free,
+    input logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] status_terms,
+
+    // DETERMINISTIC TERMS
+    output logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] slots_terms,
+    input  logic                                    term_grant_valid,
+    input  logic [   RSLOT_W-1:0]                   term_grant_slot,
 
     // CHUNK RESPONSES
     input  logic               rsp_valid,
@@ -70,65 +76,82 @@ module cnmp_host_cp_slots
     // STATE
     output slot_state_e [ RANK_SLOTS-1:0] slots_state_q,
     output logic                          slots_busy,
+    output logic                          slots_link_hold,
     output logic        [NUM_TENANTS-1:0] slots_tenant_open
 );
 
   localparam logic [DEST_W-1:0] Source = DEST_W'(2 * CHANNEL + RANK);
 
   // SLOT TABLE
-  slot_tag_t   [RANK_SLOTS-1:0]              tag_q;
-  slot_tag_t   [RANK_SLOTS-1:0]              tag_d;
-  slot_state_e [RANK_SLOTS-1:0]              state_d;
-  logic        [RANK_SLOTS-1:0]              armed_q;  // a status was issued after the event
-  logic        [RANK_SLOTS-1:0]              armed_d;
-  logic        [RANK_SLOTS-1:0]              abort_req_q;  // aborted while its packets go out
-  logic        [RANK_SLOTS-1:0]              abort_req_d;
-  logic        [RANK_SLOTS-1:0]              fence_send_q;  // abort slot packet due
-  logic        [RANK_SLOTS-1:0]              fence_send_d;
-  logic        [RANK_SLOTS-1:0]              timer_on_q;
-  logic        [RANK_SLOTS-1:0]              timer_on_d;
-  logic        [RANK_SLOTS-1:0][       31:0] deadline_q;
-  logic        [RANK_SLOTS-1:0]              timeout_pend_q;
-  logic        [RANK_SLOTS-1:0]              timeout_pend_d;
-  logic        [RANK_SLOTS-1:0]              free_pend_q;
-  logic        [RANK_SLOTS-1:0]              free_pend_d;
-  logic        [RANK_SLOTS-1:0][CHUNK_W-1:0] last_chunk_q;
-  logic        [RANK_SLOTS-1:0]              drain_q;  // fenced while complete, read out instead
-  logic        [RANK_SLOTS-1:0]              drain_d;
-  logic        [RANK_SLOTS-1:0]              drain_pend_q;  // drain read due
-  logic        [RANK_SLOTS-1:0]              drain_pend_d;
-  logic        [RANK_SLOTS-1:0]              abort_hit;
-  logic        [RANK_SLOTS-1:0]              ready_mask;
+  slot_tag_t [RANK_SLOTS-1:0] tag_q;
+  slot_tag_t [RANK_SLOTS-1:0] tag_d;
+  slot_state_e [RANK_SLOTS-1:0] state_d;
+  logic [RANK_SLOTS-1:0] armed_q;  // a status was issued after the event
+  logic [RANK_SLOTS-1:0] armed_d;
+  logic [RANK_SLOTS-1:0] abort_req_q;  // aborted while its packets go out
+  logic [RANK_SLOTS-1:0] abort_req_d;
+  logic [RANK_SLOTS-1:0] fence_send_q;  // abort slot packet due
+  logic [RANK_SLOTS-1:0] fence_send_d;
+  logic [RANK_SLOTS-1:0] timer_on_q;
+  logic [RANK_SLOTS-1:0] timer_on_d;
+  logic [RANK_SLOTS-1:0][31:0] deadline_q;
+  logic [RANK_SLOTS-1:0] timeout_pend_q;
+  logic [RANK_SLOTS-1:0] timeout_pend_d;
+  logic [RANK_SLOTS-1:0] free_pend_q;
+  logic [RANK_SLOTS-1:0] free_pend_d;
+  logic [RANK_SLOTS-1:0][CHUNK_W-1:0] last_chunk_q;
+  logic [RANK_SLOTS-1:0] drain_q;  // fenced while complete, read out instead
+  logic [RANK_SLOTS-1:0] drain_d;
+  logic [RANK_SLOTS-1:0] drain_pend_q;  // drain read due
+  logic [RANK_SLOTS-1:0] drain_pend_d;
+  logic [RANK_SLOTS-1:0] link_report_q;  // bag lost to a link start
+  logic [RANK_SLOTS-1:0] link_report_d;
+  logic [RANK_SLOTS-1:0] abort_hit;
+  logic [RANK_SLOTS-1:0] ready_mask;
+  logic [RANK_SLOTS-1:0] term_mask;
+  logic [RANK_SLOTS-1:0] pick_mask;
+  logic [RANK_SLOTS-1:0] report_mask;
+  logic [RANK_SLOTS-1:0] deadline_load;
+  logic [31:0] deadline_value;
 
-  logic        [   RSLOT_W-1:0]              deadline_slot;
-  logic                                      deadline_load;
-  logic        [          31:0]              deadline_value;
+  // TERMS
+  // Terms granted but not yet popped are owed, and pops issued after the status read in
+  // flight are recent. Both still count in that status, so they are taken off its figure.
+  logic [RANK_SLOTS-1:0] det_live;
+  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] avail_q;
+  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] avail_d;
+  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] owed_q;
+  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] owed_d;
+  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] recent_q;
+  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] recent_d;
+  logic pop_issue;
 
   // READ SEQUENCER
-  logic                                      cur_valid_q;
-  logic        [   RSLOT_W-1:0]              cur_slot_q;
-  logic        [   CHUNK_W-1:0]              cur_chunk_q;
-  logic        [   CHUNK_W-1:0]              cur_last_q;
-  logic                                      cur_live;
-  logic                                      cur_done;
-  logic                                      cur_load;
-  logic        [   RSLOT_W-1:0]              pick_slot;
-  logic                                      pick_valid;
-  logic        [   RSLOT_W-1:0]              drain_idx;
-  logic                                      drain_valid;
+  logic cur_valid_q;
+  logic cur_det_q;  // reading one deterministic term
+  logic [RSLOT_W-1:0] cur_slot_q;
+  logic [CHUNK_W-1:0] cur_chunk_q;
+  logic [CHUNK_W-1:0] cur_last_q;
+  logic cur_live;
+  logic cur_done;
+  logic cur_load;
+  logic [RSLOT_W-1:0] pick_slot;
+  logic pick_valid;
+  logic [RSLOT_W-1:0] drain_idx;
+  logic drain_valid;
   // verilator lint_off UNUSEDSIGNAL
   // dim is a multiple of 16, so its low bits never count a chunk.
-  logic        [     DIM_W-1:0]              open_dim;
+  logic [DIM_W-1:0] open_dim;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [     CHUNK_W:0]              open_chunks;
-  logic        [   CHUNK_W-1:0]              open_last;
+  logic [CHUNK_W:0] open_chunks;
+  logic [CHUNK_W-1:0] open_last;
 
   // REPORT PICKS
-  logic        [   RSLOT_W-1:0]              fence_idx;
-  logic        [   RSLOT_W-1:0]              free_idx;
-  logic        [   RSLOT_W-1:0]              timeout_idx;
+  logic [RSLOT_W-1:0] fence_idx;
+  logic [RSLOT_W-1:0] free_idx;
+  logic [RSLOT_W-1:0] timeout_idx;
 
-  logic                                      rsp_live;
+  logic rsp_live;
 
   // ABORT MATCH
   always_comb begin
@@ -141,30 +164,45 @@ module cnmp_host_cp_slots
     end
   end
 
+  // DETERMINISTIC SLOTS
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      det_live[s] = tag_q[s].det
+          && (slots_state_q[s] == SLOT_OPEN || slots_state_q[s] == SLOT_ENDED) && !abort_req_q[s];
+      slots_terms[s] = det_live[s] ? avail_q[s] : '0;
+    end
+  end
+
   // CHUNK RESPONSE
-  assign rsp_live = rsp_valid && slots_state_q[rsp_slot] == SLOT_READING && !abort_hit[rsp_slot]
-      && !link_restart && !tenant_fence_valid;
+  assign rsp_live = rsp_valid && (slots_state_q[rsp_slot] == SLOT_READING || det_live[rsp_slot])
+      && !abort_hit[rsp_slot] && !link_restart && !tenant_fence_valid;
   assign slots_rsp_keep = rsp_live && !rsp_empty;
 
   // READ SEQUENCER
   // A drain read of the last chunk goes ahead of the sequence, and the sequence holds meanwhile.
-  assign cur_live = cur_valid_q && slots_state_q[cur_slot_q] == SLOT_READING;
+  assign cur_live = cur_valid_q
+      && (cur_det_q ? det_live[cur_slot_q] : slots_state_q[cur_slot_q] == SLOT_READING);
   assign slots_rd_valid = drain_valid || cur_live;
   assign slots_rd_slot = drain_valid ? drain_idx : cur_slot_q;
   assign slots_rd_chunk = drain_valid ? last_chunk_q[drain_idx] : cur_chunk_q;
   assign cur_done = slots_rd_take && !drain_valid && cur_chunk_q == cur_last_q;
   assign cur_load = !cur_live || cur_done;
+  assign pop_issue = cur_done && cur_det_q;
 
+  // The slot being read waits a cycle before its next term, so its owed count is current.
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
       ready_mask[s] = slots_state_q[s] == SLOT_READY;
+      term_mask[s]  = det_live[s] && owed_q[s] != '0 && !(cur_valid_q && cur_slot_q == RSLOT_W'(s));
     end
   end
+
+  assign pick_mask = ready_mask | term_mask;
 
   cnmp_prio_enc #(
       .N(RANK_SLOTS)
   ) u_ready_pick (
-      .in_req   (ready_mask),
+      .in_req   (pick_mask),
       .out_idx  (pick_slot),
       .out_valid(pick_valid)
   );
@@ -188,6 +226,7 @@ module cnmp_host_cp_slots
   always_ff @(posedge clk) begin
     if (cur_load && pick_valid) begin
       cur_slot_q  <= pick_slot;
+      cur_det_q   <= term_mask[pick_slot];
       cur_chunk_q <= '0;
       cur_last_q  <= last_chunk_q[pick_slot];
     end else if (slots_rd_take && !drain_valid) begin
@@ -212,10 +251,44 @@ module cnmp_host_cp_slots
     free_pend_d = free_pend_q;
     drain_d = drain_q;
     drain_pend_d = drain_pend_q;
-    deadline_load = 1'b0;
-    deadline_slot = send_last_slot;
+    link_report_d = link_report_q;
+    avail_d = avail_q;
+    owed_d = owed_q;
+    recent_d = recent_q;
+    deadline_load = '0;
 
     for (int s = 0; s < RANK_SLOTS; s++) begin
+      logic grant_here;
+      logic pop_here;
+      logic [TERM_COUNT_W+1:0] held;
+      grant_here = term_grant_valid && term_grant_slot == RSLOT_W'(s) && det_live[s];
+      pop_here   = pop_issue && cur_slot_q == RSLOT_W'(s);
+
+      // Term counts
+      if (status_issue) begin
+        recent_d[s] = '0;
+      end
+      if (pop_here) begin
+        owed_d[s] = owed_d[s] - 1'b1;
+        recent_d[s] = recent_d[s] + 1'b1;
+      end
+
+      // The merge takes a bag's terms in index order over every rank, so a deterministic slot
+      // can wait long with terms ready. Its timer runs only while it has none to offer.
+      if (det_live[s] && timer_on_q[s] && (avail_q[s] != '0 || owed_q[s] != '0)) begin
+        deadline_load[s] = 1'b1;
+      end
+      if (grant_here) begin
+        owed_d[s]  = owed_d[s] + 1'b1;
+        avail_d[s] = avail_q[s] - 1'b1;
+      end
+      held = (TERM_COUNT_W + 2)'(owed_q[s]) + (TERM_COUNT_W + 2)'(recent_q[s])
+          + (TERM_COUNT_W + 2)'(grant_here);
+      if (status_valid && det_live[s]) begin
+        avail_d[s] = ((TERM_COUNT_W + 2)'(status_terms[s]) > held) ?
+            TERM_COUNT_W'((TERM_COUNT_W + 2)'(status_terms[s]) - held) : '0;
+      end
+
       // Status arming
       if (status_issue && (slots_state_q[s] == SLOT_ENDED
           || (slots_state_q[s] == SLOT_FENCED && !fence_send_q[s]))) begin
@@ -229,9 +302,16 @@ module cnmp_host_cp_slots
       end
 
       if (link_restart) begin
+        // A bag that the merge has not aborted yet is reported, and the slot is freed at
+        // the rank by reset rank, so no free report follows.
         if (slots_state_q[s] != SLOT_FREE) begin
           state_d[s] = SLOT_FENCED;
         end
+        if (slots_state_q[s] != SLOT_FREE && slots_state_q[s] != SLOT_FENCED
+            && !abort_req_q[s]) begin
+          link_report_d[s] = 1'b1;
+        end
+        free_pend_d[s] = 1'b0;
         drain_d[s] = 1'b0;
         drain_pend_d[s] = 1'b0;
         armed_d[s] = 1'b0;
@@ -242,7 +322,6 @@ module cnmp_host_cp_slots
       end else if (link_done) begin
         if (slots_state_q[s] == SLOT_FENCED) begin
           state_d[s] = SLOT_FREE;
-          free_pend_d[s] = 1'b1;
         end
       end else if (tenant_fence_valid && tag_q[s].tenant == tenant_fence_tenant
           && slots_state_q[s] != SLOT_FREE) begin
@@ -263,6 +342,9 @@ module cnmp_host_cp_slots
         fence_send_d[s] = 1'b0;
         timer_on_d[s] = 1'b0;
         timeout_pend_d[s] = 1'b0;
+        avail_d[s] = '0;
+        owed_d[s] = '0;
+        recent_d[s] = '0;
       end else if (send_last_valid && send_last_slot == RSLOT_W'(s)
           && slots_state_q[s] == SLOT_OPEN) begin
         armed_d[s] = 1'b0;
@@ -274,7 +356,7 @@ module cnmp_host_cp_slots
         end else begin
           state_d[s] = SLOT_ENDED;
           timer_on_d[s] = regs_timeout != '0;
-          deadline_load = 1'b1;
+          deadline_load[s] = 1'b1;
         end
       end else if (abort_hit[s]) begin
         if (slots_state_q[s] == SLOT_OPEN) begin
@@ -322,16 +404,19 @@ module cnmp_host_cp_slots
       end
 
       // Last chunk read back
-      if (rsp_live && !rsp_empty && rsp_slot == RSLOT_W'(s) && rsp_chunk == last_chunk_q[s]) begin
+      if (rsp_live && !rsp_empty && rsp_slot == RSLOT_W'(s) && rsp_chunk == last_chunk_q[s]
+          && !tag_q[s].det) begin
         state_d[s] = SLOT_FREE;
         free_pend_d[s] = 1'b1;
         timer_on_d[s] = 1'b0;
         timeout_pend_d[s] = 1'b0;
       end
 
-      // A report for a slot that has been fenced or freed is stale.
+      // A report for a slot that has been fenced or freed is stale, and so are its terms.
       if (state_d[s] == SLOT_FENCED || state_d[s] == SLOT_FREE) begin
         timeout_pend_d[s] = 1'b0;
+        avail_d[s] = '0;
+        owed_d[s] = '0;
       end
     end
 
@@ -346,6 +431,7 @@ module cnmp_host_cp_slots
     end
     if (slots_timeout_take) begin
       timeout_pend_d[timeout_idx] = 1'b0;
+      link_report_d[timeout_idx]  = 1'b0;
     end
   end
 
@@ -362,6 +448,10 @@ module cnmp_host_cp_slots
       free_pend_q <= '0;
       drain_q <= '0;
       drain_pend_q <= '0;
+      link_report_q <= '0;
+      avail_q <= '0;
+      owed_q <= '0;
+      recent_q <= '0;
     end else begin
       slots_state_q <= state_d;
       armed_q <= armed_d;
@@ -372,13 +462,19 @@ module cnmp_host_cp_slots
       free_pend_q <= free_pend_d;
       drain_q <= drain_d;
       drain_pend_q <= drain_pend_d;
+      link_report_q <= link_report_d;
+      avail_q <= avail_d;
+      owed_q <= owed_d;
+      recent_q <= recent_d;
     end
   end
 
   always_ff @(posedge clk) begin
     tag_q <= tag_d;
-    if (deadline_load) begin
-      deadline_q[deadline_slot] <= deadline_value;
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      if (deadline_load[s]) begin
+        deadline_q[s] <= deadline_value;
+      end
     end
     if (pack_open_valid) begin
       last_chunk_q[pack_open_slot] <= open_last;
@@ -406,14 +502,17 @@ module cnmp_host_cp_slots
       .out_valid(slots_free_valid)
   );
 
-  assign slots_free_slot   = free_idx;
+  assign slots_free_slot = free_idx;
   assign slots_free_tenant = tag_q[free_idx].tenant;
 
-  // TIMEOUT REPORTS
+  // TIMEOUT AND LINK REPORTS
+  assign report_mask = timeout_pend_q | link_report_q;
+  assign slots_link_hold = |link_report_q;
+
   cnmp_prio_enc #(
       .N(RANK_SLOTS)
   ) u_timeout_pick (
-      .in_req   (timeout_pend_q),
+      .in_req   (report_mask),
       .out_idx  (timeout_idx),
       .out_valid(slots_timeout_valid)
   );
@@ -423,7 +522,7 @@ module cnmp_host_cp_slots
           merge_slot: tag_q[timeout_idx].merge_slot,
           gen: tag_q[timeout_idx].gen,
           source: Source,
-          cause: CAUSE_TIMEOUT
+          cause: link_report_q[timeout_idx] ? CAUSE_LINK : CAUSE_TIMEOUT
       };
 
   // WORK

@@ -30,6 +30,14 @@ module tb_host_chan_port;
     bit freed;
     bit aborted;
     bit timed_out;
+    bit pushed_any;
+    bit lost;  // its rank went through a link start
+    bit expect_link_report;
+    bit link_reported;
+    logic [FP32_W-1:0] terms[$];
+    int terms_seen;
+    int term_chunk;
+    int granted;
   endclass
 
   class tb_bag;
@@ -37,6 +45,7 @@ module tb_host_chan_port;
     int tenant;
     int table_id;
     bit weighted;
+    bit det;
     int merge_slot;
     int gen;
     tb_part part[Ranks];
@@ -73,6 +82,7 @@ module tb_host_chan_port;
   logic [REG_DATA_W-1:0] cp_regs_rreg_rdata;
   logic [Ranks-1:0] cp_regs_link_up;
   logic [NUM_TENANTS-1:0] cp_regs_tenant_idle;
+  logic [NUM_TENANTS-1:0] sp_cp_tenant_done;
   logic sp_cp_valid;
   host_entry_t sp_cp_entry;
   logic cp_sp_ready;
@@ -95,6 +105,9 @@ module tb_host_chan_port;
   host_abort_t mg_cp_abort;
   logic cp_mg_abort_ack;
   logic [Ranks-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms;
+  logic mg_cp_term_grant_valid;
+  logic [DEST_W-1:0] mg_cp_term_grant_dest;
+  logic [RSLOT_W-1:0] mg_cp_term_grant_slot;
   logic host_ctl_req_valid;
   logic ctl_host_req_ready;
   chan_req_t host_ctl_req;
@@ -152,6 +165,12 @@ module tb_host_chan_port;
   int unsigned chunks_taken;
   int unsigned link_drops[Ranks];
   logic [Ranks-1:0] link_up_q;
+  bit push_hold[Ranks];
+  int unsigned det_percent;
+  int unsigned grant_percent;
+  int unsigned link_reports;
+  int unsigned terms_taken;
+  tb_bag lost_queue[$];
 
   // DUT
   cnmp_host_chan_port #(
@@ -171,6 +190,7 @@ module tb_host_chan_port;
       .cp_regs_rreg_rdata    (cp_regs_rreg_rdata),
       .cp_regs_link_up       (cp_regs_link_up),
       .cp_regs_tenant_idle   (cp_regs_tenant_idle),
+      .sp_cp_tenant_done     (sp_cp_tenant_done),
       .sp_cp_valid           (sp_cp_valid),
       .sp_cp_entry           (sp_cp_entry),
       .cp_sp_ready           (cp_sp_ready),
@@ -193,9 +213,9 @@ module tb_host_chan_port;
       .mg_cp_abort           (mg_cp_abort),
       .cp_mg_abort_ack       (cp_mg_abort_ack),
       .cp_mg_terms           (cp_mg_terms),
-      .mg_cp_term_grant_valid(1'b0),
-      .mg_cp_term_grant_dest ('0),
-      .mg_cp_term_grant_slot ('0),
+      .mg_cp_term_grant_valid(mg_cp_term_grant_valid),
+      .mg_cp_term_grant_dest (mg_cp_term_grant_dest),
+      .mg_cp_term_grant_slot (mg_cp_term_grant_slot),
       .host_ctl_req_valid    (host_ctl_req_valid),
       .ctl_host_req_ready    (ctl_host_req_ready),
       .host_ctl_req          (host_ctl_req),
@@ -275,7 +295,45 @@ module tb_host_chan_port;
   function automatic bit part_finished(tb_part p);
     if (!p.active) return 1;
     if (p.aborted) return p.freed;
+    if (p.terms.size() != 0) return p.freed && p.terms_seen == p.rows;
     return p.freed && p.seen_count == p.chunks;
+  endfunction
+
+  // A link start loses every unfinished part at the rank. The splitter model drops what it
+  // has not pushed yet, a part the port has seen must be reported to the merge, and the merge
+  // model aborts the bag's other parts.
+  function automatic void link_lost(int r);
+    foreach (bags[i]) begin
+      tb_part p;
+      p = bags[i].part[r];
+      if (p.active && !part_finished(p) && !p.lost) begin
+        p.lost = 1;
+        p.expect_link_report = p.pushed_any && !p.aborted;
+        p.aborted = 1;
+        p.pushed_all = 1;
+        lost_queue.push_back(bags[i]);
+      end
+    end
+    stream[r].delete();
+    stream_bag[r].delete();
+    stream_end[r].delete();
+    deferred_bag[r] = null;
+  endfunction
+
+  function automatic void link_restored(int r);
+    foreach (bags[i]) begin
+      if (bags[i].part[r].lost) begin
+        bags[i].part[r].freed = 1;
+      end
+    end
+    free_slots[r].delete();
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      free_slots[r].push_back(s);
+      slot_owner[r][s] = null;
+    end
+    for (int t = 0; t < Tenants; t++) begin
+      credits[t][r] = MbxDepth;
+    end
   endfunction
 
   function automatic bit all_finished();
@@ -294,6 +352,10 @@ module tb_host_chan_port;
     for (int r = 0; r < Ranks; r++) begin
       if (link_up_q[r] && !cp_sp_link_up[r]) begin
         link_drops[r]++;
+        link_lost(r);
+      end
+      if (!link_up_q[r] && cp_sp_link_up[r]) begin
+        link_restored(r);
       end
       if (cp_sp_link_up[r] != cp_regs_link_up[r]) begin
         fail("link up differs between splitter and registers");
@@ -325,6 +387,7 @@ module tb_host_chan_port;
       if ((e.kind == ENTRY_ROW && e.pkt_first) || e.kind == ENTRY_END) begin
         credits[e.tenant][push_rank]--;
       end
+      b.part[push_rank].pushed_any = 1;
       push_taken = 1;
       if (trace) begin
         $display("%0d push r%0d kind %0d t%0d slot %0d pf %0d pl %0d bf %0d bl %0d bag %0d", cycle,
@@ -388,11 +451,12 @@ module tb_host_chan_port;
           fail($sformatf("chunk of bag %0d from rank %0d, which holds no part", b.id, r));
         end else if (cp_mg_chunk.hdr.rsp_type != RSP_CHUNK || cp_mg_chunk.hdr.error) begin
           fail($sformatf(
-               "bag %0d rank %0d chunk type %0d error %0d",
+               "bag %0d rank %0d chunk type %0d error %0d cause %0d",
                b.id,
                r,
                cp_mg_chunk.hdr.rsp_type,
-               cp_mg_chunk.hdr.error
+               cp_mg_chunk.hdr.error,
+               cp_mg_chunk.hdr.cause
                ));
         end else if (int'(cp_mg_chunk.hdr.rank_slot) != p.slot) begin
           fail($sformatf(
@@ -402,6 +466,8 @@ module tb_host_chan_port;
                cp_mg_chunk.hdr.rank_slot,
                p.slot
                ));
+        end else if (b.det && p.rows != 0) begin
+          check_term(b, r, p);
         end else if (int'(cp_mg_chunk.hdr.chunk) >= p.chunks || p.seen[cp_mg_chunk.hdr.chunk]) begin
           fail($sformatf(
                "bag %0d rank %0d chunk %0d unexpected or repeated", b.id, r, cp_mg_chunk.hdr.chunk
@@ -427,8 +493,23 @@ module tb_host_chan_port;
       end
     end
 
-    // Timeouts
-    if (cp_mg_timeout_valid && mg_cp_timeout_ready) begin
+    // Timeouts and link reports
+    if (cp_mg_timeout_valid && mg_cp_timeout_ready && cp_mg_timeout.cause == CAUSE_LINK) begin
+      int key;
+      int r;
+      link_reports++;
+      key = bag_key(cp_mg_timeout.tenant, cp_mg_timeout.merge_slot, cp_mg_timeout.gen);
+      r   = int'(cp_mg_timeout.source) - 2 * Channel;
+      if (!live.exists(key) || r < 0 || r >= Ranks) begin
+        fail("link report for an unknown bag");
+      end else if (!live[key].part[r].lost) begin
+        fail($sformatf("link report for bag %0d rank %0d, which kept its link", live[key].id, r));
+      end else if (live[key].part[r].link_reported) begin
+        fail($sformatf("repeated link report for bag %0d rank %0d", live[key].id, r));
+      end else begin
+        live[key].part[r].link_reported = 1;
+      end
+    end else if (cp_mg_timeout_valid && mg_cp_timeout_ready) begin
       int key;
       int r;
       timeouts++;
@@ -465,14 +546,15 @@ module tb_host_chan_port;
     return (e.kind == ENTRY_ROW && e.pkt_first) || e.kind == ENTRY_END;
   endfunction
 
+  // Like the splitter, the model withdraws an entry whose rank has lost its link.
   always @(negedge clk) begin
-    if (push_taken || !sp_cp_valid) begin
+    if (push_taken || !sp_cp_valid || !cp_sp_link_up[push_rank]) begin
       int candidates[$];
       candidates.delete();
       push_taken  = 0;
       sp_cp_valid = 1'b0;
       for (int r = 0; r < Ranks; r++) begin
-        if (stream[r].size() > 0 && cp_sp_link_up[r] && (!entry_needs_credit(
+        if (stream[r].size() > 0 && cp_sp_link_up[r] && !push_hold[r] && (!entry_needs_credit(
                 stream[r][0]
             ) || credits[stream[r][0].tenant][r] > 0)) begin
           candidates.push_back(r);
@@ -486,7 +568,98 @@ module tb_host_chan_port;
     end
     mg_cp_chunk_ready   = $urandom_range(99) < chunk_percent;
     mg_cp_timeout_ready = $urandom_range(99) < timeout_percent;
+
+    // A tenant is done when the splitter model holds nothing more of it.
+    sp_cp_tenant_done = '1;
+    for (int r = 0; r < Ranks; r++) begin
+      foreach (stream[r][i]) begin
+        sp_cp_tenant_done[stream[r][i].tenant] = 1'b0;
+      end
+      if (deferred_bag[r] != null) begin
+        sp_cp_tenant_done[deferred_end[r].tenant] = 1'b0;
+      end
+    end
   end
+
+  // TERM GRANTS
+  // The merge model grants any available term, so one slot can owe several at once.
+  always @(negedge clk) begin
+    int choice_rank[$];
+    int choice_slot[$];
+    choice_rank.delete();
+    choice_slot.delete();
+    mg_cp_term_grant_valid = 1'b0;
+    for (int r = 0; r < Ranks; r++) begin
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        if (cp_mg_terms[r][s] != '0) begin
+          tb_bag b;
+          b = slot_owner[r][s];
+          if (b == null || !b.det) begin
+            fail($sformatf("terms shown for slot %0d of rank %0d, which holds no deterministic bag",
+                           s, r));
+          end else begin
+            choice_rank.push_back(r);
+            choice_slot.push_back(s);
+          end
+        end
+      end
+    end
+    if (rst_n && choice_rank.size() > 0 && $urandom_range(99) < grant_percent) begin
+      int pick;
+      tb_part p;
+      pick = $urandom_range(choice_rank.size() - 1);
+      p = slot_owner[choice_rank[pick]][choice_slot[pick]].part[choice_rank[pick]];
+      p.granted++;
+      if (p.granted > p.rows) begin
+        fail($sformatf("slot %0d of rank %0d shows more terms than rows", choice_slot[pick],
+                       choice_rank[pick]));
+      end
+      mg_cp_term_grant_valid = 1'b1;
+      mg_cp_term_grant_dest  = DEST_W'(2 * Channel + choice_rank[pick]);
+      mg_cp_term_grant_slot  = RSLOT_W'(choice_slot[pick]);
+      if (trace) begin
+        $display("%0d grant r%0d slot %0d shown %0d", cycle, choice_rank[pick], choice_slot[pick],
+                 cp_mg_terms[choice_rank[pick]][choice_slot[pick]]);
+      end
+    end
+  end
+
+  // A term arrives as its chunks in order, tagged with its number within the part.
+  function automatic void check_term(tb_bag b, int r, tb_part p);
+    if (!cp_mg_chunk.hdr.term || int'(cp_mg_chunk.hdr.term_seq) != p.terms_seen
+        || int'(cp_mg_chunk.hdr.chunk) != p.term_chunk || p.terms_seen >= p.rows) begin
+      fail($sformatf(
+           "bag %0d rank %0d term %0d chunk %0d, expected term %0d chunk %0d",
+           b.id,
+           r,
+           cp_mg_chunk.hdr.term_seq,
+           cp_mg_chunk.hdr.chunk,
+           p.terms_seen,
+           p.term_chunk
+           ));
+      return;
+    end
+    for (int k = 0; k < CHUNK_FP32; k++) begin
+      if (cp_mg_chunk.payload[FP32_W*k+:FP32_W] != p.terms[p.terms_seen]) begin
+        fail($sformatf(
+             "bag %0d rank %0d term %0d element %0d is %h, expected %h",
+             b.id,
+             r,
+             p.terms_seen,
+             16 * p.term_chunk + k,
+             cp_mg_chunk.payload[FP32_W*k+:FP32_W],
+             p.terms[p.terms_seen]
+             ));
+        break;
+      end
+    end
+    p.term_chunk++;
+    if (p.term_chunk == p.chunks) begin
+      p.term_chunk = 0;
+      p.terms_seen++;
+      terms_taken++;
+    end
+  endfunction
 
   // BAG GENERATION
   function automatic host_entry_t base_entry(tb_bag b, int r, entry_kind_e kind);
@@ -500,6 +673,7 @@ module tb_host_chan_port;
     e.gen = GEN_W'(b.gen);
     e.table_id = TABLE_W'(b.table_id);
     e.weighted = b.weighted;
+    e.det = b.det;
     return e;
   endfunction
 
@@ -556,6 +730,9 @@ module tb_host_chan_port;
           local_row = $urandom_range(TableRows - 1);
           weight = b.weighted ? weights[$urandom_range(3)] : 1.0;
           sum += weight * real'((local_row % 7) + 1);
+          if (b.det) begin
+            p.terms.push_back(tb_cp_pkg::fp32_of(weight * real'((local_row % 7) + 1)));
+          end
           e = base_entry(b, r, ENTRY_ROW);
           e.local_row = LROW_W'(local_row);
           e.weight = tb_cp_pkg::fp32_of(weight);
@@ -615,6 +792,7 @@ module tb_host_chan_port;
       b.tenant = (tenant_only >= 0) ? tenant_only : $urandom_range(Tenants - 1);
       b.table_id = b.tenant;
       b.weighted = $urandom_range(1) == 1;
+      b.det = $urandom_range(99) < det_percent;
       b.merge_slot = b.id % MERGE_SLOTS;
       b.gen = (b.id / MERGE_SLOTS) % (1 << GEN_W);
       choice = present(1) ? $urandom_range(2) : 0;
@@ -624,7 +802,7 @@ module tb_host_chan_port;
         if (use_rank[r]) begin
           while (free_slots[r].size() == 0 || outstanding_parts(
               r
-          ) >= inflight_max) begin
+          ) >= inflight_max || !link_up_q[r]) begin
             flush_deferred(0);
             flush_deferred(1);
             @(negedge clk);
@@ -693,7 +871,9 @@ module tb_host_chan_port;
     logic [NUM_DEST-1:0] sources;
     sources = '0;
     for (int r = 0; r < Ranks; r++) begin
-      if (b.part[r].active && !part_finished(b.part[r]) && !b.part[r].aborted) begin
+      // A lost part is still an unread source to the merge.
+      if (b.part[r].active && !part_finished(b.part[r]) && (!b.part[r].aborted || b.part[r].lost))
+          begin
         sources[2*Channel+r] = 1'b1;
         b.part[r].aborted = 1;
       end
@@ -788,6 +968,14 @@ module tb_host_chan_port;
   endtask
 
   task automatic check_idle_state();
+    foreach (bags[i]) begin
+      for (int r = 0; r < Ranks; r++) begin
+        if (bags[i].part[r].active && bags[i].part[r].expect_link_report
+            && !bags[i].part[r].link_reported) begin
+          fail($sformatf("bag %0d rank %0d lost to a link start without a report", bags[i].id, r));
+        end
+      end
+    end
     for (int r = 0; r < Ranks; r++) begin
       if (!present(r)) continue;
       if (free_slots[r].size() != RANK_SLOTS) begin
@@ -802,8 +990,8 @@ module tb_host_chan_port;
   endtask
 
   task automatic finish_test();
-    $display("%s: %0d bags, %0d chunks, %0d timeouts, %0d acks, %0d cycles", scenario, bags.size(),
-             chunks_taken, timeouts, acks, cycle);
+    $display("%s: %0d bags, %0d chunks, %0d terms, %0d timeouts, %0d link reports, %0d acks, %0d cycles",
+             scenario, bags.size(), chunks_taken, terms_taken, timeouts, link_reports, acks, cycle);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED with %0d errors", errors);
     end
@@ -954,17 +1142,9 @@ module tb_host_chan_port;
     // Bags of the victim wait behind a closed window of rank 1 when the teardown comes.
     u_ctl.win_enable[1] = 0;
     run_bags(6, victim, 24);
-    for (int i = 0; i < 3000; i++) begin
-      bit pushed;
-      pushed = 1;
-      foreach (bags[j]) begin
-        for (int r = 0; r < Ranks; r++) begin
-          if (bags[j].part[r].active) pushed &= bags[j].part[r].pushed_all;
-        end
-      end
-      if (pushed) break;
-      @(negedge clk);
-    end
+    // The teardown can come while the victim's entries are still queued in the splitter model,
+    // and abort tenant must wait for them.
+    repeat ($urandom_range(60)) @(negedge clk);
     foreach (bags[j]) begin
       if (bags[j].tenant == victim) begin
         for (int r = 0; r < Ranks; r++) begin
@@ -998,6 +1178,77 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
+  task automatic scenario_rank_reset_traffic();
+    logic [REG_DATA_W-1:0] rdata;
+    bit generated;
+    generated = 0;
+    start(1);
+    fork
+      begin
+        run_bags(120, -1, 24);
+        generated = 1;
+      end
+      forever begin
+        @(negedge clk);
+        if (lost_queue.size() > 0) begin
+          abort_bag(lost_queue.pop_front());
+        end
+      end
+    join_none
+    repeat ($urandom_range(3000, 1500)) @(negedge clk);
+    // The rank loses its tables in the reset, so nothing goes to it until they are written.
+    push_hold[1] = 1;
+    rank_rst_n[1] = 1'b0;
+    repeat (3) @(negedge clk);
+    rank_rst_n[1] = 1'b1;
+    repeat (10) @(negedge clk);
+    rreg(1, 0, RegRankId, '0, rdata);
+    wait_link(2'b11);
+    if (link_drops[1] != 1 || link_drops[0] != 0) begin
+      fail($sformatf("link drops %0d and %0d after a reset of rank 1", link_drops[0], link_drops[1]
+           ));
+    end
+    configure_rank(1);
+    push_hold[1] = 0;
+    wait (generated);
+    wait_finished("rank reset under traffic");
+    disable fork;
+    check_idle_state();
+  endtask
+
+  task automatic scenario_host_reset_traffic();
+    start(1);
+    fork
+      run_bags(80, -1, 24);
+    join_none
+    repeat ($urandom_range(3000, 1500)) @(negedge clk);
+    disable fork;
+    // The merge is reset with the port, so every bag in flight is forgotten.
+    pushing = 0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    foreach (bags[i]) begin
+      for (int r = 0; r < Ranks; r++) begin
+        bags[i].part[r].active = 0;
+      end
+    end
+    live.delete();
+    lost_queue.delete();
+    for (int r = 0; r < Ranks; r++) begin
+      stream[r].delete();
+      stream_bag[r].delete();
+      stream_end[r].delete();
+      deferred_bag[r] = null;
+    end
+    reset_splitter_state();
+    rst_n = 1'b1;
+    wait_link(2'b11);
+    pushing = 1;
+    run_bags(60, -1, 24);
+    wait_finished("after host reset under traffic");
+    check_idle_state();
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -1010,6 +1261,17 @@ module tb_host_chan_port;
     timeout_percent = 100;
     expect_timeouts = 0;
     rows_max = RowsMax;
+    det_percent = 0;
+    grant_percent = 50;
+    link_reports = 0;
+    terms_taken = 0;
+    mg_cp_term_grant_valid = 1'b0;
+    mg_cp_term_grant_dest = '0;
+    mg_cp_term_grant_slot = '0;
+    sp_cp_tenant_done = '1;
+    for (int r = 0; r < Ranks; r++) begin
+      push_hold[r] = 0;
+    end
     timeouts = 0;
     acks = 0;
     rreg_dones = 0;
@@ -1067,6 +1329,19 @@ module tb_host_chan_port;
       "host_reset": scenario_host_reset();
       "rank_reset": scenario_rank_reset();
       "teardown": scenario_teardown();
+      "det": begin
+        det_percent = 60;
+        scenario_traffic(1, 120);
+      end
+      "det_backpressure": begin
+        det_percent = 100;
+        grant_percent = 15;
+        u_ctl.ready_percent = 50;
+        chunk_percent = 30;
+        scenario_traffic(1, 80);
+      end
+      "rank_reset_traffic": scenario_rank_reset_traffic();
+      "host_reset_traffic": scenario_host_reset_traffic();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     finish_test();

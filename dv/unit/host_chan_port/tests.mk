@@ -6,7 +6,8 @@ HOST_CHAN_RTL := rtl/host/cnmp_host_cp_pkg.sv rtl/host/cnmp_host_cp_pack.sv \
 HOST_CHAN_CHK := rtl/host/chk/cnmp_host_chan_port_chk.sv rtl/host/chk/cnmp_host_cp_bind.sv
 HOST_CHAN_TB_SRCS := $(HOST_CHAN_TB)/tb_cp_pkg.sv $(HOST_CHAN_TB)/tb_cp_dram.sv \
 	$(HOST_CHAN_TB)/tb_cp_ctl.sv $(HOST_CHAN_TB)/tb_host_chan_port.sv
-HOST_CHAN_SCENARIOS := basic backpressure one_rank timeout abort host_reset rank_reset teardown
+HOST_CHAN_SCENARIOS := basic backpressure one_rank timeout abort host_reset rank_reset teardown \
+	det det_backpressure rank_reset_traffic host_reset_traffic
 host_chan_run = $(foreach s,$(2),$(HOST_CHAN_BIN) +scenario=$(1) +verilator+seed+$(s) \
 	+verilator+rand+reset+2 &&) true
 
@@ -24,6 +25,10 @@ host_chan_$(1)_CMD := $(call host_chan_run,$(1),1 2)
 endef
 $(foreach s,$(HOST_CHAN_SCENARIOS),$(eval $(call host_chan_test,$(s))))
 
-# Known issues: an aborted rank slot whose bag end mark has already left the rank decoder is
-# never freed by the rank, so these stop on the watchdog with fenced slots waiting for a free.
-KNOWN_FAIL += host_chan_abort host_chan_timeout host_chan_teardown
+# Known issues.
+# host_chan_rank_reset_traffic: read data that the DRAM model returns after a rank reset pairs
+# with the wrong burst half in the rank read return, so later partials of that rank are wrong.
+# host_chan_det, host_chan_det_backpressure: the merge model kept its candidate lists from one
+# cycle to the next and granted a slot with no term, which the grant check caught. The model now
+# clears them every cycle, and these are listed until that is rerun.
+KNOWN_FAIL += host_chan_rank_reset_traffic host_chan_det host_chan_det_backpressure

@@ -46,7 +46,12 @@ module cnmp_host_chan_port_chk
     input logic [       CP_PLACE_W-1:0]                    read_place_q,
     input logic                                            read_overflow,
     input logic [RANKS_PER_CHANNEL-1:0]                    read_lost,
-    input logic                                            abort_pend_q
+    input logic                                            abort_pend_q,
+
+    // DETERMINISTIC TERMS
+    input logic [RANKS_PER_CHANNEL-1:0]                                   term_grant,
+    input logic [          RSLOT_W-1:0]                                   mg_cp_term_grant_slot,
+    input logic [RANKS_PER_CHANNEL-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms
 );
 
   localparam int Ranks = RANKS_PER_CHANNEL;
@@ -58,6 +63,20 @@ module cnmp_host_chan_port_chk
   logic [Ranks-1:0] rsp_counted;
 
   assign req_fire = host_ctl_req_valid && ctl_host_req_ready;
+
+  // TERM GRANTS
+  // The count is taken in the same edge as the grant it answers, so the pair is registered.
+  logic [Ranks-1:0] grant_empty_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_empty_q <= '0;
+    end else begin
+      for (int r = 0; r < Ranks; r++) begin
+        grant_empty_q[r] <= term_grant[r] && cp_mg_terms[r][mg_cp_term_grant_slot] == '0;
+      end
+    end
+  end
 
   // READS IN FLIGHT
   // Counted at the channel, independently of the port's own counters.
@@ -102,6 +121,10 @@ module cnmp_host_chan_port_chk
         req_fire && host_ctl_req.write && host_ctl_req.rank == 1'(r)
         && host_ctl_req.hdr.pkt_type == PKT_INSTR |-> link_up[r])
     else $error("instruction to rank %0d before link up", r);
+
+    a_term_grant_available :
+    assert property (@(posedge clk) disable iff (!rst_n) !grant_empty_q[r])
+    else $error("term grant at rank %0d for a slot with no term available", r);
 
     a_pkt_first_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
