@@ -36,8 +36,10 @@ Reads
 ~~~~~
 
 Every tenant offers at most one read request per cycle, registered: a
-descriptor read when the tenant is enabled, its ring is not empty and it holds
-fewer than two descriptors, otherwise the first of its offset, weight and
+descriptor read when the tenant is enabled, its ring is not empty and fewer
+than two of its descriptors are between their read and their posted
+completion (``mg_df_cpl_valid`` from the merge, or at once for a descriptor
+dropped by teardown), otherwise the first of its offset, weight and
 index streams that has data left and ring space. A weighted round robin over
 tenants (``TCFG`` weight) picks one request per cycle among tenants below
 their ``AXI_RD_CAP``, and the lowest free ID of 32 is taken for it. A tenant
@@ -214,8 +216,11 @@ The testbench in ``dv/unit/host_desc_fetch`` drives the fetch from a
 splitter model that pops random tenants and an AXI memory model with random
 AR backpressure, random latency and R beats interleaved across IDs, in order
 within an ID. A failing beat returns inverted data, so data taken from it is
-caught. The expected items come from the descriptor, ring and error rules of
-the interface specification. Item boundaries are free, so indices and weights
+caught. A merge model posts each descriptor's completion up to 40 cycles
+after its last item, in order per tenant, and the testbench fails if a
+tenant announces a third descriptor before a completion. The expected items
+come from the descriptor, ring and error rules of the interface
+specification. Item boundaries are free, so indices and weights
 are compared as one sequence per bag.
 
 .. list-table::
@@ -246,6 +251,9 @@ are compared as one sequence per bag.
        requires 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
        misaligned against the indices
      - 3.99 and 3.16 to 3.18 on seeds 1 to 10
+
+With the completion model in place the six tests were run again on seeds 1
+and 7 only, and passed (rate 3.99 and 3.15 to 3.16).
    * - ``host_regs_directed``
      - reset values, unmapped reads, field masks and strobes, read-only
        registers, error log, interrupts, counters, link up, teardown, rank
@@ -260,8 +268,5 @@ a system test.
 Open points
 -----------
 
-* The fetch cannot see completions, so it bounds a tenant to two descriptors
-  from read to ``ITEM_END``, not to two between ``sp_mg_desc`` and the
-  completion as the merge requires.
 * For SUM and MEAN the weight ring is unused and the odd lines of a region
   all go to offsets, so a region gives indices only half its lines.

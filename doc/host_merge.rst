@@ -27,6 +27,8 @@ units.
      - abort of one bag at a time towards the channel ports
    * - ``cnmp_host_mg_cpl``
      - descriptor tracking and completion entries per tenant
+   * - ``cnmp_host_mg_det``
+     - order trace, deterministic bag lists and term grants
 
 Slot memory
 -----------
@@ -61,13 +63,15 @@ Slot phases
      - ``sp_mg_bag_end``, to collecting or (``abort_bag``) abort
    * - collecting
      - bag end
-     - the writer takes it once every expected source is complete, or abort
+     - the writer takes it once every expected source is complete (every term
+       added for a deterministic bag), or abort
    * - writing
      - writer pick
      - last chunk read out of the banks, then idle
    * - abort
      - ``abort_bag``, a flagged chunk, a matching timeout report or teardown
-     - the abort sequencer takes it
+     - the abort sequencer takes it, once the order unit has let go of a
+       deterministic bag
    * - fence
      - abort sequencer pick
      - every named channel port acknowledged, then idle
@@ -92,7 +96,10 @@ In s1 the lane reads its bank and checks the tags against the slot. A chunk is
 accepted only if the slot is collecting, tenant and generation match, the
 response is a chunk rather than a term, the source is expected and not yet
 complete, and the chunk index equals the next index recorded for that source.
-Any other chunk is dropped and counted on ``mg_regs_stale_drop``. Accepting
+A term of a deterministic bag is accepted instead when the slot is open or
+collecting, tenant and generation match, and it is the next chunk of the term
+granted for that bag, from the granted source. Any other chunk is dropped and
+counted on ``mg_regs_stale_drop``. Accepting
 chunk ``dim/16 - 1`` completes the source.
 
 We require that the channel port forwards the chunks of one rank slot in
@@ -186,23 +193,55 @@ posted.
 Requirements on neighbours
 --------------------------
 
-* ``sp_mg_bag_end`` of a bag arrives before any of its chunks. The rank
+* In default mode ``sp_mg_bag_end`` of a bag arrives before any of its
+  chunks. The rank
   cannot complete a slot before the bag's last packet, which the splitter
   queues when it sends the bag end, so this holds. A chunk that arrives first
   is dropped.
 * A tenant has at most two descriptors between ``sp_mg_desc`` and their
   completion, and a bag start never names a descriptor slot whose tracker is
-  still waiting to post.
+  still waiting to post. The merge reports every posted entry on
+  ``mg_df_cpl_valid`` and ``mg_df_cpl_tenant`` (in the cycle its B arrives),
+  and the descriptor fetch and the splitter hold a tenant's third descriptor
+  until then.
 * ``mg_regs_tenant_idle`` covers slots in use and write traffic of the
   tenant, not descriptors whose completion waits on a full ring.
 
 Deterministic mode
 ------------------
 
-Deterministic merging is not built yet. The slot keeps the ``det`` flag, and
-the term and order trace ports are present, with ``mg_cp_term_grant_valid``
-and ``mg_sp_trace_full`` held low. A deterministic bag is therefore never
-granted a term and ends by its timeout.
+A deterministic bag is added in one FP32 chain in index order. The splitter
+writes the destination and rank slot of every index of such a bag to the
+tenant's order trace, and ``cnmp_host_mg_det`` follows it.
+
+* The trace is one ``cnmp_ram_1r1w`` of 2,048 words of 80 bits, eight
+  10-bit entries per word, 1,024 entries per tenant. Entries collect in a
+  per-tenant stage word and only a full word is written, so the RAM needs no
+  write mask. An entry of the word still being filled is read from the stage.
+* ``mg_sp_trace_full`` is raised while a tenant holds 960 or more entries.
+  The 64 spare entries cover every index between splitter selection and the
+  trace write.
+* The deterministic bags of a tenant are kept in start order in a linked list
+  over the slot numbers. Only the head bag is worked on. For it the unit reads
+  the next entry, waits until ``cp_mg_terms`` shows a term at that rank slot,
+  and grants it on ``mg_cp_term_grant``, at most one grant per cycle over all
+  tenants. The next entry is read while the term's chunks come in, and the
+  next grant follows the acceptance of the last chunk, so the terms of a bag
+  reach the adders one at a time in index order.
+* The first term of a chunk is added to -0.0 like any first partial, later
+  terms are added to the sum. MEAN divides by the bag length in the writer.
+* At the bag end the unit records the trace position, and once every entry up
+  to it has been granted and added, it hands the slot to the writer.
+
+A flagged term or a timeout report aborts only its bag. While the bag is still
+open the slot stays open, records the cause and sends ``mg_sp_stop`` (tenant
+and merge slot) to the splitter, which ends the bag at once with abort-marked
+ends. The order unit stops granting for the bag and skips its trace entries,
+and goes on skipping new ones until the bag end arrives, so a stopped bag
+never holds the splitter on a full trace. The bag end brings the final source
+set, the slot moves to abort, and the fence names every source of the bag,
+because the merge does not track which rank slots still hold terms. The
+channel port fences only rank slots whose tag still matches.
 
 Checks
 ------
@@ -226,9 +265,17 @@ Every vector and completion entry matched. A planted fault that removes the
 address check was caught by the lost-update assertion. ``make elab`` passes
 for ``cnmp_host_top``. The merge has not been synthesized or timed.
 
+The deterministic order unit and the stop path have been linted (Verilator
+``-Wall`` and slang inside ``cnmp_host_top``) but not yet simulated: no unit
+test covers the merge, and no system test has been run with them. ``make
+elab`` has not been run again since they were added.
+
 Limits
 ------
 
+* A deterministic bag has one term in flight, so its rate is one term per
+  grant, read and add round trip. Other tenants' bags run alongside, but the
+  deterministic bags of one tenant run one after the other.
 * One chunk address takes one update every six cycles, because the next
   chunk of that address waits for the write in s6. Bags whose many sources
   return the same chunk at once therefore merge more slowly than bags that

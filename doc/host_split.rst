@@ -60,10 +60,13 @@ A head item is ready when the resources it may need are free:
 * ``ITEM_IDX`` needs, at every destination of the region, an up link and
   ``held + inflight + 2 <= MBX_CREDITS``. An item opens at most one packet per
   destination, counting its bag end, and one credit per tenant and rank is
-  kept back for an end-only packet.
-* ``ITEM_DESC`` and ``ITEM_END`` are always ready. A tenant's next
-  ``ITEM_BAG`` waits until its descriptor has committed, because the table
-  mask is written there.
+  kept back for an end-only packet. An item of a deterministic bag also needs
+  ``mg_sp_trace_full`` low for its tenant.
+* ``ITEM_DESC`` waits while the tenant has two descriptors whose completion
+  has not posted (``mg_sp_cpl_valid`` counts them down). The descriptor fetch
+  keeps the same limit, so this only guards it. ``ITEM_END`` is always ready.
+  A tenant's next ``ITEM_BAG`` waits until its descriptor has committed,
+  because the table mask is written there.
 
 The weighted arbiter (``cnmp_arb_wrr``) counts bags, advancing only on an item
 that ends one. A tenant in the middle of a bag keeps the splitter while its
@@ -71,7 +74,10 @@ next item is ready. When it stalls, the arbiter moves on, and the first item
 of another tenant at s4 closes every open packet first (design review R7).
 When no tenant is ready, s0 sends a close token for the stalled tenant, so its
 open packets are sent and their credits can return, and an abort token for a
-tenant under teardown that has a bag open.
+tenant under teardown that has a bag open. The close token goes out at once
+when the tenant's next item waits for credits or trace space, and after seven
+cycles when the item has not arrived from the descriptor fetch, so a bag held
+up for any reason never keeps a rank's rows back.
 
 Because the checks cover every destination of the region rather than those
 the item touches, a tenant with a wide table is held back by its most loaded
@@ -124,10 +130,20 @@ Errors
 An aborted bag is ended at once. Every touched rank gets its last packet with
 ``abort_bag``, and the later items of the bag are discarded.
 
-Nothing is sent to a rank whose link is down. An entry already queued for a
-rank whose link goes down is dropped at the queue head, and the open bags that
-had taken a slot there end aborted with ``CAUSE_LINK`` without a last packet
-to that rank. Credits and the slot pool of a rank are reset when its link comes
+``mg_sp_stop`` (tenant and merge slot) asks for a deterministic bag to be
+ended because the merge has aborted it. The commit stage marks the tenant's
+open bag if it holds that merge slot, and a stop for any other slot is
+ignored. Selection then passes the bag's next item without credits or trace
+space, or sends an abort token when there is none, and the commit ends the bag
+at it with abort-marked ends (``CAUSE_ABORT``). A 3-bit bag count per tenant,
+carried with every item, tells selection whether its current bag is the
+marked one.
+
+No row is pushed for a rank whose link is down. An entry already queued for a
+rank whose link goes down is still passed to the channel port, which discards
+it and reports the bag it opens to the merge. The open bags that had taken a
+slot there end aborted with ``CAUSE_LINK`` without a last packet to that
+rank. Credits and the slot pool of a rank are reset when its link comes
 up, and returns for a rank whose link is down are dropped. ``MBX_CREDITS``
 must be at least 2, because one credit per rank is held back.
 
@@ -137,11 +153,20 @@ Descriptor records
 ``desc_slot`` toggles per tenant at every descriptor, refused ones included.
 ``sp_mg_desc`` at ``ITEM_END`` counts every ``ITEM_BAG`` of the descriptor.
 
+Order trace
+-----------
+
+Every row of a deterministic bag is also written to the tenant's order trace
+in the merge, in index order, on ``sp_mg_trace`` (up to four lanes per cycle,
+packed from lane 0, one tenant per cycle). A lane carries the destination and
+the rank slot of the bag there. Only rows that are pushed are traced, so an
+aborted bag leaves the entries of the rows it sent. The trace-full flag stops
+the tenant's items at selection, and the close token then sends its open
+packets, so the ranks can return the terms that free the trace.
+
 Not yet built
 -------------
 
-* The deterministic order trace. ``sp_mg_trace_valid`` is driven to zero and
-  ``mg_sp_trace_full`` is not used.
 * A bag end in the same cycle as the last index when the queues have room.
 
 Checks and tests
@@ -151,8 +176,9 @@ Checks and tests
 a credit and that a credit is taken only for one, that no credit count
 exceeds ``MBX_CREDITS`` or goes below zero, that no channel queue overflows,
 that nothing is pushed to a rank whose link is down, that rank slot picks find
-a reserved free slot, that neither quota is exceeded, and that every bag
-started is ended exactly once.
+a reserved free slot, that neither quota is exceeded, that every bag
+started is ended exactly once, that no tenant has more than two descriptors
+in progress, and that trace lanes are packed.
 
 The unit testbench in ``dv/unit/host_splitter`` models descriptor fetch,
 the channel ports and the merge, and predicts every local row, weight,
@@ -177,15 +203,33 @@ destination and bag end from the interleave rules.
    * - ``host_splitter_teardown``
      - teardown of a tenant in the middle of a bag
    * - ``host_splitter_link``
-     - two ranks lose their link under traffic, one for 400 cycles and one
-       for 40
+     - four link losses under traffic, of 40 to 400 cycles each
    * - ``host_splitter_credit``
      - two credits per rank and none returned, then teardown in the middle
        of the bag
    * - ``host_splitter_reset``
      - reset under random traffic, then the basic traffic
+   * - ``host_splitter_det``
+     - deterministic bags of two tenants next to a default one, a merge that
+       takes no trace entry for 2,500 cycles so the trace fills, then stops of
+       open bags and a stop for a slot that holds none
 
-Each test runs on seeds 1 and 7 with random initial state. The rate test
-measured 3.56 and 3.60 indices per cycle over bags of up to 512 indices, where
-four is the design point. The loss comes from the bag end cycle and from
-channel queues that fill when several lanes of an item go to one channel.
+Each test runs on seeds 1 and 7 with random initial state. The testbench's
+merge model posts a completion once every bag of the descriptor is released,
+and checks the order trace entry by entry against the bag's indices.
+
+The rate test measured 3.56 and 3.60 indices per cycle over bags of up to 512
+indices, where four is the design point, and it prints the cycles in which
+the tenant had items left and popped none, by cause. On seed 1 they are 1,870
+cycles for 6,625 indices, with 80 cycles of a full channel queue, 56 waiting
+for rank slots at a bag start, 23 bag-end cycles and 8 at descriptor ends.
+
+* The test's table puts 8 of its 32 pattern entries on channel 0, so that
+  channel takes a quarter of all indices, one entry per cycle at the design
+  point, which is all its port takes. Bag ends add close markers there, so
+  its queue fills. This is a limit of the test's interleave, not of the
+  splitter.
+* The tenant's rank quota of 4 with slot frees up to 60 cycles after a bag's
+  last packet holds short bags back at their start.
+* Each bag takes a commit cycle for its ``ITEM_BAG`` and one for its end,
+  about 3% at this bag length and nothing at 65,535 indices.

@@ -199,10 +199,22 @@ Splitter to merge
      - 1, 4
      - mg, sp
      - a merge slot of the tenant was freed (quota)
+   * - ``mg_sp_stop_valid``, ``mg_sp_stop_tenant``, ``mg_sp_stop_slot``
+     - 1, 4, 8
+     - mg, sp
+     - end the open deterministic bag of that merge slot with an abort
+   * - ``mg_df_cpl_valid``, ``mg_df_cpl_tenant``
+     - 1, 4
+     - mg, df and sp
+     - a completion entry of the tenant has posted (its B arrived)
 
 The merge holds the generation of every slot and bumps it when the slot is
 freed. A descriptor's completion posts once ``sp_mg_desc`` has arrived and
-every bag it counted has been written or aborted.
+every bag it counted has been written or aborted. A tenant has at most two
+descriptors from the descriptor read to the posted completion. The
+descriptor fetch reads no third one until ``mg_df_cpl_valid`` names the
+tenant (a descriptor dropped by teardown, which never reaches the merge,
+counts at once), and the splitter holds a third ``ITEM_DESC`` the same way.
 
 Channel ports to merge
 ----------------------
@@ -241,8 +253,14 @@ Deterministic terms
 In deterministic mode each port reports, per rank slot, how many terms status
 shows available, and the merge grants the next term of the destination its
 order trace names. These signals are ``cp_mg_terms`` (24 x 32 x 7, terms
-available per destination and slot) and ``mg_cp_term_grant_valid``,
-``mg_cp_term_grant_dest``, ``mg_cp_term_grant_slot``. The splitter writes the
-order trace through ``sp_mg_trace_valid`` (4), ``sp_mg_trace_tenant`` and
-``sp_mg_trace_dest`` (4 x 5) and stalls a tenant while ``mg_sp_trace_full``
-(16) is set.
+available per destination and slot, already less every grant up to the
+previous cycle) and ``mg_cp_term_grant_valid``, ``mg_cp_term_grant_dest``,
+``mg_cp_term_grant_slot``. The merge grants at most one term per cycle, only
+while its count is nonzero, and at most one term of a bag is granted and not
+yet received. The port answers a grant with the term's chunks 0 to
+``dim/16 - 1`` in order, with ``term`` set.
+
+The splitter writes the order trace through ``sp_mg_trace_valid`` (4),
+``sp_mg_trace_tenant``, ``sp_mg_trace_dest`` (4 x 5) and
+``sp_mg_trace_slot`` (4 x 5, the bag's rank slot at that destination), and
+stalls a tenant while ``mg_sp_trace_full`` (16) is set.

@@ -21,6 +21,10 @@ module cnmp_host_desc_fetch
     output host_item_t [NUM_TENANTS-1:0] df_sp_item,
     input  logic       [NUM_TENANTS-1:0] sp_df_item_pop,
 
+    // COMPLETIONS
+    input logic                mg_df_cpl_valid,
+    input logic [TENANT_W-1:0] mg_df_cpl_tenant,
+
     // AXI4 READ
     output logic [  AXI_ID_W-1:0] m_axi_arid,
     output logic [AXI_ADDR_W-1:0] m_axi_araddr,
@@ -61,6 +65,7 @@ module cnmp_host_desc_fetch
   df_desc_t [NUM_TENANTS-1:0] rings_items_desc;
   logic items_rings_retire_valid;
   logic [TENANT_W-1:0] items_rings_retire_tenant;
+  logic items_rings_retire_drop;
   logic [NUM_TENANTS-1:0] rings_tenant_busy;
 
   // STREAMS
@@ -110,6 +115,9 @@ module cnmp_host_desc_fetch
       .rings_items_desc         (rings_items_desc),
       .items_rings_retire_valid (items_rings_retire_valid),
       .items_rings_retire_tenant(items_rings_retire_tenant),
+      .items_rings_retire_drop  (items_rings_retire_drop),
+      .mg_df_cpl_valid          (mg_df_cpl_valid),
+      .mg_df_cpl_tenant         (mg_df_cpl_tenant),
       .rings_tenant_busy        (rings_tenant_busy)
   );
 
@@ -214,6 +222,7 @@ module cnmp_host_desc_fetch
       .rings_items_desc         (rings_items_desc),
       .items_rings_retire_valid (items_rings_retire_valid),
       .items_rings_retire_tenant(items_rings_retire_tenant),
+      .items_rings_retire_drop  (items_rings_retire_drop),
       .pf_items_ready           (pf_items_ready),
       .pf_items_error           (pf_items_error),
       .pf_items_row             (pf_items_row),

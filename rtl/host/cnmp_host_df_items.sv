@@ -13,6 +13,7 @@ module cnmp_host_df_items
     input  df_desc_t [NUM_TENANTS-1:0] rings_items_desc,
     output logic                       items_rings_retire_valid,
     output logic     [   TENANT_W-1:0] items_rings_retire_tenant,
+    output logic                       items_rings_retire_drop,
 
     // STREAMS
     input  logic [NUM_TENANTS-1:0][DF_STREAMS-1:0]               pf_items_ready,
@@ -295,6 +296,7 @@ module cnmp_host_df_items
   assign items_rings_retire_valid = sel_op == OP_END || sel_op == OP_DROP ||
       (sel_op == OP_DESC && sel_desc.refused);
   assign items_rings_retire_tenant = sel;
+  assign items_rings_retire_drop = sel_op == OP_DROP;
   assign items_pf_bag_end = bag_end_q;
 
   // ERROR LOG

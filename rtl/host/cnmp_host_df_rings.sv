@@ -36,6 +36,11 @@ module cnmp_host_df_rings
     output df_desc_t [NUM_TENANTS-1:0] rings_items_desc,
     input  logic                       items_rings_retire_valid,
     input  logic     [   TENANT_W-1:0] items_rings_retire_tenant,
+    input  logic                       items_rings_retire_drop,
+
+    // COMPLETIONS
+    input logic                mg_df_cpl_valid,
+    input logic [TENANT_W-1:0] mg_df_cpl_tenant,
 
     output logic [NUM_TENANTS-1:0] rings_tenant_busy
 );
@@ -48,7 +53,8 @@ module cnmp_host_df_rings
   logic [NUM_TENANTS-1:0][Slots-1:0] returned_q;  // data in, not yet published
   logic [NUM_TENANTS-1:0] wr_slot_q;
   logic [NUM_TENANTS-1:0] rd_slot_q;
-  logic [NUM_TENANTS-1:0][1:0] alloc_q;  // slots read or held, 0 to 2
+  logic [NUM_TENANTS-1:0][1:0] alloc_q;  // descriptors read and not yet completed, 0 to 2
+  logic [NUM_TENANTS-1:0][1:0] open_q;  // descriptors read and not yet retired by the items
   logic [NUM_TENANTS-1:0][Slots-1:0] held_q;
   df_desc_t [NUM_TENANTS-1:0][Slots-1:0] desc_q;
   logic [NUM_TENANTS-1:0][Slots-1:0][31:0] index_q;  // ring position of each slot
@@ -178,17 +184,22 @@ module cnmp_host_df_rings
       wr_slot_q <= '0;
       rd_slot_q <= '0;
       alloc_q <= '0;
+      open_q <= '0;
       held_q <= '0;
       index_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         logic issue_here;
         logic retire_here;
+        logic release_here;
+        logic posted_here;
         logic [31:0] mask;
         mask = ~(32'hFFFF_FFFF << regs_tenant_cfg[t].sq_log2);
         issue_here = axi_issue_valid && int'(axi_issue_tenant) == t &&
             axi_issue_req.stream == STREAM_DESC;
         retire_here = items_rings_retire_valid && int'(items_rings_retire_tenant) == t;
+        release_here = retire_here && items_rings_retire_drop;
+        posted_here = mg_df_cpl_valid && int'(mg_df_cpl_tenant) == t;
         if (issue_here) begin
           head_q[t] <= head_q[t] + 1'b1;
           wr_slot_q[t] <= !wr_slot_q[t];
@@ -212,8 +223,14 @@ module cnmp_host_df_rings
         if (axi_rings_desc_valid && int'(axi_rings_desc_tenant) == t) begin
           returned_q[t][axi_rings_desc_slot] <= 1'b1;
         end
+        // A descriptor keeps its allocation until its completion entry has posted, so no more
+        // than two of a tenant are in progress anywhere in the host. Only a descriptor dropped
+        // by teardown, which never reaches the merge, gives it back at retire.
         if (issue_here || retire_here) begin
-          alloc_q[t] <= alloc_q[t] + 2'(issue_here) - 2'(retire_here);
+          open_q[t] <= open_q[t] + 2'(issue_here) - 2'(retire_here);
+        end
+        if (issue_here || release_here || posted_here) begin
+          alloc_q[t] <= alloc_q[t] + 2'(issue_here) - 2'(release_here) - 2'(posted_here);
         end
       end
     end
@@ -233,7 +250,7 @@ module cnmp_host_df_rings
     for (int t = 0; t < NUM_TENANTS; t++) begin
       rings_items_valid[t] = held_q[t][rd_slot_q[t]];
       rings_items_desc[t]  = desc_q[t][rd_slot_q[t]];
-      rings_tenant_busy[t] = alloc_q[t] != '0;
+      rings_tenant_busy[t] = open_q[t] != '0;
     end
   end
 

@@ -40,13 +40,18 @@ module cnmp_host_merge
     input  desc_track_t                                 sp_mg_desc,
     output logic                                        mg_sp_release_valid,
     output logic        [   TENANT_W-1:0]               mg_sp_release_tenant,
-    // verilator lint_off UNUSEDSIGNAL
-    // The order trace belongs to deterministic mode, which the merge does not run yet.
+    output logic                                        mg_sp_stop_valid,
+    output logic        [   TENANT_W-1:0]               mg_sp_stop_tenant,
+    output logic        [    MSLOT_W-1:0]               mg_sp_stop_slot,
     input  logic        [ TraceLanes-1:0]               sp_mg_trace_valid,
     input  logic        [ TraceLanes-1:0][TENANT_W-1:0] sp_mg_trace_tenant,
     input  logic        [ TraceLanes-1:0][  DEST_W-1:0] sp_mg_trace_dest,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [ TraceLanes-1:0][ RSLOT_W-1:0] sp_mg_trace_slot,
     output logic        [NUM_TENANTS-1:0]               mg_sp_trace_full,
+
+    // DESCRIPTOR FETCH AND SPLITTER, completion posted
+    output logic                mg_df_cpl_valid,
+    output logic [TENANT_W-1:0] mg_df_cpl_tenant,
 
     // CHANNEL PORTS
     input logic [NUM_CHANNELS-1:0] cp_mg_chunk_valid,
@@ -58,10 +63,7 @@ module cnmp_host_merge
     output logic mg_cp_abort_valid,
     output host_abort_t mg_cp_abort,
     input logic [NUM_CHANNELS-1:0] cp_mg_abort_ack,
-    // verilator lint_off UNUSEDSIGNAL
-    // Deterministic terms are granted only in deterministic mode.
     input logic [NUM_DEST-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms,
-    // verilator lint_on UNUSEDSIGNAL
     output logic mg_cp_term_grant_valid,
     output logic [DEST_W-1:0] mg_cp_term_grant_dest,
     output logic [RSLOT_W-1:0] mg_cp_term_grant_slot,
@@ -155,6 +157,19 @@ module cnmp_host_merge
   logic ab_slots_take;
   logic ab_slots_free_valid;
   logic [MSLOT_W-1:0] ab_slots_free_slot;
+  logic slots_det_start_valid;
+  logic [TENANT_W-1:0] slots_det_start_tenant;
+  logic [MSLOT_W-1:0] slots_det_start_slot;
+  logic slots_det_end_valid;
+  logic [TENANT_W-1:0] slots_det_end_tenant;
+  logic [MSLOT_W-1:0] slots_det_end_slot;
+  logic [MERGE_SLOTS-1:0] slots_det_cancel;
+  logic det_slots_pop_valid;
+  logic [MSLOT_W-1:0] det_slots_pop_slot;
+  logic det_slots_pop_done;
+  logic [MG_LANES-1:0] det_slots_match_s1;
+  logic [MG_LANES-1:0] slots_det_take_s1;
+  logic [MG_LANES-1:0] slots_det_last_s1;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -177,6 +192,22 @@ module cnmp_host_merge
       .sp_mg_bag_end        (sp_mg_bag_end),
       .mg_sp_release_valid  (mg_sp_release_valid),
       .mg_sp_release_tenant (mg_sp_release_tenant),
+      .mg_sp_stop_valid     (mg_sp_stop_valid),
+      .mg_sp_stop_tenant    (mg_sp_stop_tenant),
+      .mg_sp_stop_slot      (mg_sp_stop_slot),
+      .slots_det_start_valid (slots_det_start_valid),
+      .slots_det_start_tenant(slots_det_start_tenant),
+      .slots_det_start_slot  (slots_det_start_slot),
+      .slots_det_end_valid   (slots_det_end_valid),
+      .slots_det_end_tenant  (slots_det_end_tenant),
+      .slots_det_end_slot    (slots_det_end_slot),
+      .slots_det_cancel      (slots_det_cancel),
+      .det_slots_pop_valid   (det_slots_pop_valid),
+      .det_slots_pop_slot    (det_slots_pop_slot),
+      .det_slots_pop_done    (det_slots_pop_done),
+      .det_slots_match_s1    (det_slots_match_s1),
+      .slots_det_take_s1     (slots_det_take_s1),
+      .slots_det_last_s1     (slots_det_last_s1),
       .in_lane_valid_s1     (in_lane_valid_s1),
       .in_slots_source_s1   (in_slots_source_s1),
       .in_slots_hdr_s1      (in_slots_hdr_s1),
@@ -196,6 +227,37 @@ module cnmp_host_merge
       .ab_slots_take        (ab_slots_take),
       .ab_slots_free_valid  (ab_slots_free_valid),
       .ab_slots_free_slot   (ab_slots_free_slot)
+  );
+
+  // DETERMINISTIC ORDER
+  cnmp_host_mg_det u_det (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sp_mg_trace_valid     (sp_mg_trace_valid),
+      .sp_mg_trace_tenant    (sp_mg_trace_tenant),
+      .sp_mg_trace_dest      (sp_mg_trace_dest),
+      .sp_mg_trace_slot      (sp_mg_trace_slot),
+      .mg_sp_trace_full      (mg_sp_trace_full),
+      .slots_det_start_valid (slots_det_start_valid),
+      .slots_det_start_tenant(slots_det_start_tenant),
+      .slots_det_start_slot  (slots_det_start_slot),
+      .slots_det_end_valid   (slots_det_end_valid),
+      .slots_det_end_tenant  (slots_det_end_tenant),
+      .slots_det_end_slot    (slots_det_end_slot),
+      .slots_det_cancel      (slots_det_cancel),
+      .det_slots_pop_valid   (det_slots_pop_valid),
+      .det_slots_pop_slot    (det_slots_pop_slot),
+      .det_slots_pop_done    (det_slots_pop_done),
+      .in_lane_valid_s1      (in_lane_valid_s1),
+      .in_slots_source_s1    (in_slots_source_s1),
+      .in_slots_hdr_s1       (in_slots_hdr_s1),
+      .det_slots_match_s1    (det_slots_match_s1),
+      .slots_det_take_s1     (slots_det_take_s1),
+      .slots_det_last_s1     (slots_det_last_s1),
+      .cp_mg_terms           (cp_mg_terms),
+      .mg_cp_term_grant_valid(mg_cp_term_grant_valid),
+      .mg_cp_term_grant_dest (mg_cp_term_grant_dest),
+      .mg_cp_term_grant_slot (mg_cp_term_grant_slot)
   );
 
   // ADD LANES
@@ -360,12 +422,8 @@ module cnmp_host_merge
     end
   end
 
-  // DETERMINISTIC MODE
-  // Terms are never granted and the order trace is never full until deterministic merging is
-  // built, so a deterministic bag ends by its timeout.
-  assign mg_cp_term_grant_valid = 1'b0;
-  assign mg_cp_term_grant_dest = '0;
-  assign mg_cp_term_grant_slot = '0;
-  assign mg_sp_trace_full = '0;
+  // COMPLETIONS POSTED
+  assign mg_df_cpl_valid  = wr_cpl_done_valid;
+  assign mg_df_cpl_tenant = wr_cpl_done_tenant;
 
 endmodule

@@ -28,6 +28,24 @@ module cnmp_host_mg_slots
     input  bag_end_t                  sp_mg_bag_end,
     output logic                      mg_sp_release_valid,
     output logic       [TENANT_W-1:0] mg_sp_release_tenant,
+    output logic                      mg_sp_stop_valid,
+    output logic       [TENANT_W-1:0] mg_sp_stop_tenant,
+    output logic       [ MSLOT_W-1:0] mg_sp_stop_slot,
+
+    // DETERMINISTIC ORDER
+    output logic                     slots_det_start_valid,
+    output logic [   TENANT_W-1:0]   slots_det_start_tenant,
+    output logic [    MSLOT_W-1:0]   slots_det_start_slot,
+    output logic                     slots_det_end_valid,
+    output logic [   TENANT_W-1:0]   slots_det_end_tenant,
+    output logic [    MSLOT_W-1:0]   slots_det_end_slot,
+    output logic [MERGE_SLOTS-1:0]   slots_det_cancel,
+    input  logic                     det_slots_pop_valid,
+    input  logic [    MSLOT_W-1:0]   det_slots_pop_slot,
+    input  logic                     det_slots_pop_done,
+    input  logic [   MG_LANES-1:0]   det_slots_match_s1,
+    output logic [   MG_LANES-1:0]   slots_det_take_s1,
+    output logic [   MG_LANES-1:0]   slots_det_last_s1,
 
     // LANES, s1
     input  logic     [MG_LANES-1:0]             in_lane_valid_s1,
@@ -70,6 +88,10 @@ module cnmp_host_mg_slots
   logic [ChunksMax-1:0] written_q[MERGE_SLOTS];  // chunk holds a partial
   cause_e cause_q[MERGE_SLOTS];
   logic [MERGE_SLOTS-1:0] free_q;
+  logic [MERGE_SLOTS-1:0] stop_q;  // deterministic bag aborted before its end, splitter asked
+  logic [MERGE_SLOTS-1:0] stop_send_q;  // stop request still to send
+  logic [MERGE_SLOTS-1:0] det_hold_q;  // deterministic bag still listed in the order unit
+  logic [MERGE_SLOTS-1:0] det_done_q;  // every term of the bag added
   logic [NUM_TENANTS-1:0] teardown_q;
   logic [NUM_TENANTS-1:0][InUseWidth-1:0] in_use_q;
 
@@ -141,31 +163,44 @@ module cnmp_host_mg_slots
   // LANE TAG CHECK, s1
   logic [MG_LANES-1:0] lane_take;
   logic [MG_LANES-1:0] lane_last;
+  logic [MG_LANES-1:0] lane_det;
   logic [MG_LANES-1:0][MSLOT_W-1:0] lane_slot;
   logic [MG_LANES-1:0][DEST_W-1:0] lane_source;
   logic [MG_LANES-1:0][CHUNK_W-1:0] lane_chunk;
 
+  // A deterministic chunk must be the next chunk of the term granted for the bag, which the
+  // order unit matches. It is taken while the bag is still open too.
   always_comb begin
     slots_stale_drop_s1 = '0;
     for (int l = 0; l < MG_LANES; l++) begin
       logic source_ok;
+      logic tag_ok;
+      logic default_ok;
+      logic det_ok;
+      mg_phase_e slot_phase;
       logic [TENANT_W-1:0] slot_tenant;
       logic [CHUNK_W-1:0] slot_last_chunk;
       lane_slot[l] = in_slots_hdr_s1[l].merge_slot;
       lane_chunk[l] = in_slots_hdr_s1[l].chunk;
       source_ok = in_slots_source_s1[l] < DEST_W'(NUM_DEST);
       lane_source[l] = source_ok ? in_slots_source_s1[l] : '0;
+      slot_phase = phase_q[lane_slot[l]];
       slot_tenant = info_q[lane_slot[l]].tenant;
       slot_last_chunk = info_q[lane_slot[l]].last_chunk;
-      lane_take[l] = in_lane_valid_s1[l] && source_ok &&
-          phase_q[lane_slot[l]] == PH_WAIT &&
-          slot_tenant == in_slots_hdr_s1[l].tenant &&
+      tag_ok = in_lane_valid_s1[l] && source_ok && slot_tenant == in_slots_hdr_s1[l].tenant &&
           gen_q[lane_slot[l]] == in_slots_hdr_s1[l].gen &&
-          in_slots_hdr_s1[l].rsp_type == RSP_CHUNK && !in_slots_hdr_s1[l].term &&
-          expected_q[lane_slot[l]][lane_source[l]] &&
+          in_slots_hdr_s1[l].rsp_type == RSP_CHUNK;
+      default_ok = !info_q[lane_slot[l]].det && slot_phase == PH_WAIT &&
+          !in_slots_hdr_s1[l].term && expected_q[lane_slot[l]][lane_source[l]] &&
           !complete_q[lane_slot[l]][lane_source[l]] &&
           next_chunk_q[lane_slot[l]][lane_source[l]] == lane_chunk[l];
+      det_ok = info_q[lane_slot[l]].det && (slot_phase == PH_OPEN || slot_phase == PH_WAIT) &&
+          !stop_q[lane_slot[l]] && det_slots_match_s1[l];
+      lane_det[l] = tag_ok && det_ok;
+      lane_take[l] = tag_ok && (default_ok || det_ok);
       lane_last[l] = lane_chunk[l] == slot_last_chunk;
+      slots_det_take_s1[l] = lane_det[l];
+      slots_det_last_s1[l] = lane_last[l];
       slots_add_accept_s1[l] = lane_take[l] && !in_slots_hdr_s1[l].error;
       slots_add_written_s1[l] = written_q[lane_slot[l]][lane_chunk[l]];
       if (in_lane_valid_s1[l] && !lane_take[l]) begin
@@ -211,14 +246,21 @@ module cnmp_host_mg_slots
     end
   end
 
+  // A deterministic bag has no per-source completion, so any report of its tag counts.
   always_comb begin
     logic [DEST_W-1:0] source;
+    logic tag_ok;
+    logic default_ok;
+    logic det_ok;
     source = (report_q.source < DEST_W'(NUM_DEST)) ? report_q.source : '0;
-    report_match = report_valid_q && report_q.source < DEST_W'(NUM_DEST) &&
-        phase_q[report_q.merge_slot] == PH_WAIT &&
+    tag_ok = report_valid_q && report_q.source < DEST_W'(NUM_DEST) &&
         info_q[report_q.merge_slot].tenant == report_q.tenant &&
-        gen_q[report_q.merge_slot] == report_q.gen &&
+        gen_q[report_q.merge_slot] == report_q.gen;
+    default_ok = !info_q[report_q.merge_slot].det && phase_q[report_q.merge_slot] == PH_WAIT &&
         expected_q[report_q.merge_slot][source] && !complete_q[report_q.merge_slot][source];
+    det_ok = info_q[report_q.merge_slot].det && !stop_q[report_q.merge_slot] &&
+        (phase_q[report_q.merge_slot] == PH_OPEN || phase_q[report_q.merge_slot] == PH_WAIT);
+    report_match = tag_ok && (default_ok || det_ok);
   end
 
   // WRITER AND ABORT PICKS
@@ -237,8 +279,9 @@ module cnmp_host_mg_slots
 
   always_comb begin
     for (int s = 0; s < MERGE_SLOTS; s++) begin
-      write_req[s] = phase_q[s] == PH_WAIT && (expected_q[s] & ~complete_q[s]) == '0;
-      abort_req[s] = phase_q[s] == PH_ABORT;
+      write_req[s] = phase_q[s] == PH_WAIT &&
+          (info_q[s].det ? det_done_q[s] : (expected_q[s] & ~complete_q[s]) == '0);
+      abort_req[s] = phase_q[s] == PH_ABORT && !det_hold_q[s];
     end
   end
 
@@ -359,8 +402,14 @@ module cnmp_host_mg_slots
           end
           PH_OPEN: begin
             if (end_hit[s]) begin
-              phase_q[s] <= sp_mg_bag_end.abort_bag ? PH_ABORT : PH_WAIT;
-              cause_q[s] <= sp_mg_bag_end.cause;
+              phase_q[s] <= (sp_mg_bag_end.abort_bag || stop_q[s]) ? PH_ABORT : PH_WAIT;
+              if (!stop_q[s]) begin
+                cause_q[s] <= sp_mg_bag_end.cause;
+              end
+            end else if (!stop_q[s] && flag_hit[s]) begin
+              cause_q[s] <= flag_cause[s];
+            end else if (!stop_q[s] && report_hit[s]) begin
+              cause_q[s] <= report_q.cause;
             end
           end
           PH_WAIT: begin
@@ -431,8 +480,10 @@ module cnmp_host_mg_slots
       end
       for (int l = 0; l < MG_LANES; l++) begin
         if (lane_take[l]) begin
-          next_chunk_q[lane_slot[l]][lane_source[l]] <= lane_chunk[l] + 1'b1;
           written_q[lane_slot[l]][lane_chunk[l]] <= 1'b1;
+        end
+        if (lane_take[l] && !lane_det[l]) begin
+          next_chunk_q[lane_slot[l]][lane_source[l]] <= lane_chunk[l] + 1'b1;
           if (lane_last[l]) begin
             complete_q[lane_slot[l]][lane_source[l]] <= 1'b1;
           end
@@ -440,6 +491,86 @@ module cnmp_host_mg_slots
       end
     end
   end
+
+  // DETERMINISTIC BAGS
+  // A deterministic bag that fails before its end stays open until the splitter has ended it,
+  // so that its final source set is known before the fence. The order unit keeps the slot
+  // until it has passed the bag's place in the trace.
+  logic [MERGE_SLOTS-1:0] stop_grant;
+  logic [MSLOT_W-1:0] stop_idx;
+  logic stop_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= '0;
+      stop_send_q <= '0;
+      det_hold_q <= '0;
+      det_done_q <= '0;
+    end else begin
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        logic stop_now;
+        stop_now = phase_q[s] == PH_OPEN && info_q[s].det && !stop_q[s] && !end_hit[s] &&
+            (flag_hit[s] || report_hit[s]);
+        if (start_hit[s]) begin
+          stop_q[s] <= 1'b0;
+          stop_send_q[s] <= 1'b0;
+          det_hold_q[s] <= sp_mg_bag_start.det;
+          det_done_q[s] <= 1'b0;
+        end else begin
+          if (stop_now) begin
+            stop_q[s] <= 1'b1;
+            stop_send_q[s] <= 1'b1;
+          end else if (stop_any && stop_grant[s]) begin
+            stop_send_q[s] <= 1'b0;
+          end
+          if (det_slots_pop_valid && int'(det_slots_pop_slot) == s) begin
+            det_hold_q[s] <= 1'b0;
+            det_done_q[s] <= det_slots_pop_done;
+          end
+        end
+      end
+    end
+  end
+
+  cnmp_arb_rr #(
+      .N(MERGE_SLOTS)
+  ) u_stop_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_req       (stop_send_q),
+      .in_advance   (stop_any),
+      .out_grant    (stop_grant),
+      .out_grant_idx(stop_idx),
+      .out_valid    (stop_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mg_sp_stop_valid  <= 1'b0;
+      mg_sp_stop_tenant <= '0;
+      mg_sp_stop_slot   <= '0;
+    end else begin
+      mg_sp_stop_valid <= stop_any;
+      if (stop_any) begin
+        mg_sp_stop_tenant <= info_q[stop_idx].tenant;
+        mg_sp_stop_slot   <= stop_idx;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      slots_det_cancel[s] = stop_q[s] || phase_q[s] == PH_ABORT;
+    end
+  end
+
+  assign slots_det_start_valid = sp_mg_bag_start_valid && sp_mg_bag_start.det;
+  assign slots_det_start_tenant = sp_mg_bag_start.tenant;
+  assign slots_det_start_slot = sp_mg_bag_start.merge_slot;
+  assign slots_det_end_valid = sp_mg_bag_end_valid && info_q[sp_mg_bag_end.merge_slot].det &&
+      phase_q[sp_mg_bag_end.merge_slot] == PH_OPEN;
+  assign slots_det_end_tenant = info_q[sp_mg_bag_end.merge_slot].tenant;
+  assign slots_det_end_slot = sp_mg_bag_end.merge_slot;
 
   // RELEASES AND TENANT USE
   // The abort unit yields to a writer free, so at most one slot is freed per cycle.

@@ -23,6 +23,9 @@ module cnmp_host_sp_pack
     output sp_desc_t        [NUM_TENANTS-1:0]               pack_map_desc,
     output logic            [NUM_TENANTS-1:0][NUM_DEST-1:0] pack_table_mask,
     output logic            [NUM_TENANTS-1:0]               pack_tenant_busy,
+    output logic            [NUM_TENANTS-1:0]               pack_sel_det,
+    output logic            [NUM_TENANTS-1:0]               pack_sel_doom,
+    output logic [NUM_TENANTS-1:0][SP_BAG_SEQ_W-1:0]        pack_sel_doom_seq,
 
     // RESOURCES
     output logic                             pack_slots_valid,
@@ -48,7 +51,16 @@ module cnmp_host_sp_pack
     output logic                      sp_mg_bag_end_valid,
     output bag_end_t                  sp_mg_bag_end,
     output logic                      sp_mg_desc_valid,
-    output desc_track_t               sp_mg_desc
+    output desc_track_t               sp_mg_desc,
+    input  logic                      mg_sp_stop_valid,
+    input  logic        [TENANT_W-1:0] mg_sp_stop_tenant,
+    input  logic        [ MSLOT_W-1:0] mg_sp_stop_slot,
+
+    // ORDER TRACE
+    output logic [SP_LANES-1:0]               sp_mg_trace_valid,
+    output logic [SP_LANES-1:0][TENANT_W-1:0] sp_mg_trace_tenant,
+    output logic [SP_LANES-1:0][  DEST_W-1:0] sp_mg_trace_dest,
+    output logic [SP_LANES-1:0][ RSLOT_W-1:0] sp_mg_trace_slot
 );
 
   localparam int CountWidth = 5;  // entries in the open packet, up to 16
@@ -64,6 +76,8 @@ module cnmp_host_sp_pack
   logic [NUM_TENANTS-1:0][NUM_DEST-1:0] touched_q;  // rank slot picked
   logic [NUM_TENANTS-1:0][NUM_DEST-1:0] lost_q;  // link went down after the pick
   logic [NUM_TENANTS-1:0][NUM_DEST-1:0][RSLOT_W-1:0] rslot_q;
+  logic [NUM_TENANTS-1:0][SP_BAG_SEQ_W-1:0] seq_q;  // selection count of the open bag
+  logic [NUM_TENANTS-1:0] doom_q;  // the merge stopped the open bag
 
   // PACKET STATE
   // Packets are open only for the tenant that last pushed rows, because every other tenant's
@@ -362,6 +376,8 @@ module cnmp_host_sp_pack
           start_abort = 1'b1;
           if (teardown) begin
             start_cause = CAUSE_TEARDOWN;
+          end else if (doom_q[tenant]) begin
+            start_cause = CAUSE_ABORT;
           end else if (item.ctrl.error) begin
             start_cause = item.ctrl.cause;
           end else if (lost_q[tenant] != '0 || (!bad_entry && bad_link)) begin
@@ -388,10 +404,10 @@ module cnmp_host_sp_pack
         item_go   = &marker_room;
       end
       SP_OP_ABORT: begin
-        if (bag_open_q[tenant]) begin
+        if (bag_open_q[tenant] && (teardown || doom_q[tenant])) begin
           start_end   = 1'b1;
           start_abort = 1'b1;
-          start_cause = CAUSE_TEARDOWN;
+          start_cause = teardown ? CAUSE_TEARDOWN : CAUSE_ABORT;
         end
       end
       default: begin
@@ -413,6 +429,9 @@ module cnmp_host_sp_pack
     for (int t = 0; t < NUM_TENANTS; t++) begin
       pack_table_mask[t]  = desc_q[t].mask;
       pack_tenant_busy[t] = bag_open_q[t] || (end_valid_q && int'(end_tenant_q) == t);
+      pack_sel_det[t] = desc_q[t].det;
+      pack_sel_doom[t] = doom_q[t];
+      pack_sel_doom_seq[t] = seq_q[t];
     end
   end
 
@@ -506,6 +525,17 @@ module cnmp_host_sp_pack
     end
   end
 
+  // ORDER TRACE
+  // Every row of a deterministic bag names its destination and rank slot, in index order.
+  always_comb begin
+    for (int l = 0; l < SP_LANES; l++) begin
+      sp_mg_trace_valid[l]  = item_done && rows_ok && desc.det && lane_valid[l];
+      sp_mg_trace_tenant[l] = tenant;
+      sp_mg_trace_dest[l]   = lane_dest[l];
+      sp_mg_trace_slot[l]   = lane_slot[l];
+    end
+  end
+
   // DESCRIPTOR STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,7 +578,14 @@ module cnmp_host_sp_pack
       bag_res_q <= '0;
       touched_q <= '0;
       lost_q <= '0;
+      seq_q <= '0;
+      doom_q <= '0;
     end else begin
+      // A stop names the merge slot, so it reaches only the bag it was meant for.
+      if (mg_sp_stop_valid && bag_open_q[mg_sp_stop_tenant] &&
+          mslot_q[mg_sp_stop_tenant] == mg_sp_stop_slot) begin
+        doom_q[mg_sp_stop_tenant] <= 1'b1;
+      end
       for (int t = 0; t < NUM_TENANTS; t++) begin
         for (int d = 0; d < NUM_DEST; d++) begin
           if (slots_pack_link_fall[d] && touched_q[t][d]) begin
@@ -558,22 +595,29 @@ module cnmp_host_sp_pack
       end
       if (end_go) begin
         bag_open_q[end_tenant_q] <= 1'b0;
+        doom_q[end_tenant_q] <= 1'b0;
         bag_res_q[end_tenant_q] <= '0;
         touched_q[end_tenant_q] <= '0;
         lost_q[end_tenant_q] <= '0;
       end
       if (item_done && item.ctrl.op == SP_OP_BAG) begin
         bag_open_q[tenant] <= item.ctrl.reserved;
+        seq_q[tenant] <= item.ctrl.bag_seq;
+        doom_q[tenant] <= 1'b0;
         mslot_q[tenant] <= mg_sp_slot;
         gen_q[tenant] <= mg_sp_gen;
         bag_res_q[tenant] <= item.ctrl.res_mask;
         touched_q[tenant] <= '0;
         lost_q[tenant] <= '0;
       end
+      // A row pushed in the cycle its link falls is lost like the rows before it.
       if (item_done && rows_ok) begin
         for (int l = 0; l < SP_LANES; l++) begin
           if (lane_valid[l]) begin
             touched_q[tenant][lane_dest[l]] <= 1'b1;
+          end
+          if (lane_valid[l] && slots_pack_link_fall[lane_dest[l]]) begin
+            lost_q[tenant][lane_dest[l]] <= 1'b1;
           end
         end
       end

@@ -12,6 +12,8 @@ package cnmp_host_sp_pkg;
   localparam int SP_SLOT_CNT_W = 6;  // 0 to 32 rank slots
   localparam int SP_MQUOTA_W = 9;
   localparam int SP_GROUPS = 16;  // pattern entries are ORed in groups of 16 for the table mask
+  localparam int SP_BAG_SEQ_W = 3;  // tells apart the bags of a tenant in the pipeline
+  localparam int SP_STALL_W = 3;  // cycles a bag waits without an item before its packets close
 
   // PIPELINE OPERATIONS
   // Tokens carry no item. They close the open packets of a stalled tenant or abort the open
@@ -32,6 +34,7 @@ package cnmp_host_sp_pkg;
     cause_e cause;
     logic [2:0] count;
     logic last;
+    logic [SP_BAG_SEQ_W-1:0] bag_seq;  // bag count of the tenant at selection
     logic reserved;  // bag took rank slot reservations at selection
     logic [NUM_DEST-1:0] res_mask;  // destinations reserved for the bag
   } sp_ctrl_t;

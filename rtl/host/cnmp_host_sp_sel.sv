@@ -17,11 +17,19 @@ module cnmp_host_sp_sel
     input  host_item_t [NUM_TENANTS-1:0] df_sp_item,
     output logic       [NUM_TENANTS-1:0] sp_df_item_pop,
 
+    // COMPLETIONS
+    input logic                mg_sp_cpl_valid,
+    input logic [TENANT_W-1:0] mg_sp_cpl_tenant,
+
     // RESOURCES
     input  logic [NUM_TENANTS-1:0]                    slots_sel_idx_ok,
     input  logic [NUM_TENANTS-1:0]                    slots_sel_bag_ok,
     input  logic [NUM_TENANTS-1:0]                    slots_sel_merge_ok,
     input  logic [NUM_TENANTS-1:0][     NUM_DEST-1:0] pack_sel_table_mask,
+    input  logic [NUM_TENANTS-1:0]                    pack_sel_det,
+    input  logic [NUM_TENANTS-1:0]                    pack_sel_doom,
+    input  logic [NUM_TENANTS-1:0][ SP_BAG_SEQ_W-1:0] pack_sel_doom_seq,
+    input  logic [NUM_TENANTS-1:0]                    mg_sp_trace_full,
     output logic                                      sel_slots_reserve_valid,
     output logic [   TENANT_W-1:0]                    sel_slots_reserve_tenant,
     output logic                                      sel_slots_reserve_rank,
@@ -39,10 +47,14 @@ module cnmp_host_sp_sel
 );
 
   logic [NUM_TENANTS-1:0] desc_pending_q;  // descriptor selected and not yet committed
+  logic [NUM_TENANTS-1:0][1:0] desc_live_q;  // descriptors selected and not yet completed
   logic [NUM_TENANTS-1:0] bag_live_q;  // bag selected and its last index not yet
   logic [NUM_TENANTS-1:0][SP_INFLIGHT_W-1:0] inflight_q;
+  logic [NUM_TENANTS-1:0][SP_BAG_SEQ_W-1:0] bag_seq_q;
   logic [TENANT_W-1:0] cur_q;  // tenant of the last pop
   logic close_sent_q;
+  logic [SP_STALL_W-1:0] stall_q;  // cycles since the last pop
+  logic [NUM_TENANTS-1:0] doomed;  // the merge stopped the live bag
 
   logic [NUM_TENANTS-1:0] ready;
   logic [NUM_TENANTS-1:0] bag_skip;  // bag that takes no rank slot
@@ -65,6 +77,14 @@ module cnmp_host_sp_sel
   logic [TENANT_W-1:0] token_tenant;
 
   // HEAD ITEM CHECKS
+  // Items of a bag that the merge has stopped pass without credits or trace space, because
+  // the commit stage ends the bag at the first of them.
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      doomed[t] = pack_sel_doom[t] && pack_sel_doom_seq[t] == bag_seq_q[t] && bag_live_q[t];
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       // verilator lint_off UNUSEDSIGNAL
@@ -80,7 +100,7 @@ module cnmp_host_sp_sel
       ready[t] = 1'b0;
       case (head.kind)
         ITEM_DESC: begin
-          ready[t] = !desc_pending_q[t];
+          ready[t] = !desc_pending_q[t] && desc_live_q[t] != 2'd2;
         end
         ITEM_BAG: begin
           ready[t] = !desc_pending_q[t] && slots_sel_merge_ok[t] &&
@@ -88,8 +108,9 @@ module cnmp_host_sp_sel
           bag_ends[t] = bag_skip[t];
         end
         ITEM_IDX: begin
-          ready[t] = !bag_live_q[t] || teardown || head.error || slots_sel_idx_ok[t];
-          bag_ends[t] = head.last || head.error;
+          ready[t] = !bag_live_q[t] || teardown || head.error || doomed[t] ||
+              (slots_sel_idx_ok[t] && !(pack_sel_det[t] && mg_sp_trace_full[t]));
+          bag_ends[t] = head.last || head.error || doomed[t];
         end
         default: begin
           ready[t] = 1'b1;
@@ -136,7 +157,8 @@ module cnmp_host_sp_sel
   // sent and their credits come back, and a tenant under teardown gets its bag aborted.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      abort_req[t] = regs_tenant_cfg[t].teardown && bag_live_q[t] && inflight_q[t] != '1;
+      abort_req[t] = (regs_tenant_cfg[t].teardown || doomed[t]) && bag_live_q[t] &&
+          inflight_q[t] != '1;
     end
   end
 
@@ -149,8 +171,11 @@ module cnmp_host_sp_sel
   );
 
   assign abort_token = !arb_valid && pipe_advance && abort_any;
+  // A bag held up for any reason has its open packets closed, at once when its next item waits
+  // for resources and after a few cycles when the item has not arrived.
   assign close_token = !arb_valid && pipe_advance && !abort_any && !close_sent_q &&
-      bag_live_q[cur_q] && df_sp_item_valid[cur_q] && inflight_q[cur_q] != '1;
+      bag_live_q[cur_q] && (df_sp_item_valid[cur_q] || stall_q == '1) &&
+      inflight_q[cur_q] != '1;
   assign token = abort_token || close_token;
   assign token_tenant = abort_token ? abort_idx : cur_q;
 
@@ -165,25 +190,36 @@ module cnmp_host_sp_sel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_pending_q <= '0;
+      desc_live_q <= '0;
       bag_live_q <= '0;
+      bag_seq_q <= '0;
       inflight_q <= '0;
       cur_q <= '0;
       close_sent_q <= 1'b0;
+      stall_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         logic enter;
         logic leave;
+        logic desc_in;
+        logic desc_out;
         enter = (pop && int'(arb_idx) == t) || (token && int'(token_tenant) == t);
         leave = pack_sel_retire_valid && int'(pack_sel_retire_tenant) == t;
         if (enter || leave) begin
           inflight_q[t] <= inflight_q[t] + SP_INFLIGHT_W'(enter) - SP_INFLIGHT_W'(leave);
         end
-        if (pop && int'(arb_idx) == t && pop_item.kind == ITEM_DESC) begin
+        desc_in = pop && int'(arb_idx) == t && pop_item.kind == ITEM_DESC;
+        desc_out = mg_sp_cpl_valid && int'(mg_sp_cpl_tenant) == t;
+        if (desc_in || desc_out) begin
+          desc_live_q[t] <= desc_live_q[t] + 2'(desc_in) - 2'(desc_out);
+        end
+        if (desc_in) begin
           desc_pending_q[t] <= 1'b1;
         end else if (pack_sel_desc_done_valid && int'(pack_sel_desc_done_tenant) == t) begin
           desc_pending_q[t] <= 1'b0;
         end
         if (pop && int'(arb_idx) == t && pop_item.kind == ITEM_BAG) begin
+          bag_seq_q[t]  <= bag_seq_q[t] + 1'b1;
           bag_live_q[t] <= !bag_skip[t];
         end else if (pop && int'(arb_idx) == t && bag_ends[t]) begin
           bag_live_q[t] <= 1'b0;
@@ -196,6 +232,11 @@ module cnmp_host_sp_sel
         close_sent_q <= 1'b0;
       end else if (close_token) begin
         close_sent_q <= 1'b1;
+      end
+      if (pop) begin
+        stall_q <= '0;
+      end else if (stall_q != '1) begin
+        stall_q <= stall_q + 1'b1;
       end
     end
   end
@@ -218,6 +259,8 @@ module cnmp_host_sp_sel
       sel_map_item_s1.ctrl.cause <= pop ? pop_item.cause : CAUSE_TEARDOWN;
       sel_map_item_s1.ctrl.count <= pop ? pop_item.count : '0;
       sel_map_item_s1.ctrl.last <= pop && pop_item.last;
+      sel_map_item_s1.ctrl.bag_seq <= (pop && pop_item.kind == ITEM_BAG) ? bag_seq_q[arb_idx] + 1'b1 :
+          bag_seq_q[pop ? arb_idx : token_tenant];
       sel_map_item_s1.ctrl.reserved <= sel_slots_reserve_valid && sel_slots_reserve_rank;
       sel_map_item_s1.ctrl.res_mask <= (sel_slots_reserve_valid && sel_slots_reserve_rank) ?
           sel_slots_reserve_mask : '0;

@@ -46,7 +46,6 @@ module cnmp_host_sp_slots
     input  logic [NUM_DEST-1:0]              pack_slots_unreserve_mask,
     output logic [NUM_DEST-1:0][RSLOT_W-1:0] slots_pack_pick_slot,
     output logic [NUM_DEST-1:0]              slots_link_up,
-    output logic [NUM_DEST-1:0]              slots_link_live,
     output logic [NUM_DEST-1:0]              slots_pack_link_fall
 );
 
@@ -93,7 +92,6 @@ module cnmp_host_sp_slots
   assign link_rise = link_now & ~link_q;
   assign slots_pack_link_fall = link_q & ~link_now;
   assign slots_link_up = link_q;
-  assign slots_link_live = link_q & link_now;
 
   // RETURNS PER DESTINATION
   // Returns of a rank that is down belong to the old link and are dropped.

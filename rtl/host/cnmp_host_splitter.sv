@@ -50,13 +50,16 @@ module cnmp_host_splitter
     output desc_track_t                                 sp_mg_desc,
     input  logic                                        mg_sp_release_valid,
     input  logic        [   TENANT_W-1:0]               mg_sp_release_tenant,
+    input  logic                                        mg_sp_stop_valid,
+    input  logic        [   TENANT_W-1:0]               mg_sp_stop_tenant,
+    input  logic        [    MSLOT_W-1:0]               mg_sp_stop_slot,
+    input  logic                                        mg_sp_cpl_valid,
+    input  logic        [   TENANT_W-1:0]               mg_sp_cpl_tenant,
     output logic        [ TraceLanes-1:0]               sp_mg_trace_valid,
     output logic        [ TraceLanes-1:0][TENANT_W-1:0] sp_mg_trace_tenant,
     output logic        [ TraceLanes-1:0][  DEST_W-1:0] sp_mg_trace_dest,
-    // verilator lint_off UNUSEDSIGNAL
-    // The order trace belongs to deterministic mode, which the splitter does not trace yet.
+    output logic        [ TraceLanes-1:0][ RSLOT_W-1:0] sp_mg_trace_slot,
     input  logic        [NUM_TENANTS-1:0]               mg_sp_trace_full
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int QueuedWidth = $clog2(NUM_CHANNELS * SP_QUEUE_DEPTH + 1);
@@ -83,6 +86,9 @@ module cnmp_host_splitter
   sp_desc_t [NUM_TENANTS-1:0] pack_map_desc;
   logic [NUM_TENANTS-1:0][NUM_DEST-1:0] pack_table_mask;
   logic [NUM_TENANTS-1:0] pack_tenant_busy;
+  logic [NUM_TENANTS-1:0] pack_sel_det;
+  logic [NUM_TENANTS-1:0] pack_sel_doom;
+  logic [NUM_TENANTS-1:0][SP_BAG_SEQ_W-1:0] pack_sel_doom_seq;
 
   logic pack_slots_valid;
   logic [TENANT_W-1:0] pack_slots_tenant;
@@ -91,7 +97,6 @@ module cnmp_host_splitter
   logic [NUM_DEST-1:0] pack_slots_unreserve_mask;
   logic [NUM_DEST-1:0][RSLOT_W-1:0] slots_pack_pick_slot;
   logic [NUM_DEST-1:0] slots_link_up;
-  logic [NUM_DEST-1:0] slots_link_live;
   logic [NUM_DEST-1:0] slots_pack_link_fall;
 
   sp_push_t [NUM_CHANNELS-1:0][SP_LANES-1:0] pack_queue_push;
@@ -108,10 +113,16 @@ module cnmp_host_splitter
       .df_sp_item_valid         (df_sp_item_valid),
       .df_sp_item               (df_sp_item),
       .sp_df_item_pop           (sp_df_item_pop),
+      .mg_sp_cpl_valid          (mg_sp_cpl_valid),
+      .mg_sp_cpl_tenant         (mg_sp_cpl_tenant),
       .slots_sel_idx_ok         (slots_sel_idx_ok),
       .slots_sel_bag_ok         (slots_sel_bag_ok),
       .slots_sel_merge_ok       (slots_sel_merge_ok),
       .pack_sel_table_mask      (pack_table_mask),
+      .pack_sel_det             (pack_sel_det),
+      .pack_sel_doom            (pack_sel_doom),
+      .pack_sel_doom_seq        (pack_sel_doom_seq),
+      .mg_sp_trace_full         (mg_sp_trace_full),
       .sel_slots_reserve_valid  (sel_slots_reserve_valid),
       .sel_slots_reserve_tenant (sel_slots_reserve_tenant),
       .sel_slots_reserve_rank   (sel_slots_reserve_rank),
@@ -172,7 +183,6 @@ module cnmp_host_splitter
       .pack_slots_unreserve_mask(pack_slots_unreserve_mask),
       .slots_pack_pick_slot     (slots_pack_pick_slot),
       .slots_link_up            (slots_link_up),
-      .slots_link_live          (slots_link_live),
       .slots_pack_link_fall     (slots_pack_link_fall)
   );
 
@@ -191,6 +201,9 @@ module cnmp_host_splitter
       .pack_map_desc            (pack_map_desc),
       .pack_table_mask          (pack_table_mask),
       .pack_tenant_busy         (pack_tenant_busy),
+      .pack_sel_det             (pack_sel_det),
+      .pack_sel_doom            (pack_sel_doom),
+      .pack_sel_doom_seq        (pack_sel_doom_seq),
       .pack_slots_valid         (pack_slots_valid),
       .pack_slots_tenant        (pack_slots_tenant),
       .pack_slots_pick_mask     (pack_slots_pick_mask),
@@ -210,30 +223,31 @@ module cnmp_host_splitter
       .sp_mg_bag_end_valid      (sp_mg_bag_end_valid),
       .sp_mg_bag_end            (sp_mg_bag_end),
       .sp_mg_desc_valid         (sp_mg_desc_valid),
-      .sp_mg_desc               (sp_mg_desc)
+      .sp_mg_desc               (sp_mg_desc),
+      .mg_sp_stop_valid         (mg_sp_stop_valid),
+      .mg_sp_stop_tenant        (mg_sp_stop_tenant),
+      .mg_sp_stop_slot          (mg_sp_stop_slot),
+      .sp_mg_trace_valid        (sp_mg_trace_valid),
+      .sp_mg_trace_tenant       (sp_mg_trace_tenant),
+      .sp_mg_trace_dest         (sp_mg_trace_dest),
+      .sp_mg_trace_slot         (sp_mg_trace_slot)
   );
 
   // CHANNEL QUEUES
-  // An entry for a rank whose link went down after it was queued is dropped at the head,
-  // because the channel port has already aborted that rank's bags. The live link input
-  // takes part so that nothing is offered in the cycle the link falls.
+  // Entries for a rank whose link went down are still passed on, because the channel port
+  // discards them and reports the bags they open to the merge.
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_queue
-    logic head_valid;
-    logic head_dead;
-
     cnmp_host_sp_queue u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_push  (pack_queue_push[c]),
         .out_free (queue_pack_free[c]),
-        .out_valid(head_valid),
+        .out_valid(sp_cp_valid[c]),
         .out_entry(sp_cp_entry[c]),
-        .out_ready(cp_sp_ready[c] || head_dead)
+        .out_ready(cp_sp_ready[c])
     );
 
-    assign head_dead = !slots_link_live[c*RANKS_PER_CHANNEL+int'(sp_cp_entry[c].rank)];
-    assign sp_cp_valid[c] = head_valid && !head_dead;
-    assign queue_pop[c] = head_valid && (cp_sp_ready[c] || head_dead);
+    assign queue_pop[c] = sp_cp_valid[c] && cp_sp_ready[c];
   end
 
   // TENANT IDLE
@@ -269,12 +283,5 @@ module cnmp_host_splitter
           queued_q[t] == '0;
     end
   end
-
-  // ORDER TRACE
-  // The deterministic order trace is not built yet, so nothing is written and the full
-  // flags are not looked at.
-  assign sp_mg_trace_valid  = '0;
-  assign sp_mg_trace_tenant = '0;
-  assign sp_mg_trace_dest   = '0;
 
 endmodule

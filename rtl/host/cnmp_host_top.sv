@@ -136,6 +136,7 @@ module cnmp_host_top
   logic [AllChannels-1:0][RANKS_PER_CHANNEL-1:0] cp_regs_link_up;
   logic [NUM_TENANTS-1:0] df_regs_tenant_idle;
   logic [NUM_TENANTS-1:0] sp_regs_tenant_idle;
+  logic [NUM_TENANTS-1:0] sp_cp_tenant_done;
   logic [NUM_TENANTS-1:0] mg_regs_tenant_idle;
   logic [AllChannels-1:0][NUM_TENANTS-1:0] cp_regs_tenant_idle;
 
@@ -180,6 +181,14 @@ module cnmp_host_top
   logic [TraceLanes-1:0] sp_mg_trace_valid;
   logic [TraceLanes-1:0][TENANT_W-1:0] sp_mg_trace_tenant;
   logic [TraceLanes-1:0][DEST_W-1:0] sp_mg_trace_dest;
+  logic [TraceLanes-1:0][RSLOT_W-1:0] sp_mg_trace_slot;
+  logic mg_sp_stop_valid;
+  logic [TENANT_W-1:0] mg_sp_stop_tenant;
+  logic [MSLOT_W-1:0] mg_sp_stop_slot;
+
+  // COMPLETIONS POSTED
+  logic mg_df_cpl_valid;
+  logic [TENANT_W-1:0] mg_df_cpl_tenant;
   logic [NUM_TENANTS-1:0] mg_sp_trace_full;
 
   // CHANNEL PORTS TO MERGE
@@ -293,6 +302,8 @@ module cnmp_host_top
       .df_sp_item_valid   (df_sp_item_valid),
       .df_sp_item         (df_sp_item),
       .sp_df_item_pop     (sp_df_item_pop),
+      .mg_df_cpl_valid    (mg_df_cpl_valid),
+      .mg_df_cpl_tenant   (mg_df_cpl_tenant),
       .m_axi_arid         (m_axi_arid),
       .m_axi_araddr       (m_axi_araddr),
       .m_axi_arlen        (m_axi_arlen),
@@ -344,13 +355,22 @@ module cnmp_host_top
       .sp_mg_desc            (sp_mg_desc),
       .mg_sp_release_valid   (mg_sp_release_valid),
       .mg_sp_release_tenant  (mg_sp_release_tenant),
+      .mg_sp_stop_valid      (mg_sp_stop_valid),
+      .mg_sp_stop_tenant     (mg_sp_stop_tenant),
+      .mg_sp_stop_slot       (mg_sp_stop_slot),
+      .mg_sp_cpl_valid       (mg_df_cpl_valid),
+      .mg_sp_cpl_tenant      (mg_df_cpl_tenant),
       .sp_mg_trace_valid     (sp_mg_trace_valid),
       .sp_mg_trace_tenant    (sp_mg_trace_tenant),
       .sp_mg_trace_dest      (sp_mg_trace_dest),
+      .sp_mg_trace_slot      (sp_mg_trace_slot),
       .mg_sp_trace_full      (mg_sp_trace_full)
   );
 
   // CHANNEL PORTS
+  // Abort tenant waits until neither fetch nor splitter holds work of the tenant.
+  assign sp_cp_tenant_done = df_regs_tenant_idle & sp_regs_tenant_idle;
+
   for (genvar c = 0; c < AllChannels; c++) begin : g_chan
     if (c < NUM_CHANNELS) begin : g_port
       cnmp_host_chan_port #(
@@ -370,6 +390,7 @@ module cnmp_host_top
           .cp_regs_rreg_rdata    (cp_regs_rreg_rdata[c]),
           .cp_regs_link_up       (cp_regs_link_up[c]),
           .cp_regs_tenant_idle   (cp_regs_tenant_idle[c]),
+          .sp_cp_tenant_done     (sp_cp_tenant_done),
           .sp_cp_valid           (sp_cp_valid[c]),
           .sp_cp_entry           (sp_cp_entry[c]),
           .cp_sp_ready           (cp_sp_ready[c]),
@@ -454,10 +475,16 @@ module cnmp_host_top
       .sp_mg_desc             (sp_mg_desc),
       .mg_sp_release_valid    (mg_sp_release_valid),
       .mg_sp_release_tenant   (mg_sp_release_tenant),
+      .mg_sp_stop_valid       (mg_sp_stop_valid),
+      .mg_sp_stop_tenant      (mg_sp_stop_tenant),
+      .mg_sp_stop_slot        (mg_sp_stop_slot),
       .sp_mg_trace_valid      (sp_mg_trace_valid),
       .sp_mg_trace_tenant     (sp_mg_trace_tenant),
       .sp_mg_trace_dest       (sp_mg_trace_dest),
+      .sp_mg_trace_slot       (sp_mg_trace_slot),
       .mg_sp_trace_full       (mg_sp_trace_full),
+      .mg_df_cpl_valid        (mg_df_cpl_valid),
+      .mg_df_cpl_tenant       (mg_df_cpl_tenant),
       .cp_mg_chunk_valid      (cp_mg_chunk_valid),
       .cp_mg_chunk            (cp_mg_chunk),
       .mg_cp_chunk_ready      (mg_cp_chunk_ready),

@@ -27,6 +27,8 @@ module tb_host_desc_fetch;
   logic [NUM_TENANTS-1:0] df_sp_item_valid;
   host_item_t [NUM_TENANTS-1:0] df_sp_item;
   logic [NUM_TENANTS-1:0] sp_df_item_pop;
+  logic mg_df_cpl_valid;
+  logic [TENANT_W-1:0] mg_df_cpl_tenant;
   logic [AXI_ID_W-1:0] m_axi_arid;
   logic [AXI_ADDR_W-1:0] m_axi_araddr;
   logic [7:0] m_axi_arlen;
@@ -55,6 +57,8 @@ module tb_host_desc_fetch;
       .df_sp_item_valid   (df_sp_item_valid),
       .df_sp_item         (df_sp_item),
       .sp_df_item_pop     (sp_df_item_pop),
+      .mg_df_cpl_valid    (mg_df_cpl_valid),
+      .mg_df_cpl_tenant   (mg_df_cpl_tenant),
       .m_axi_arid         (m_axi_arid),
       .m_axi_araddr       (m_axi_araddr),
       .m_axi_arlen        (m_axi_arlen),
@@ -163,10 +167,28 @@ module tb_host_desc_fetch;
     cst[t] = (cbag[t] == expq[t][0].d.bags) ? W_END : W_BAG;
   endfunction
 
+  // COMPLETION MODEL
+  // The merge posts a descriptor's completion some time after its last item, in order per
+  // tenant. A tenant may have at most two descriptors announced and not yet completed.
+  typedef struct {
+    longint unsigned due;
+    int unsigned tenant;
+  } cpl_due_t;
+
+  cpl_due_t cpl_q[$];
+  int unsigned cpl_delay_max = 40;
+  int unsigned live_descs[NUM_TENANTS];
+
   function automatic void finish_desc(int unsigned t);
+    longint unsigned due;
     void'(expq[t].pop_front());
     cst[t] = W_DESC;
     descs_done++;
+    due = cycle + longint'($urandom_range(cpl_delay_max));
+    for (int i = 0; i < cpl_q.size(); i++) begin
+      if (cpl_q[i].tenant == t && cpl_q[i].due > due) due = cpl_q[i].due;
+    end
+    cpl_q.push_back('{due: due, tenant: t});
   endfunction
 
   // ITEM CHECK
@@ -211,6 +233,10 @@ module tb_host_desc_fetch;
           fail($sformatf("tenant %0d expected ITEM_DESC, got kind %0d", t, it.kind));
           return;
         end
+        if (live_descs[t] >= 2) begin
+          fail($sformatf("tenant %0d announces a third descriptor before a completion", t));
+        end
+        live_descs[t]++;
         if (info.desc_index != e.desc_index) begin
           fail($sformatf("tenant %0d desc_index %0d, expected %0d", t, info.desc_index, e.desc_index
                ));
@@ -384,8 +410,20 @@ module tb_host_desc_fetch;
   // SPLITTER MODEL
   always @(negedge clk) begin
     sp_df_item_pop = '0;
+    mg_df_cpl_valid = 1'b0;
+    mg_df_cpl_tenant = '0;
     if (rst_n) begin
       int unsigned choices[$];
+      for (int i = 0; i < cpl_q.size(); i++) begin
+        if (cpl_q[i].due <= cycle) begin
+          mg_df_cpl_valid = 1'b1;
+          mg_df_cpl_tenant = TENANT_W'(cpl_q[i].tenant);
+          if (live_descs[cpl_q[i].tenant] == 0) fail("completion with no descriptor live");
+          else live_descs[cpl_q[i].tenant]--;
+          cpl_q.delete(i);
+          break;
+        end
+      end
       choices.delete();
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (df_sp_item_valid[t]) choices.push_back(t);
@@ -602,10 +640,12 @@ module tb_host_desc_fetch;
       torn[t] = 1'b0;
       refused_seen[t] = 0;
       axi_end_seen[t] = 0;
+      live_descs[t] = 0;
       err_desc_logged[t] = 0;
       err_axi_logged[t] = 0;
     end
     regs_df_sq_tail <= '0;
+    cpl_q.delete();
     @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);

@@ -48,7 +48,13 @@ module tb_host_splitter;
   logic [TraceLanes-1:0] sp_mg_trace_valid;
   logic [TraceLanes-1:0][TENANT_W-1:0] sp_mg_trace_tenant;
   logic [TraceLanes-1:0][DEST_W-1:0] sp_mg_trace_dest;
+  logic [TraceLanes-1:0][RSLOT_W-1:0] sp_mg_trace_slot;
   logic [NUM_TENANTS-1:0] mg_sp_trace_full;
+  logic mg_sp_stop_valid;
+  logic [TENANT_W-1:0] mg_sp_stop_tenant;
+  logic [MSLOT_W-1:0] mg_sp_stop_slot;
+  logic mg_sp_cpl_valid;
+  logic [TENANT_W-1:0] mg_sp_cpl_tenant;
 
   cnmp_host_splitter u_dut (
       .clk                   (clk),
@@ -85,9 +91,15 @@ module tb_host_splitter;
       .sp_mg_desc            (sp_mg_desc),
       .mg_sp_release_valid   (mg_sp_release_valid),
       .mg_sp_release_tenant  (mg_sp_release_tenant),
+      .mg_sp_stop_valid      (mg_sp_stop_valid),
+      .mg_sp_stop_tenant     (mg_sp_stop_tenant),
+      .mg_sp_stop_slot       (mg_sp_stop_slot),
+      .mg_sp_cpl_valid       (mg_sp_cpl_valid),
+      .mg_sp_cpl_tenant      (mg_sp_cpl_tenant),
       .sp_mg_trace_valid     (sp_mg_trace_valid),
       .sp_mg_trace_tenant    (sp_mg_trace_tenant),
       .sp_mg_trace_dest      (sp_mg_trace_dest),
+      .sp_mg_trace_slot      (sp_mg_trace_slot),
       .mg_sp_trace_full      (mg_sp_trace_full)
   );
 
@@ -208,6 +220,7 @@ module tb_host_splitter;
     cause_e exp_cause;
     bit exp_empty;
     bit teardown_any;  // may end aborted by teardown or complete
+    bit stop_any;  // stopped by the merge, may end aborted or complete
     bit link_any;  // may end aborted by a link loss or complete
     bit bounded;  // stops at an invalid pattern entry
     int bounds_at;  // position of the first invalid index
@@ -247,6 +260,32 @@ module tb_host_splitter;
   int unsigned exp_weight[int][$];
   int got_rows[int];
   longint idx_total;
+
+  // ORDER TRACE MODEL
+  // Trace entries must follow each deterministic bag's indices in order and name the rank slot
+  // of the bag at the destination. The merge side consumes them at a programmed pace.
+  bit det_next;  // descriptors added next are deterministic
+  int exp_trace[int][$];  // destinations in index order, per bag
+  int trace_slot[int];  // rank slot named by the trace, key bag * 32 + destination
+  int trace_occ[NUM_TENANTS];
+  int trace_max;
+  int trace_pct;  // chance per cycle that the merge takes one entry of a tenant
+  longint trace_hold_until;
+  int stops_sent;
+  longint stop_at[$];  // cycles at which the merge stops an open deterministic bag
+
+  // COMPLETION MODEL
+  // A descriptor's completion posts once every bag started for it has been released.
+  typedef struct {
+    longint due;
+    int bags;  // bags released of the tenant when it may post
+  } cpl_wait_t;
+
+  cpl_wait_t cpl_wait[NUM_TENANTS][$];
+  int cpl_cum[NUM_TENANTS];
+  int released_bags[NUM_TENANTS];
+  int live_descs[NUM_TENANTS];
+  int dead_entries;
 
   function automatic int key(int b, int d);
     return b * 32 + d;
@@ -289,7 +328,7 @@ module tb_host_splitter;
     info.tag = 16'(dr.tag);
     info.dim = DIM_W'(dim);
     info.table_id = TABLE_W'(table_id);
-    info.det = 1'b0;
+    info.det = det_next;
     info.fmt = FMT_BF16;
     info.op = op;
     it = '0;
@@ -310,7 +349,7 @@ module tb_host_splitter;
           tenant: t,
           table_id: table_id,
           op: op,
-          det: 1'b0,
+          det: det_next,
           dim: dim,
           out_ptr: out_ptr,
           number: b,
@@ -321,6 +360,7 @@ module tb_host_splitter;
           exp_cause: CAUSE_NONE,
           exp_empty: len == 0,
           teardown_any: 1'b0,
+          stop_any: 1'b0,
           link_any: 1'b0,
           bounded: 1'b0,
           bounds_at: 0,
@@ -397,6 +437,7 @@ module tb_host_splitter;
           it.weight[l] = $urandom;
           if (!bg.bounded) begin
             if (map_index(table_id, index, d, row)) begin
+              if (det_next) exp_trace[bid].push_back(d);
               exp_row[key(bid, d)].push_back(row);
               exp_weight[key(bid, d)].push_back(it.weight[l]);
               bg.exp_sources[d] = 1'b1;
@@ -485,6 +526,10 @@ module tb_host_splitter;
         end else begin
           if (first_pop_cycle < 0) first_pop_cycle = cycle;
           last_pop_cycle = cycle;
+          if (items[t][0].kind == ITEM_DESC) begin
+            live_descs[t]++;
+            if (live_descs[t] > 2) fail($sformatf("tenant %0d has a third descriptor in progress", t));
+          end
           void'(items[t].pop_front());
           if ($urandom_range(99, 0) < gap_pct) head_gap[t] = $urandom_range(12, 1);
         end
@@ -548,8 +593,9 @@ module tb_host_splitter;
   task automatic finish_bag_at(int b, int d, bit abort_bag);
     if (bag[b].finished[d]) fail($sformatf("bag %0d ended twice at destination %0d", b, d));
     bag[b].finished[d] = 1'b1;
-    if (abort_bag ? !(bag[b].exp_abort || bag[b].teardown_any || bag[b].link_any) :
-        (bag[b].exp_abort && !bag[b].teardown_any && !bag[b].link_any)) begin
+    if (abort_bag ? !(bag[b].exp_abort || bag[b].teardown_any || bag[b].link_any ||
+                      bag[b].stop_any) :
+        (bag[b].exp_abort && !bag[b].teardown_any && !bag[b].link_any && !bag[b].stop_any)) begin
       fail($sformatf("bag %0d at destination %0d ends with abort_bag %0d", b, d, abort_bag));
     end
     if (!abort_bag && got_rows[key(b, d)] != exp_row[key(b, d)].size()) begin
@@ -576,7 +622,11 @@ module tb_host_splitter;
     int cap;
     d = 2 * c + int'(e.rank);
     t = int'(e.tenant);
-    if (!link_up[d]) fail($sformatf("entry for destination %0d before its link is up", d));
+    // The channel port discards entries for a rank whose link is down.
+    if (!link_up[d]) begin
+      dead_entries++;
+      return;
+    end
     b = bag_of_slot(int'(e.merge_slot), int'(e.gen));
     if (b == NoBag) begin
       fail($sformatf(
@@ -788,6 +838,50 @@ module tb_host_splitter;
   int merge_held[NUM_TENANTS];
 
   task automatic drive_mg();
+    mg_sp_cpl_valid = 1'b0;
+    mg_sp_cpl_tenant = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (cpl_wait[t].size() > 0 && cpl_wait[t][0].due <= cycle &&
+          released_bags[t] >= cpl_wait[t][0].bags) begin
+        void'(cpl_wait[t].pop_front());
+        mg_sp_cpl_valid = 1'b1;
+        mg_sp_cpl_tenant = TENANT_W'(t);
+        live_descs[t]--;
+        break;
+      end
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (cycle >= trace_hold_until && trace_occ[t] > 0 && $urandom_range(99, 0) < trace_pct) begin
+        trace_occ[t]--;
+      end
+      mg_sp_trace_full[t] = trace_occ[t] >= 1024 - 64;
+    end
+    mg_sp_stop_valid = 1'b0;
+    if (stop_at.size() > 0 && stop_at[0] <= cycle) begin
+      int pick;
+      void'(stop_at.pop_front());
+      pick = NoBag;
+      for (int b = 0; b < bag.size() && pick == NoBag; b++) begin
+        if (bag[b].det && bag[b].started && !bag[b].ended && bag[b].touched != '0) pick = b;
+      end
+      if (pick != NoBag) begin
+        bag[pick].stop_any = 1'b1;
+        mg_sp_stop_valid = 1'b1;
+        mg_sp_stop_tenant = TENANT_W'(bag[pick].tenant);
+        mg_sp_stop_slot = MSLOT_W'(bag[pick].merge_slot);
+        stops_sent++;
+      end else begin
+        // A stop for a slot that holds no open bag of the tenant changes nothing.
+        for (int b = 0; b < bag.size() && pick == NoBag; b++) begin
+          if (bag[b].released) pick = b;
+        end
+        if (pick != NoBag) begin
+          mg_sp_stop_valid = 1'b1;
+          mg_sp_stop_tenant = TENANT_W'(bag[pick].tenant);
+          mg_sp_stop_slot = MSLOT_W'(bag[pick].merge_slot);
+        end
+      end
+    end
     mg_sp_slot_valid = offer_valid;
     mg_sp_slot = MSLOT_W'(offer_slot);
     mg_sp_gen = GEN_W'(mslot_gen[offer_slot]);
@@ -799,6 +893,7 @@ module tb_host_splitter;
       if (release_q[i].due <= cycle && (bag[b].finished & bag[b].end_sources) == bag[b].end_sources) begin
         release_q.delete(i);
         bag[b].released = 1'b1;
+        released_bags[bag[b].tenant]++;
         mg_sp_release_valid = 1'b1;
         mg_sp_release_tenant = TENANT_W'(bag[b].tenant);
         mslot_gen[bag[b].merge_slot] = (mslot_gen[bag[b].merge_slot] + 1) % (1 << GEN_W);
@@ -806,6 +901,38 @@ module tb_host_splitter;
         merge_held[bag[b].tenant]--;
         break;
       end
+    end
+  endtask
+
+  task automatic sample_trace();
+    for (int l = 0; l < TraceLanes; l++) begin
+      int t;
+      int b;
+      int d;
+      if (!sp_mg_trace_valid[l]) continue;
+      t = int'(sp_mg_trace_tenant[l]);
+      d = int'(sp_mg_trace_dest[l]);
+      if (l > 0 && !sp_mg_trace_valid[l-1]) fail("order trace lanes not packed");
+      b = NoBag;
+      for (int i = bag.size() - 1; i >= 0 && b == NoBag; i--) begin
+        if (bag[i].tenant == t && bag[i].started && !bag[i].ended) b = i;
+      end
+      if (b == NoBag || !bag[b].det) begin
+        fail($sformatf("order trace entry of tenant %0d outside a deterministic bag", t));
+        continue;
+      end
+      trace_occ[t]++;
+      if (trace_occ[t] > trace_max) trace_max = trace_occ[t];
+      if (trace_occ[t] > 1024) fail($sformatf("tenant %0d order trace overrun", t));
+      if (exp_trace[b].size() == 0) begin
+        fail($sformatf("bag %0d extra order trace entry", b));
+      end else if (exp_trace[b].pop_front() != d) begin
+        fail($sformatf("bag %0d order trace names destination %0d out of order", b, d));
+      end
+      if (trace_slot.exists(key(b, d)) && trace_slot[key(b, d)] != int'(sp_mg_trace_slot[l])) begin
+        fail($sformatf("bag %0d order trace changes rank slot at %0d", b, d));
+      end
+      trace_slot[key(b, d)] = int'(sp_mg_trace_slot[l]);
     end
   endtask
 
@@ -869,6 +996,11 @@ module tb_host_splitter;
           bag[b].exp_cause = CAUSE_TEARDOWN;
           bag[b].exp_empty = 1'b0;
         end
+        if (bag[b].stop_any && sp_mg_bag_end.abort_bag && !bag[b].exp_abort) begin
+          bag[b].exp_abort = 1'b1;
+          bag[b].exp_cause = CAUSE_ABORT;
+          bag[b].exp_empty = 1'b0;
+        end
         if (bag[b].link_any && sp_mg_bag_end.abort_bag && !bag[b].exp_abort) begin
           bag[b].exp_abort = 1'b1;
           bag[b].exp_cause = CAUSE_LINK;
@@ -891,6 +1023,9 @@ module tb_host_splitter;
     if (sp_mg_desc_valid) begin
       int t;
       t = int'(sp_mg_desc.tenant);
+      cpl_cum[t] += int'(sp_mg_desc.bags);
+      cpl_wait[t].push_back('{due: cycle + longint'($urandom_range(release_delay_max, 1)),
+                              bags: cpl_cum[t]});
       if (tenant_descs[t].size() == 0) begin
         fail($sformatf("descriptor record of tenant %0d with none expected", t));
       end else begin
@@ -946,6 +1081,11 @@ module tb_host_splitter;
       teardown_drop[t] = 1'b0;
       hold_until[t] = 0;
       merge_held[t] = 0;
+      trace_occ[t] = 0;
+      cpl_wait[t].delete();
+      cpl_cum[t] = 0;
+      released_bags[t] = 0;
+      live_descs[t] = 0;
       for (int d = 0; d < NUM_DEST; d++) begin
         credits[t][d] = 0;
         slots_held[t][d] = 0;
@@ -968,6 +1108,15 @@ module tb_host_splitter;
     offer_valid = 1'b0;
     offer_slot  = 0;
     release_q.delete();
+    exp_trace.delete();
+    trace_slot.delete();
+    trace_max = 0;
+    trace_pct = 100;
+    trace_hold_until = 0;
+    stops_sent = 0;
+    stop_at.delete();
+    dead_entries = 0;
+    det_next = 1'b0;
     packets_sent = 0;
     close_markers = 0;
     end_markers = 0;
@@ -999,6 +1148,11 @@ module tb_host_splitter;
     mg_sp_release_valid = 1'b0;
     mg_sp_release_tenant = '0;
     mg_sp_trace_full = '0;
+    mg_sp_stop_valid = 1'b0;
+    mg_sp_stop_tenant = '0;
+    mg_sp_stop_slot = '0;
+    mg_sp_cpl_valid = 1'b0;
+    mg_sp_cpl_tenant = '0;
   endtask
 
   task automatic do_reset();
@@ -1024,7 +1178,7 @@ module tb_host_splitter;
       drive_cp();
       drive_mg();
       #1;
-      if (sp_mg_trace_valid != '0) fail("order trace written");
+      sample_trace();
       sample_df();
       sample_cp();
       sample_mg();
@@ -1075,6 +1229,16 @@ module tb_host_splitter;
              b,
              bag[b].touched & ~bag[b].finished
              ));
+      end
+      if (bag[b].det && !bag[b].exp_abort && exp_trace[b].size() != 0) begin
+        fail($sformatf("bag %0d is missing %0d order trace entries", b, exp_trace[b].size()));
+      end
+      for (int d = 0; d < NUM_DEST; d++) begin
+        if (bag[b].det && bag[b].touched[d] && trace_slot.exists(key(b, d)) &&
+            trace_slot[key(b, d)] != int'(bag[b].rank_slot[d])) begin
+          fail($sformatf("bag %0d order trace names rank slot %0d at %0d, packets use %0d", b,
+                         trace_slot[key(b, d)], d, bag[b].rank_slot[d]));
+        end
       end
       if (!bag[b].exp_abort && bag[b].touched != bag[b].exp_sources) begin
         fail($sformatf("bag %0d touched %h, expected %h", b, bag[b].touched, bag[b].exp_sources));
@@ -1195,10 +1359,44 @@ module tb_host_splitter;
     link_delay_max = 2;
     full_items = 1'b1;
     for (int i = 0; i < 2; i++) add_desc(6, 4, (i == 0) ? OP_SUM : OP_WSUM, 12, 512, 0, 0);
+    rate_tenant = 6;
+    rate_on = 1'b1;
     run_until_done(MaxCycles);
+    rate_on = 1'b0;
     rate = real'(idx_total) / real'(last_pop_cycle - first_pop_cycle + 1);
     $display("index rate %0.2f per cycle over %0d indices", rate, idx_total);
+    foreach (lost_cycles[c]) $display("  %0d cycles without a pop: %s", lost_cycles[c], c);
     if (rate < 3.0) fail("index rate below 3.0 per cycle");
+  endtask
+
+  // Deterministic bags write the order trace. The merge takes nothing at first, so a long bag
+  // stalls on a full trace, and later it stops some open bags, which must end aborted.
+  task automatic run_det();
+    int stopped;
+    config_tenant(5, 1, 6, 3, 6);
+    config_tenant(9, 2, 4, 2, 4);
+    trace_pct = 40;
+    trace_hold_until = 2500;
+    stop_at = '{3000, 3400, 3900, 4500, 5200};
+    det_next = 1'b1;
+    add_desc(5, 0, OP_SUM, 3, 1500, 0, 0);
+    add_desc(5, 4, OP_WSUM, 8, 60, 20, 0);
+    add_desc(5, 2, OP_SUM, 6, 40, 10, 1);
+    det_next = 1'b0;
+    add_desc(9, 0, OP_SUM, 6, 60, 0, 0);
+    det_next = 1'b1;
+    add_desc(9, 4, OP_MEAN, 6, 200, 10, 0);
+    add_desc(9, 0, OP_WSUM, 6, 200, 0, 3);
+    det_next = 1'b0;
+    run_until_done(MaxCycles);
+    stopped = 0;
+    for (int b = 0; b < bag.size(); b++) begin
+      if (bag[b].stop_any && bag[b].end_abort && bag[b].end_cause == CAUSE_ABORT) stopped++;
+    end
+    $display("order trace held %0d entries at most, %0d stops sent, %0d bags ended by a stop",
+             trace_max, stops_sent, stopped);
+    if (trace_max < 1024 - 64 - 8) fail("the order trace never filled");
+    if (stops_sent == 0 || stopped == 0) fail("no bag was ended by a stop");
   endtask
 
   // Teardown of a tenant in the middle of a bag, with fetch stopping for it.
@@ -1217,14 +1415,15 @@ module tb_host_splitter;
     if (!sp_regs_tenant_idle[12]) fail("torn-down tenant not idle");
   endtask
 
-  // Two ranks lose their link under traffic, one for long and one briefly.
+  // Ranks lose their link under traffic, some for long and some briefly. Descriptors wait for
+  // their completions, so there are drops at several points of the run.
   task automatic run_link();
     int link_aborts;
     config_tenant(2, 2, 4, 2, 4);
     config_tenant(10, 1, 4, 2, 4);
-    drop_at   = '{700, 1500};
-    drop_dest = '{9, 16};
-    drop_len  = '{400, 40};
+    drop_at   = '{700, 1500, 2100, 2700};
+    drop_dest = '{9, 16, 4, 21};
+    drop_len  = '{400, 40, 300, 40};
     for (int i = 0; i < 4; i++) begin
       add_desc(2, 0, OP_SUM, 8, 60, 0, 0);
       add_desc(10, 4, OP_WSUM, 8, 60, 0, 0);
@@ -1255,6 +1454,33 @@ module tb_host_splitter;
     if (end_markers == 0) fail("no end-only packet after the teardown");
   endtask
 
+
+  // RATE ACCOUNTING
+  // Each cycle in which the rate tenant has items left and pops none is counted by its cause.
+  bit rate_on;
+  int rate_tenant;
+  int lost_cycles[string];
+
+  always @(posedge clk) begin
+    if (rate_on && rst_n && first_pop_cycle >= 0 && items[rate_tenant].size() > 0 &&
+        !sp_df_item_pop[rate_tenant]) begin
+      string cause;
+      if (!df_sp_item_valid[rate_tenant]) cause = "no item from fetch";
+      else if (!u_dut.pipe_advance && u_dut.u_pack.end_phase) cause = "bag end";
+      else if (!u_dut.pipe_advance && !(&u_dut.u_pack.row_room)) cause = "channel queue full";
+      else if (!u_dut.pipe_advance) cause = "commit held";
+      else if (df_sp_item[rate_tenant].kind == ITEM_DESC) cause = "descriptor";
+      else if (df_sp_item[rate_tenant].kind == ITEM_BAG && !u_dut.slots_sel_bag_ok[rate_tenant])
+        cause = "rank slots";
+      else if (df_sp_item[rate_tenant].kind == ITEM_BAG && !u_dut.slots_sel_merge_ok[rate_tenant])
+        cause = "merge quota";
+      else if (df_sp_item[rate_tenant].kind == ITEM_IDX) cause = "credits";
+      else cause = "other";
+      if (lost_cycles.exists(cause)) lost_cycles[cause]++;
+      else lost_cycles[cause] = 1;
+    end
+  end
+
   initial begin
     model_on = 1'b0;
     errors = 0;
@@ -1270,6 +1496,7 @@ module tb_host_splitter;
       "errors": run_errors();
       "stall": run_stall();
       "rate": run_rate();
+      "det": run_det();
       "teardown": run_teardown();
       "link": run_link();
       "credit": run_credit();

@@ -5,7 +5,7 @@ HOST_SPLIT_RTL := rtl/host/cnmp_host_sp_pkg.sv rtl/host/cnmp_host_sp_queue.sv \
 	rtl/host/cnmp_host_sp_pack.sv rtl/host/cnmp_host_splitter.sv
 HOST_SPLIT_CHK := $(filter rtl/common/%,$(CHK_SRCS)) rtl/host/chk/cnmp_host_splitter_chk.sv \
 	rtl/host/chk/cnmp_host_sp_bind.sv
-HOST_SPLIT_SCENARIOS := basic random errors stall rate teardown link credit reset
+HOST_SPLIT_SCENARIOS := basic random errors stall rate teardown link credit reset det
 host_split_run = $(foreach s,$(2),$(HOST_SPLIT_BIN) +scenario=$(1) +verilator+seed+$(s) \
 	+verilator+rand+reset+2 &&) true
 

@@ -31,6 +31,7 @@ module cnmp_host_merge_chk
     input logic       [ MSLOT_W-1:0] wr_slots_free_slot,
     input logic                      ab_slots_free_valid,
     input logic       [ MSLOT_W-1:0] ab_slots_free_slot,
+    input logic       [MERGE_SLOTS-1:0] det_hold_q,
 
     // CHUNKS AND LANES
     input logic        [NUM_CHANNELS-1:0]                 cp_mg_chunk_valid,
@@ -119,6 +120,11 @@ module cnmp_host_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (wr_slots_free_valid |-> owned_q[wr_slots_free_slot]) and
       (ab_slots_free_valid |-> owned_q[ab_slots_free_slot]));
+
+  a_det_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_slots_free_valid |-> !det_hold_q[wr_slots_free_slot]) and
+      (ab_slots_free_valid |-> !det_hold_q[ab_slots_free_slot]));
 
   a_one_free :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,7 +17,6 @@ bind cnmp_host_splitter cnmp_host_splitter_chk u_splitter_chk (
     .pack_slots_unreserve_mask(pack_slots_unreserve_mask),
     .pick_any                 (u_slots.pick_any),
     .link_q                   (u_slots.link_q),
-    .link_live                (slots_link_live),
     .pool_q                   (u_slots.pool_q),
     .free_count_q             (u_slots.free_count_q),
     .res_count_q              (u_slots.res_count_q),
@@ -34,5 +33,7 @@ bind cnmp_host_splitter cnmp_host_splitter_chk u_splitter_chk (
     .sp_mg_bag_start          (sp_mg_bag_start),
     .sp_mg_bag_end_valid      (sp_mg_bag_end_valid),
     .sp_mg_bag_end            (sp_mg_bag_end),
-    .sp_regs_tenant_idle      (sp_regs_tenant_idle)
+    .sp_regs_tenant_idle      (sp_regs_tenant_idle),
+    .desc_live_q              (u_sel.desc_live_q),
+    .sp_mg_trace_valid        (sp_mg_trace_valid)
 );

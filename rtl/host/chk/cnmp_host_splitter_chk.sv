@@ -31,7 +31,6 @@ module cnmp_host_splitter_chk
     input logic [NUM_DEST-1:0] pack_slots_unreserve_mask,
     input logic [NUM_DEST-1:0] pick_any,
     input logic [NUM_DEST-1:0] link_q,
-    input logic [NUM_DEST-1:0] link_live,
     input logic [NUM_DEST-1:0][RANK_SLOTS-1:0] pool_q,
     input logic [NUM_DEST-1:0][SP_SLOT_CNT_W-1:0] free_count_q,
     input logic [NUM_DEST-1:0][SP_SLOT_CNT_W-1:0] res_count_q,
@@ -53,7 +52,11 @@ module cnmp_host_splitter_chk
     input logic                         sp_mg_bag_end_valid,
     input bag_end_t                     sp_mg_bag_end,
     // verilator lint_on UNUSEDSIGNAL
-    input logic       [NUM_TENANTS-1:0] sp_regs_tenant_idle
+    input logic       [NUM_TENANTS-1:0] sp_regs_tenant_idle,
+
+    // DESCRIPTORS AND ORDER TRACE
+    input logic [NUM_TENANTS-1:0][1:0] desc_live_q,
+    input logic [SP_LANES-1:0] sp_mg_trace_valid
 );
 
   sp_push_t [NUM_CHANNELS-1:0][SP_LANES-1:0] push;
@@ -149,14 +152,7 @@ module cnmp_host_splitter_chk
 
     a_entry_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sp_cp_valid[c] && !cp_sp_ready[c] |=>
-        (sp_cp_valid[c] && $stable(
-        sp_cp_entry[c]
-    )) || !link_live[c*RANKS_PER_CHANNEL+int'(sp_cp_entry[c].rank)]);
-
-    a_sent_link_up :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sp_cp_valid[c] |-> link_q[c*RANKS_PER_CHANNEL+int'(sp_cp_entry[c].rank)]);
+        sp_cp_valid[c] && !cp_sp_ready[c] |=> sp_cp_valid[c] && $stable(sp_cp_entry[c]));
 
     for (genvar l = 0; l < SP_LANES; l++) begin : g_lane
       a_offset_packed :
@@ -249,7 +245,16 @@ module cnmp_host_splitter_chk
       sp_mg_bag_end_valid && !sp_mg_bag_end.empty && !sp_mg_bag_end.abort_bag |->
       sp_mg_bag_end.sources != '0);
 
+  for (genvar l = 1; l < SP_LANES; l++) begin : g_trace_lane
+    a_trace_packed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sp_mg_trace_valid[l] |-> sp_mg_trace_valid[l-1]);
+  end
+
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_merge_tenant
+    a_two_descriptors :
+    assert property (@(posedge clk) disable iff (!rst_n) desc_live_q[t] <= 2'd2);
+
     a_merge_quota :
     assert property (@(posedge clk) disable iff (!rst_n)
         merge_used_q[t] <= regs_tenant_cfg[t].merge_quota);
