@@ -49,6 +49,8 @@ module cnmp_tb_ctl_model
   int unsigned win_closed_max = 200;
   int unsigned win_timer;
   bit win_close_request;  // close at the next edge, set by a test or a monitor
+  bit handover_enable;  // the controller uses the DRAM itself between windows
+  bit win_hold;  // no grant while set; set at each release under handover_enable
   int unsigned windows_opened;
   int unsigned windows_closed;
 
@@ -164,6 +166,7 @@ module cnmp_tb_ctl_model
       win_drop_request = 0;
       win_open_request = 0;
       win_close_request = 0;
+      win_hold = 0;
       ctl_rank_win_grant <= 1'b0;
       ctl_rank_win_close <= 1'b0;
       win_mode = WIN_MANUAL;
@@ -185,13 +188,14 @@ module cnmp_tb_ctl_model
         ctl_rank_win_grant <= 1'b0;
         ctl_rank_win_close <= 1'b0;
         windows_closed++;
+        win_hold = handover_enable;
         win_timer = $urandom_range(win_closed_min, win_closed_max);
         win_state = WIN_CLOSED;
       end
       default: begin
         win_close_request = 0;
         if (win_timer != 0) win_timer--;
-        if (win_open_request || (win_state == WIN_CLOSED && win_mode == WIN_RANDOM && win_timer == 0)) begin
+        if (!win_hold && (win_open_request || (win_state == WIN_CLOSED && win_mode == WIN_RANDOM && win_timer == 0))) begin
           win_open_request = 0;
           ctl_rank_win_grant <= 1'b1;
           ctl_rank_win_close <= 1'b0;

@@ -161,6 +161,27 @@ module cnmp_tb_dram_model
     prea_in_window = 1;
   endfunction
 
+  // A command of the host controller while the rank holds no window, called at the falling edge
+  // after the rising edge it belongs to. Controller reads are not modelled, because their data
+  // would reach the rank.
+  function automatic void controller_command(dram_cmd_t cmd);
+    int unsigned b = 32'({cmd.bg, cmd.bank});
+    if (ctl_rank_win_grant || !rank_ctl_win_released)
+      device_error($sformatf("controller %s while the rank holds a window", cmd.op.name()));
+    case (cmd.op)
+      DRAM_ACT: do_act(b, 32'(cmd.bg), cmd.row);
+      DRAM_PRE: do_pre(b);
+      DRAM_PREA: begin
+        for (int k = 0; k < BANKS; k++) begin
+          if (bank_open[k]) check_gap("tRAS", last_act[k], timing.t_ras, $sformatf("bank %0d at PREA", k));
+          bank_open[k] = 0;
+          last_pre[k] = now;
+        end
+      end
+      default: device_error($sformatf("controller command op %0d", cmd.op));
+    endcase
+  endfunction
+
   always @(posedge clk) begin
     int unsigned b;
     int unsigned group;

@@ -137,6 +137,72 @@ module cnmp_tb_rank;
       mid_row_closes++;
     end
 
+  // CONTROLLER COMMANDS BETWEEN WINDOWS
+  // After each release the controller opens a few rows of its own on both subchannels and closes
+  // them again. It grants the next window only once its own tRP, tRC, tRRD and tFAW have run out,
+  // so the device models check both owners' commands together.
+  int unsigned handovers;
+
+  task automatic controller_handover();
+    while (!ended) begin
+      dram_timing_t timing = model.timing;
+      longint ready = 0;
+      int unsigned spacing = timing.t_rrd_l > (timing.t_faw + 3) / 4 ? timing.t_rrd_l : (timing.t_faw + 3) / 4;
+      int unsigned acts = $urandom_range(1, 6);
+      int unsigned banks[NUM_SUBCH][$];
+      longint act_edges[$];
+      dram_cmd_t cmd;
+      @(negedge clk);
+      if (!u_ctl.win_hold) continue;
+
+      // Activates from the release edge on
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int b = 0; b < BANKS_PER_SUBCH; b++) banks[s].push_back(b);
+        banks[s].shuffle();
+      end
+      for (int k = 0; k < acts; k++) begin
+        if (k != 0) repeat (spacing) @(negedge clk);
+        act_edges.push_back(g_dram[0].u_dram.now);
+        for (int s = 0; s < NUM_SUBCH; s++) begin
+          cmd = '0;
+          cmd.op = DRAM_ACT;
+          {cmd.bg, cmd.bank} = (BG_W + BANK_W)'(banks[s][k]);
+          cmd.row = DRAM_ROW_W'($urandom);
+          if (s == 0) g_dram[0].u_dram.controller_command(cmd);
+          else g_dram[1].u_dram.controller_command(cmd);
+        end
+      end
+
+      // Precharge after tRAS, by PREA or bank by bank
+      repeat (timing.t_ras + $urandom_range(0, 20)) @(negedge clk);
+      if ($urandom_range(0, 1) == 0) begin
+        cmd = '0;
+        cmd.op = DRAM_PREA;
+        g_dram[0].u_dram.controller_command(cmd);
+        g_dram[1].u_dram.controller_command(cmd);
+      end else
+        for (int k = 0; k < acts; k++) begin
+          if (k != 0) @(negedge clk);
+          for (int s = 0; s < NUM_SUBCH; s++) begin
+            cmd = '0;
+            cmd.op = DRAM_PRE;
+            {cmd.bg, cmd.bank} = (BG_W + BANK_W)'(banks[s][k]);
+            if (s == 0) g_dram[0].u_dram.controller_command(cmd);
+            else g_dram[1].u_dram.controller_command(cmd);
+          end
+        end
+
+      // Grant once an ACT at the first granted edge meets every rule
+      ready = g_dram[0].u_dram.now + timing.t_rp;
+      if (act_edges[$] + timing.t_rc > ready) ready = act_edges[$] + timing.t_rc;
+      if (act_edges.size() >= 4 && act_edges[act_edges.size()-4] + timing.t_faw > ready)
+        ready = act_edges[act_edges.size()-4] + timing.t_faw;
+      while (g_dram[0].u_dram.now + 1 < ready && !ended) @(negedge clk);
+      handovers++;
+      u_ctl.win_hold = 0;
+    end
+  endtask
+
   // END OF TEST
   function automatic void end_test();
     if (ended) return;
@@ -337,6 +403,7 @@ module cnmp_tb_rank;
     if (!$value$plusargs("test=%s", wanted) || wanted != name) return 0;
     test_name = name;
     verbose = $test$plusargs("verbose");
+    data_latency = READ_LATENCY;
     det_rows_only = $test$plusargs("det_rows_only");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));

@@ -38,6 +38,9 @@ module cnmp_tb_rank_monitor
   longint last_command_edge;
   int unsigned close_latency[$];
   int unsigned banks_open_at_release[$];
+  longint prea_edge[NUM_SUBCH];
+  bit prea_seen[NUM_SUBCH];
+  int unsigned prea_to_release[$];  // from the later PREA, 0 when a subchannel had none
 
   // MID-ROW CLOSE TRIGGER
   longint last_rd_cycle[NUM_SUBCH];
@@ -113,7 +116,13 @@ module cnmp_tb_rank_monitor
             bank_open[s][bank] = 1;
           end
           DRAM_PRE: bank_open[s][bank] = 0;
-          DRAM_PREA: foreach (bank_open[s][b]) bank_open[s][b] = 0;
+          DRAM_PREA: begin
+            foreach (bank_open[s][b]) bank_open[s][b] = 0;
+            if (close_pending) begin
+              prea_edge[s] = cycle;
+              prea_seen[s] = 1;
+            end
+          end
           DRAM_RD: begin
             int unsigned addr, table_id, tenant, burst;
             logic [LROW_W-1:0] row;
@@ -150,11 +159,15 @@ module cnmp_tb_rank_monitor
         close_pending = 1;
         close_edge = cycle;
         last_command_edge = cycle;
+        foreach (prea_seen[s]) prea_seen[s] = 0;
       end
       if (close_pending && rank_ctl_win_released && !released_q) begin
+        longint later_prea;
+        later_prea = prea_edge[0] > prea_edge[1] ? prea_edge[0] : prea_edge[1];
         close_pending = 0;
         close_latency.push_back(32'(last_command_edge - close_edge));
         banks_open_at_release.push_back(total_open_banks());
+        prea_to_release.push_back(prea_seen[0] && prea_seen[1] ? 32'(cycle - later_prea) : 0);
       end
     end
     if (ctl_rank_win_grant && !grant_q) grants++;

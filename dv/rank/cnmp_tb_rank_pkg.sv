@@ -22,6 +22,7 @@ package cnmp_tb_rank_pkg;
     bit trailing_end;  // rows end without last, then an end-only packet
     bit random_split;  // packets shorter than full
     bit manual;  // read by the test, not by the collector
+    bit distinct_rows;  // no other bag reads its rows, so its completion is held against its reads
     logic [LROW_W-1:0] rows[$];
     fp32_t weights[$];
 
@@ -31,11 +32,13 @@ package cnmp_tb_rank_pkg;
     bit reading;
     bit aborted;
     bit done;
+    longint first_cycle;  // edge at which the rank samples the first packet
     longint sent_cycle;  // edge at which the rank samples the last packet
     longint abort_cycle;
     int unsigned reads_in_flight;
     int unsigned last_read_seq;
     int unsigned terms_popped;
+    longint unsigned backlog[NUM_SUBCH];  // bursts sent and not yet read when the bag started
 
     function string describe();
       string flags = "";
@@ -109,6 +112,12 @@ package cnmp_tb_rank_pkg;
   int unsigned reads_optional[int unsigned];  // bursts of rows of aborted bags
   int unsigned reads_seen[int unsigned];
   int unsigned slot_reads[RANK_SLOTS][$];
+
+  // READ TIMING
+  longint read_last_cycle[int unsigned];  // latest RD of each burst address
+  longint unsigned subch_sent[NUM_SUBCH];  // bursts of rows sent, per subchannel
+  longint unsigned subch_read[NUM_SUBCH];
+  int unsigned data_latency = 12;  // device read latency, set by the testbench
 
   // ROW CONTENTS
   bit row_ready[longint unsigned];
@@ -334,6 +343,16 @@ package cnmp_tb_rank_pkg;
     packets[packets.size()-1].hdr.abort_bag = bag.abort_mark;
   endfunction
 
+  function automatic int unsigned subchannel_of(int unsigned addr);
+    bit subch;
+    logic [BG_W-1:0] bg;
+    logic [BANK_W-1:0] bank;
+    logic [DRAM_ROW_W-1:0] row;
+    logic [DRAM_COL_W-1:0] col;
+    model.burst_location(addr, subch, bg, bank, row, col);
+    return 32'(subch);
+  endfunction
+
   // PACKETS AS THEY ARE WRITTEN
   function automatic void reads_to_optional(int unsigned slot);
     foreach (slot_reads[slot][i]) begin
@@ -383,6 +402,10 @@ package cnmp_tb_rank_pkg;
         if (hdr.first) begin
           slot_reads[slot].delete();
           first_term = 0;
+          if (packet.bag != null) begin
+            packet.bag.first_cycle = packet.sample_cycle;
+            foreach (subch_sent[s]) packet.bag.backlog[s] = subch_sent[s] - subch_read[s];
+          end
         end else begin
           if (before_phase == SLOT_ABORTING) return;
           first_term = before_terms;
@@ -396,6 +419,7 @@ package cnmp_tb_rank_pkg;
             if (!reads_due.exists(addr)) reads_due[addr] = 0;
             reads_due[addr]++;
             slot_reads[slot].push_back(addr);
+            subch_sent[subchannel_of(addr)]++;
           end
         end
       end
@@ -511,6 +535,20 @@ package cnmp_tb_rank_pkg;
       line_t want_payload;
       if (model.chunk_expect(bag.slot, rec.req.chunk, want_hdr, want_payload)) rec.payload = want_payload;
     end
+    // A one-row default bag touches copy 0 only, which a chunk returns as it is.
+    if (rec.hdr.rsp_type == RSP_CHUNK && !rec.hdr.error && !bag.aborted && !bag.det &&
+        model.slots[bag.slot].phase == SLOT_DONE && model.slots[bag.slot].terms.size() == 1 &&
+        !model.slots[bag.slot].terms[0].poison) begin
+      cnmp_term term = model.slots[bag.slot].terms[0];
+      for (int k = 0; k < CHUNK_FP32; k++) begin
+        int unsigned e = CHUNK_FP32 * rec.req.chunk + k;
+        if (e < term.p.size() && rec.payload[32*k+:32] !== term.p[e]) begin
+          tb_fail($sformatf("%s: one-row chunk %0d element %0d expected %08h exactly, seen %08h", bag.describe(),
+                            rec.req.chunk, e, term.p[e], rec.payload[32*k+:32]));
+          break;
+        end
+      end
+    end
     msg = model.check_response(rec.req, rec.hdr, rec.payload, !bag.aborted);
     if (msg != "") begin
       tb_fail($sformatf("%s: %s", bag.describe(), msg));
@@ -525,6 +563,24 @@ package cnmp_tb_rank_pkg;
     end
     if (rec.last_of_term) bag.terms_popped++;
     if ((!bag.det && rec.last_of_bag) || (bag.det && bag.terms_popped == bag.rows.size())) finish_bag(bag);
+  endfunction
+
+  // A slot that shows complete, or its last term ready, must have had every burst of its rows read
+  // since its first packet and the data returned before the status read.
+  function automatic void check_reads_before(cnmp_tb_bag bag, cnmp_tb_read rec);
+    foreach (slot_reads[bag.slot][i]) begin
+      int unsigned addr = slot_reads[bag.slot][i];
+      if (!read_last_cycle.exists(addr) || read_last_cycle[addr] < bag.first_cycle) begin
+        tb_fail($sformatf("%s: status at cycle %0d shows the slot complete before %s was read", bag.describe(),
+                          rec.issue_cycle, read_place(addr)));
+        return;
+      end
+      if (read_last_cycle[addr] + data_latency + 1 >= rec.issue_cycle) begin
+        tb_fail($sformatf("%s: status at cycle %0d shows the slot complete, %s read at cycle %0d", bag.describe(),
+                          rec.issue_cycle, read_place(addr), read_last_cycle[addr]));
+        return;
+      end
+    end
   endfunction
 
   // Reads every slot that a status shows ready. A slot is looked at only with a status
@@ -548,6 +604,7 @@ package cnmp_tb_rank_pkg;
         end
         if (avail > left) tb_fail($sformatf("%s: status shows %0d terms, %0d left", bag.describe(), avail, left));
         if (avail > left) avail = left;
+        if (avail == left && avail != 0 && bag.distinct_rows) check_reads_before(bag, rec);
         for (int j = 0; j < avail; j++) issue_vector_reads(bag, j == avail - 1 && avail == left);
         continue;
       end
@@ -558,6 +615,7 @@ package cnmp_tb_rank_pkg;
         continue;
       end
       if (bag.reading) continue;
+      if (bag.distinct_rows) check_reads_before(bag, rec);
       bag.reading = 1;
       issue_vector_reads(bag, 1);
     end
@@ -666,6 +724,8 @@ package cnmp_tb_rank_pkg;
     logic [LROW_W-1:0] row;
     if (!reads_seen.exists(addr)) reads_seen[addr] = 0;
     reads_seen[addr]++;
+    read_last_cycle[addr] = longint'(cycle);
+    subch_read[subchannel_of(addr)]++;
     if (reads_due.exists(addr)) allowed += reads_due[addr];
     if (reads_optional.exists(addr)) allowed += reads_optional[addr];
     if (!map_burst(addr, table_id, tenant, row, burst)) return {"RD of ", read_place(addr)};

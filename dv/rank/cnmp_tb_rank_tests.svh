@@ -174,6 +174,61 @@
     final_checks();
   endtask
 
+  // Design review R2 with the slow read queue full. With col_bits 1, tenant 1's rows 128j of table
+  // 2 all miss in bank 0 of bank group 0 on subchannel 1 and keep that queue backlogged. Tenant 0's
+  // one-row bags use row 64k of table 1, read on subchannel 0 and then in that bank, or row 64k+1,
+  // read in the opposite order. Their rows are distinct, so each completion can be held against
+  // the reads of its own bursts.
+  task automatic test_one_row_full_queue();
+    int unsigned tables[$];
+    cnmp_tb_bag bags[$];
+    int unsigned behind_full = 0;
+    longint backlog_min = -1;
+    longint wait_max = 0;
+    watchdog_cycles = 80000;
+    start_rank();
+    u_ctl.reg_write(16'h0010, 1);
+    set_tenant(0, 1, 4, 0, 16, 0, 4);
+    set_tenant(1, 8, 8, 16, 32, 4, 8);
+    add_table(1, 0, FMT_FP32, 32, 2, 64 * 48, 1);
+    add_table(2, 1, FMT_FP32, 16, 1, 128 * 256, 2 + 128 * 64);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 4;
+    tables.push_back(2);
+    u_ctl.window_open();
+    stream_tenant(1, tables, 16, 128, 256);
+    repeat (1500) @(posedge clk);
+
+    for (int i = 0; i < 48; i++) begin
+      cnmp_tb_bag bag = new_bag(0, 1, 0, $urandom_range(0, 1), i % 4 == 3);
+      add_row(bag, LROW_W'(64 * i + i % 2));
+      bag.random_split = 0;
+      bag.distinct_rows = 1;
+      plan_bag(bag);
+      bags.push_back(bag);
+    end
+    start_senders();
+    foreach (bags[i]) while (!bags[i].done && !ended) @(posedge clk);
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+
+    foreach (bags[i]) begin
+      int unsigned first = model.burst_address(1, bags[i].rows[0], 0);
+      longint gap = read_last_cycle[first + 1] - read_last_cycle[first];
+      if (gap < 0) gap = -gap;
+      if (gap > wait_max) wait_max = gap;
+      if (backlog_min < 0 || longint'(bags[i].backlog[1]) < backlog_min) backlog_min = bags[i].backlog[1];
+      if (bags[i].backlog[1] >= RQ_ENTRIES) behind_full++;
+    end
+    tb_measure_int("rank_one_row_full_queue_bags_behind_full_queue", behind_full);
+    tb_measure_int("rank_one_row_full_queue_backlog_min", backlog_min);
+    tb_measure_int("rank_one_row_full_queue_burst_gap_max", wait_max);
+    require(behind_full >= 40, $sformatf("only %0d of 48 bags started with %0d bursts ahead on subchannel 1",
+                                         behind_full, RQ_ENTRIES));
+  endtask
+
   // BAG SHAPES
   task automatic test_bags32();
     watchdog_cycles = 30000;
@@ -452,6 +507,138 @@
     require(open_max == 0, $sformatf("%0d banks open at release", open_max));
   endtask
 
+  // Streams of 1 KiB rows from three tenants under random windows with the default timing set.
+  task automatic test_window_close();
+    int unsigned tables[NUM_TENANTS][$];
+    int unsigned closes = 60;
+    int unsigned latency_max = 0;
+    int unsigned open_max = 0;
+    int unsigned gap_min = 32'hFFFF_FFFF;
+    watchdog_cycles = 80000;
+    start_rank();
+    plain_tenants(3, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 256, 16, 2000);
+    add_table_auto(2, 1, FMT_BF16, 256, 16, 2000);
+    add_table_auto(3, 2, FMT_INT8, 256, 16, 2000);
+    for (int t = 0; t < 3; t++) tables[t].push_back(t + 1);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 8;
+    reread_chunks = 0;
+
+    // Bank state of both devices at every release
+    fork
+      begin
+        bit released_q = 1;
+        while (!ended) begin
+          @(posedge clk);
+          if (rank_ctl_win_released && !released_q) begin
+            int unsigned open = g_dram[0].u_dram.open_banks() + g_dram[1].u_dram.open_banks();
+            if (open > open_max) open_max = open;
+          end
+          released_q = rank_ctl_win_released;
+        end
+      end
+    join_none
+
+    u_ctl.window_random(150, 600, 5, 60);
+    for (int t = 0; t < 3; t++) stream_tenant(t, tables[t], 4);
+    while (u_mon.close_latency.size() < closes && !ended) @(posedge clk);
+    stop_traffic = 1;
+    u_ctl.window_hold_open();
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+
+    foreach (u_mon.close_latency[i]) if (u_mon.close_latency[i] > latency_max) latency_max = u_mon.close_latency[i];
+    foreach (u_mon.prea_to_release[i]) if (u_mon.prea_to_release[i] < gap_min) gap_min = u_mon.prea_to_release[i];
+    tb_measure_int("rank_window_close_closes", u_mon.close_latency.size());
+    tb_measure_int("rank_window_close_last_command_max", latency_max);
+    tb_measure_int("rank_window_close_open_banks_max", open_max);
+    tb_measure_int("rank_window_close_prea_to_release_min", gap_min);
+    require(u_mon.close_latency.size() >= closes, $sformatf("only %0d window closes", u_mon.close_latency.size()));
+    require(latency_max <= 48, $sformatf("last command %0d cycles after close, target 48", latency_max));
+    require(open_max == 0, $sformatf("%0d banks open in the devices at release", open_max));
+    require(gap_min >= DEFAULT_TIMING.t_rp, $sformatf("released %0d cycles after the later PREA, tRP %0d", gap_min,
+                                                      DEFAULT_TIMING.t_rp));
+  endtask
+
+  // Corner case of the requirements: a window closing in the middle of a 1 KiB row. Every close
+  // follows an RD of a middle burst of a 16-burst row.
+  task automatic test_window_mid_row();
+    int unsigned latency_max = 0;
+    int unsigned open_max = 0;
+    watchdog_cycles = 60000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_FP32, 256, 16, 400);
+    add_table_auto(2, 1, FMT_INT8, 256, 16, 400);
+    u_ctl.wait_writes_done();
+    u_mon.mid_row_min_bursts = 16;
+    for (int i = 0; i < 30; i++) begin
+      plan_bag(random_bag(0, 1, 4, 50, 30));
+      plan_bag(random_bag(1, 2, 4, 50, 30));
+    end
+
+    fork
+      while (!stop_traffic && !ended) begin
+        u_ctl.window_open();
+        repeat ($urandom_range(0, 200)) @(posedge clk);
+        if (stop_traffic) break;
+        u_mon.mid_row_arm = 1;
+        while (u_ctl.win_state == u_ctl.WIN_OPEN && !stop_traffic && !ended) @(posedge clk);
+        u_mon.mid_row_arm = 0;
+        while (u_ctl.win_state == u_ctl.WIN_CLOSING && !ended) @(posedge clk);
+        repeat ($urandom_range(1, 80)) @(posedge clk);
+      end
+    join_none
+    run_plan(2);
+    stop_traffic = 1;
+    u_mon.mid_row_arm = 0;
+    u_ctl.window_hold_open();
+    final_checks();
+
+    foreach (u_mon.close_latency[i]) if (u_mon.close_latency[i] > latency_max) latency_max = u_mon.close_latency[i];
+    foreach (u_mon.banks_open_at_release[i])
+      if (u_mon.banks_open_at_release[i] > open_max) open_max = u_mon.banks_open_at_release[i];
+    tb_measure_int("rank_window_mid_row_closes", mid_row_closes);
+    tb_measure_int("rank_window_mid_row_rows_across_windows", u_mon.rows_across_windows);
+    tb_measure_int("rank_window_mid_row_last_command_max", latency_max);
+    require(mid_row_closes >= 20, $sformatf("only %0d closes inside a row", mid_row_closes));
+    require(u_mon.rows_across_windows >= 10, $sformatf("only %0d rows read across two windows",
+                                                       u_mon.rows_across_windows));
+    require(latency_max <= 48, $sformatf("last command %0d cycles after close, target 48", latency_max));
+    require(open_max == 0, $sformatf("%0d banks open at release", open_max));
+  endtask
+
+  // Random windows with the controller's own activates and precharges between them. The default
+  // timing set has tRC equal to tRAS plus tRP, so the controller may activate from the release on.
+  task automatic test_window_handover();
+    int unsigned wanted = 40;
+    watchdog_cycles = 60000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_BF16, 128, 4, 2000);
+    add_table_auto(2, 1, FMT_FP32, 256, 16, 400);
+    u_ctl.wait_writes_done();
+    u_ctl.handover_enable = 1;
+    fork
+      controller_handover();
+    join_none
+    u_ctl.window_random(100, 400, 1, 30);
+    while (handovers < wanted && !ended) begin
+      for (int i = 0; i < 10; i++) begin
+        plan_bag(random_bag(0, 1, 8));
+        plan_bag(random_bag(1, 2, 4));
+      end
+      run_plan(2);
+    end
+    u_ctl.handover_enable = 0;
+    u_ctl.window_hold_open();
+    final_checks();
+    tb_measure_int("rank_window_handover_handovers", handovers);
+    require(handovers >= wanted, $sformatf("only %0d handovers", handovers));
+  endtask
+
   // RESET
   task automatic setup_reset_traffic();
     plain_tenants(2, 4, 16);
@@ -702,6 +889,7 @@
     int unsigned slot_next = 0;
     int unsigned table_next = 1;
     int unsigned owned[NUM_TENANTS][$];
+    int unsigned det_pct = probe_arg("det_pct", 25);
     watchdog_cycles = 80000;
     start_rank();
     specials = seed % 3 == 0;
@@ -755,7 +943,7 @@
         int unsigned table_id = owned[t][$urandom_range(0, owned[t].size() - 1)];
         int unsigned pick = $urandom_range(0, 9);
         cnmp_tb_bag bag = new_bag(t, table_id, pick == 0 ? 0 : pick < 5 ? $urandom_range(1, 4) : $urandom_range(5, 30),
-                                  $urandom_range(0, 1), $urandom_range(0, 3) == 0);
+                                  $urandom_range(0, 1), $urandom_range(0, 99) < det_pct);
         if (bag.rows.size() > 1 && $urandom_range(0, 4) == 0) bag.rows[bag.rows.size()-1] = bag.rows[0];
         if ($urandom_range(0, 29) == 0) add_row(bag, model.tables[table_id].rows + $urandom_range(0, 9));
         bag.abort_mark = $urandom_range(0, 29) == 0;
@@ -803,12 +991,9 @@
     end
   endtask
 
-  // Four backlogged tenants at weights 1, 2, 4 and 8, over two 65,536-cycle windows.
-  task automatic test_fairness();
+  // Four tenants at weights 1, 2, 4 and 8, each streaming 48-row bags of 256-byte BF16 rows.
+  task automatic start_weighted_streams(int unsigned weights[4]);
     int unsigned tables[NUM_TENANTS][$];
-    int unsigned weights[4] = '{1, 2, 4, 8};
-    real error_max = 0.0;
-    watchdog_cycles = 260000;
     start_rank();
     for (int t = 0; t < 4; t++) begin
       set_tenant(t, weights[t], 8, 32 * t, 32, 8 * t, 8);
@@ -823,6 +1008,14 @@
     u_ctl.window_open();
     for (int t = 0; t < 4; t++) stream_tenant(t, tables[t], 48);
     repeat (4000) @(posedge clk);
+  endtask
+
+  // Two back-to-back 65,536-cycle windows.
+  task automatic test_fairness();
+    int unsigned weights[4] = '{1, 2, 4, 8};
+    real error_max = 0.0;
+    watchdog_cycles = 260000;
+    start_weighted_streams(weights);
     u_mon.share_start(65536);
     repeat (2 * 65536 + 2) @(posedge clk);
     u_mon.share_stop();
@@ -844,6 +1037,153 @@
     end
     tb_measure("rank_fairness_error_max", error_max);
     require(error_max <= 0.03, $sformatf("burst share off its weight share by %0.4f, target 0.03", error_max));
+  endtask
+
+  // Every 65,536-cycle window that starts on a 1,024-cycle step, over four windows' length.
+  task automatic test_fairness_sliding();
+    localparam int STEP = 1024;
+    localparam int STEPS_PER_WINDOW = 65536 / STEP;
+    localparam int SPAN_STEPS = 4 * STEPS_PER_WINDOW;
+    int unsigned weights[4] = '{1, 2, 4, 8};
+    longint unsigned sums[4];
+    real error_max = 0.0;
+    int unsigned worst_start = 0;
+    int unsigned worst_tenant = 0;
+    int unsigned windows = 0;
+    watchdog_cycles = 300000;
+    start_weighted_streams(weights);
+    u_mon.share_start(STEP);
+    repeat (SPAN_STEPS * STEP + 2) @(posedge clk);
+    u_mon.share_stop();
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+
+    require(u_mon.share_windows.size() >= SPAN_STEPS, $sformatf("only %0d steps of %0d cycles recorded",
+                                                              u_mon.share_windows.size(), STEP));
+    foreach (sums[t]) sums[t] = 0;
+    foreach (u_mon.share_windows[k]) begin
+      for (int t = 0; t < 4; t++) begin
+        sums[t] += u_mon.share_windows[k][t];
+        if (k >= STEPS_PER_WINDOW) sums[t] -= u_mon.share_windows[k-STEPS_PER_WINDOW][t];
+      end
+      if (k + 1 >= STEPS_PER_WINDOW) begin
+        longint unsigned total = sums[0] + sums[1] + sums[2] + sums[3];
+        windows++;
+        for (int t = 0; t < 4; t++) begin
+          real share = total == 0 ? 0.0 : real'(sums[t]) / real'(total);
+          real error = share - real'(weights[t]) / 15.0;
+          if (error < 0.0) error = -error;
+          if (total == 0) error = 1.0;
+          if (error > error_max) begin
+            error_max = error;
+            worst_start = (k + 1 - STEPS_PER_WINDOW) * STEP;
+            worst_tenant = t;
+          end
+        end
+      end
+    end
+    tb_measure_int("rank_fairness_sliding_windows", windows);
+    tb_measure("rank_fairness_sliding_error_max", error_max);
+    $display("worst window starts %0d cycles into the measurement, tenant %0d", worst_start, worst_tenant);
+    require(windows >= 3 * STEPS_PER_WINDOW + 1, $sformatf("only %0d windows checked", windows));
+    require(error_max <= 0.03, $sformatf("burst share off its weight share by %0.4f in the window at %0d, target 0.03",
+                                         error_max, worst_start));
+  endtask
+
+  // Tenant 0 reads 64-byte rows and tenant 1 reads 1 KiB rows, both at weight 4 and backlogged.
+  task automatic test_large_row_share();
+    localparam int STEP = 8192;
+    int unsigned small_tables[$];
+    int unsigned large_tables[$];
+    longint unsigned counts[2];
+    int unsigned starved = 0;
+    real share;
+    real error;
+    watchdog_cycles = 90000;
+    start_rank();
+    set_tenant(0, 4, 8, 0, 32, 0, 8);
+    set_tenant(1, 4, 8, 32, 32, 8, 8);
+    add_table_auto(1, 0, FMT_BF16, 32, 1, 16384);
+    add_table_auto(2, 1, FMT_FP32, 256, 16, 4096);
+    small_tables.push_back(1);
+    large_tables.push_back(2);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 8;
+    reread_chunks = 0;
+    u_ctl.window_open();
+    stream_tenant(0, small_tables, 32);
+    stream_tenant(1, large_tables, 4);
+    repeat (4000) @(posedge clk);
+    u_mon.share_start(STEP);
+    repeat (8 * STEP + 2) @(posedge clk);
+    u_mon.share_stop();
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+
+    counts[0] = 0;
+    counts[1] = 0;
+    foreach (u_mon.share_windows[k]) begin
+      counts[0] += u_mon.share_windows[k][0];
+      counts[1] += u_mon.share_windows[k][1];
+      if (u_mon.share_windows[k][1] == 0) starved++;
+    end
+    share = counts[0] + counts[1] == 0 ? 0.0 : real'(counts[1]) / real'(counts[0] + counts[1]);
+    error = share > 0.5 ? share - 0.5 : 0.5 - share;
+    tb_measure("rank_large_row_share", share);
+    tb_measure_int("rank_large_row_share_starved_steps", starved);
+    require(u_mon.share_windows.size() == 8, "fewer than eight share steps");
+    require(starved == 0, $sformatf("large-row tenant got no burst in %0d steps of %0d cycles", starved, STEP));
+    require(error <= 0.03, $sformatf("large-row tenant's burst share %0.4f, weight share 0.5, target within 0.03",
+                                     share));
+  endtask
+
+  // Tenant 0 streams all the time. Tenants 1 and 2 hold at most one packet each, so each of them
+  // becomes backlogged again during the other's turn and is placed next in the round. Tenant 0
+  // must still get at least its weight share among the three.
+  task automatic test_reentry();
+    localparam int WINDOW = 65536;
+    int unsigned tables[3][$];
+    longint unsigned total = 0;
+    real share[3];
+    watchdog_cycles = 90000;
+    start_rank();
+    set_tenant(0, 1, 8, 0, 16, 0, 8);
+    set_tenant(1, 1, 8, 16, 1, 8, 8);
+    set_tenant(2, 1, 8, 24, 1, 16, 8);
+    for (int t = 0; t < 3; t++) begin
+      add_table_auto(t + 1, t, FMT_BF16, 128, 4, 16384);
+      tables[t].push_back(t + 1);
+    end
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 4;
+    reread_chunks = 0;
+    u_ctl.window_open();
+    stream_tenant(0, tables[0], 48);
+    stream_tenant(1, tables[1], 2);
+    stream_tenant(2, tables[2], 2);
+    repeat (4000) @(posedge clk);
+    u_mon.share_start(WINDOW);
+    repeat (WINDOW + 2) @(posedge clk);
+    u_mon.share_stop();
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+
+    require(u_mon.share_windows.size() == 1, "no share window recorded");
+    if (u_mon.share_windows.size() != 0) begin
+      for (int t = 0; t < 3; t++) total += u_mon.share_windows[0][t];
+      for (int t = 0; t < 3; t++) begin
+        share[t] = total == 0 ? 0.0 : real'(u_mon.share_windows[0][t]) / real'(total);
+        tb_measure($sformatf("rank_reentry_tenant%0d_share", t), share[t]);
+      end
+      require(share[0] >= 1.0 / 3.0 - 0.03, $sformatf("backlogged tenant's burst share %0.4f, weight share 0.3333",
+                                                      share[0]));
+    end
   endtask
 
   // Fifteen tenants backlogged at weight 15, then tenant 15 becomes active four times.
@@ -993,6 +1333,13 @@
       "rank_ecc_double",
       "rank_bounds",
       "rank_window",
+      "rank_window_close",
+      "rank_window_mid_row",
+      "rank_one_row_full_queue",
+      "rank_fairness_sliding",
+      "rank_large_row_share",
+      "rank_window_handover",
+      "rank_reentry",
       "rank_reset",
       "rank_abort",
       "rank_errors",
@@ -1094,6 +1441,48 @@
   initial
     if (test_selected("rank_window")) begin
       test_window();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_window_close")) begin
+      test_window_close();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_window_mid_row")) begin
+      test_window_mid_row();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_one_row_full_queue")) begin
+      test_one_row_full_queue();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_fairness_sliding")) begin
+      test_fairness_sliding();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_large_row_share")) begin
+      test_large_row_share();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_window_handover")) begin
+      test_window_handover();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_reentry")) begin
+      test_reentry();
       end_test();
     end
 

@@ -7,10 +7,8 @@ RANK_TB_SRCS := $(RANK_TB_DIR)/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv $(RANK_
 	$(RANK_TB_DIR)/chk/cnmp_tb_rank_bind.sv $(RANK_TB_DIR)/cnmp_tb_rank.sv
 RANK_TB_DEPS := $(RANK_TB_SRCS) $(RANK_TB_DIR)/cnmp_tb_rank_tests.svh dv/model/cnmp_model_dpi.c
 
-# The model's DPI file does the FP32 arithmetic, so no multiply and add may be fused in it.
-$(RANK_TB): $(RANK_SRCS) $(RANK_TB_DEPS)
-	$(call verilate,cnmp_tb_rank,$(RANK_SIM) +incdir+$(RANK_TB_DIR) $(RANK_TB_SRCS) \
-		dv/model/cnmp_model_dpi.c -CFLAGS "-O2 -ffp-contract=off")
+$(RANK_TB): $(RANK_SRCS) $(RANK_TB_DEPS) $(MODEL_DPI)
+	$(call verilate,cnmp_tb_rank,$(RANK_SIM) +incdir+$(RANK_TB_DIR) $(RANK_TB_SRCS) $(MODEL_DPI))
 
 # Every rank test starts from random initial state on a fixed seed.
 rank_run = $(RANK_TB) +test=$(1) +seed=$(2) +verilator+rand+reset+2 +verilator+seed+$(2) +verilator+quiet $(3)
@@ -95,10 +93,56 @@ rank_random_3_CMD := $(call rank_run,rank_random,3)
 rank_random_4_DEPS := $(RANK_TB)
 rank_random_4_CMD := $(call rank_run,rank_random,4)
 
+# Every bag deterministic on seeds 5 to 7, and half of them on seeds 8 to 10
+TESTS += rank_det_random_5 rank_det_random_6 rank_det_random_7
+rank_det_random_5_DEPS := $(RANK_TB)
+rank_det_random_5_CMD := $(call rank_run,rank_random,5,+det_pct=100)
+rank_det_random_6_DEPS := $(RANK_TB)
+rank_det_random_6_CMD := $(call rank_run,rank_random,6,+det_pct=100)
+rank_det_random_7_DEPS := $(RANK_TB)
+rank_det_random_7_CMD := $(call rank_run,rank_random,7,+det_pct=100)
+
+TESTS += rank_mixed_8 rank_mixed_9 rank_mixed_10
+rank_mixed_8_DEPS := $(RANK_TB)
+rank_mixed_8_CMD := $(call rank_run,rank_random,8,+det_pct=50)
+rank_mixed_9_DEPS := $(RANK_TB)
+rank_mixed_9_CMD := $(call rank_run,rank_random,9,+det_pct=50)
+rank_mixed_10_DEPS := $(RANK_TB)
+rank_mixed_10_CMD := $(call rank_run,rank_random,10,+det_pct=50)
+
+TESTS += rank_one_row_full_queue
+rank_one_row_full_queue_DEPS := $(RANK_TB)
+rank_one_row_full_queue_CMD := $(call rank_run,rank_one_row_full_queue,39)
+
+# Corner case of the requirements
+TESTS += rank_window_mid_row
+rank_window_mid_row_DEPS := $(RANK_TB)
+rank_window_mid_row_CMD := $(call rank_run,rank_window_mid_row,40)
+
 # TARGETS
 TESTS += rank_window
 rank_window_DEPS := $(RANK_TB)
 rank_window_CMD := $(call rank_run,rank_window,31)
+
+TESTS += rank_window_close
+rank_window_close_DEPS := $(RANK_TB)
+rank_window_close_CMD := $(call rank_run,rank_window_close,38)
+
+TESTS += rank_window_handover
+rank_window_handover_DEPS := $(RANK_TB)
+rank_window_handover_CMD := $(call rank_run,rank_window_handover,43)
+
+TESTS += rank_reentry
+rank_reentry_DEPS := $(RANK_TB)
+rank_reentry_CMD := $(call rank_run,rank_reentry,44)
+
+TESTS += rank_fairness_sliding
+rank_fairness_sliding_DEPS := $(RANK_TB)
+rank_fairness_sliding_CMD := $(call rank_run,rank_fairness_sliding,41)
+
+TESTS += rank_large_row_share
+rank_large_row_share_DEPS := $(RANK_TB)
+rank_large_row_share_CMD := $(call rank_run,rank_large_row_share,42)
 
 TESTS += rank_bus_busy
 rank_bus_busy_DEPS := $(RANK_TB)
@@ -119,8 +163,10 @@ rank_first_burst_one_bank_CMD := $(call rank_run,rank_first_burst_one_bank,36)
 # Known issues, each listed with its symptom in the README: these tests stop on the cycle
 # watchdog (a slot that never completes or frees), on a wrong deterministic term, or on
 # the result checker during reset under traffic.
-KNOWN_FAIL += rank_abort rank_empty_bags rank_first_burst_one_bank rank_formats
-KNOWN_FAIL += rank_page_cross rank_random_2 rank_random_3 rank_random_4 rank_reset
-KNOWN_FAIL += rank_row_sizes rank_tenants16 rank_window rank_end_packets rank_first_burst_all_one_bank
+KNOWN_FAIL += rank_empty_bags rank_first_burst_one_bank rank_formats
+KNOWN_FAIL += rank_random_2 rank_random_3 rank_random_4 rank_reset
+KNOWN_FAIL += rank_tenants16 rank_first_burst_all_one_bank
+# A deterministic slot reused after a bag that ended on a marker loses the next bag (watchdog).
+KNOWN_FAIL += rank_det_random_5 rank_det_random_6 rank_det_random_7
 rank_first_burst_all_one_bank_DEPS := $(RANK_TB)
 rank_first_burst_all_one_bank_CMD := $(call rank_run,rank_first_burst_all_one_bank,37)
