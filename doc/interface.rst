@@ -326,7 +326,7 @@ Host to rank header (``pkt_hdr_t``)
      - entries in the payload, 0 to 16 (0 to 8 when weighted)
    * - 48:41
      - ``epoch``
-     - reset rank, nonzero
+     - link tag of reset rank, chosen by the host, never 0
    * - 64:49
      - ``reg_addr``
      - register write and register read
@@ -418,7 +418,7 @@ Status payload (``status_t``)
      - Meaning
    * - 7:0
      - ``epoch``
-     - 0 after the rank leaves reset, then the value of the last reset rank
+     - link tag, 0 after the rank leaves reset, then the tag of the last reset rank
    * - 15:8
      - ``reg_rd_seq``
      - counts finished register reads
@@ -490,7 +490,8 @@ Credits, slots and ordering
   its teardown is done.
 * Reset rank (``epoch``) discards every FIFO, aborts every slot, and sets the
   status epoch to the packet's ``epoch``. The credit counters keep counting,
-  and registers and error counters keep their values.
+  and registers and error counters keep their values. The new tag is visible
+  to a status read issued 8 or more cycles after the reset rank packet.
 * Packets discarded by abort slot, abort tenant or reset rank count in
   ``credits`` and are not protocol errors.
   The host assigns epochs by incrementing and skipping 0, so a rank that has
@@ -503,11 +504,16 @@ Credits, slots and ordering
 Link start
 ~~~~~~~~~~
 
-When the host leaves reset, or sees the epoch of a rank differ from the one
-it assigned, it aborts every bag with state at that rank, sends reset rank
-with a new epoch, and polls until a status shows that epoch, every slot free
-and every FIFO empty. It takes that status's credit counters as its baseline
-before it sends any instruction.
+The status field ``epoch`` holds the link tag. The host chooses a nonzero tag
+and writes it with reset rank, and a rank reset clears it to 0, so a rank
+reset is always seen, whatever tags were used before.
+
+When the host leaves reset, or sees the tag of a rank differ from the one it
+assigned, it aborts every bag with state at that rank, sends reset rank with
+a new tag, and polls until a status shows that tag, every slot free and every
+FIFO empty. It takes that status's credit counters as its baseline before it
+sends any instruction. A status read issued after reset rank that shows
+another tag means the rank was reset again, and reset rank is sent anew.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

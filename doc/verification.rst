@@ -339,8 +339,7 @@ Test plan
 The status column says what exists now. The rank tests exist under the
 names in ``dv/rank/tests.mk``, where a planned row was split or renamed the
 status names the test that covers it, and the README lists the tests that
-fail as known issues. The system tests ``sys_smoke``, ``sys_example``,
-``sys_formats`` and ``sys_empty_repeat`` exist and do not pass yet. Unit tests
+fail as known issues. The system tests are listed below with their state. Unit tests
 under ``dv/unit/`` exist for the FP library, the common library, the tenant
 scheduler, the DRAM scheduler and the reduction datapath, and are listed
 where they measure a target.
@@ -366,11 +365,20 @@ Rank level
      - deterministic bags whose rows return out of order across subchannels,
        terms bit-exact and in index order, term FIFO filled to capacity
      - not written, deterministic bags run in ``rank_random_2``
+   * - ``rank_det_random_5`` to ``_7``, ``rank_mixed_8`` to ``_10``
+     - ``rank_random`` with every bag deterministic, or half of them, on
+       fixed seeds (random timing set on seeds 5 and 8, special values on 6
+       and 9); terms bit-exact, default bags inside the bound
+     - the mixed seeds pass, the deterministic seeds are a known issue
    * - ``rank_one_row_bags``
      - one-row bags split across subchannels with the other subchannel's
        read queue full (R2); assertion that no burst is added to a slot that
        is not active
-     - ``rank_one_row_bags`` passes without the full queue
+     - ``rank_one_row_bags`` passes without the full queue.
+       ``rank_one_row_full_queue`` keeps the slow queue backlogged by another
+       tenant's single-bank misses, and checks that a slot shows complete only
+       after every burst of its row was read, and that a one-row chunk equals
+       its term exactly; passes
    * - ``rank_full_rate``
      - both subchannels at full bus rate with one- and two-row bags and
        concurrent chunk reads (R3, R6); no beat dropped, 70% target held
@@ -379,7 +387,15 @@ Rank level
      - random grant and close, close in the middle of a 1 KiB row, close
        with banks open and with none; last command within 48 cycles, every
        bank closed, bursts of one row across two windows
-     - exists, known issue
+     - exists, known issue. ``rank_window_close`` (three tenants streaming
+       1 KiB rows, 60 random closes, device bank state at every release) and
+       ``rank_window_mid_row`` (every close after an RD of a middle burst of a
+       1 KiB row) pass
+   * - ``rank_window_handover``
+     - the controller activates and precharges banks of its own between
+       windows and grants only once its tRP, tRC, tRRD and tFAW have run out;
+       the device models check both owners' commands together
+     - written, not yet run
    * - ``rank_ecc``
      - single-bit errors in every beat position, double-bit errors in a
        parameter burst and in a bag's last burst in deterministic mode;
@@ -398,12 +414,45 @@ Rank level
      - reset rank and ``rst_n`` under traffic, epoch, credit counters that
        keep counting, clean status before new work, random initial state
      - exists, known issue
-   * - ``rank_bus_busy``, ``rank_fairness``, ``rank_first_burst``
+   * - ``rank_bus_busy``, ``rank_fairness``, ``rank_fairness_sliding``, ``rank_first_burst``
      - the targets below
      - pass, ``rank_first_burst_one_bank`` is a known issue
+   * - ``rank_large_row_share``
+     - a tenant of 64-byte rows and one of 1 KiB rows at equal weight, both
+       backlogged; the large-row tenant's burst share within 3 points of 0.5
+       over 65,536 cycles and some burst in every 8,192-cycle step
+     - passes
+   * - ``rank_reentry``
+     - one tenant always backlogged while two others hold one packet each and
+       become backlogged again during each other's turn; the backlogged
+       tenant keeps at least its weight share less 3 points
+     - written, not yet run
 
 System level
 ~~~~~~~~~~~~
+
+The default system build has one channel with both ranks, which keeps the
+CI build and runs short. ``sys_all_channels`` has its own build with all 12
+channels of two ranks. Every system test starts from random initial state
+on a fixed seed and ends on one of two cycle watchdogs, never on the
+wall-clock limit:
+
+* the test watchdog, a cycle budget set by each test;
+* the stall watchdog, which fires after 20,000 cycles without progress at
+  any port (an AXI or APB handshake, a doorbell, an instruction packet, a
+  chunk response or a DRAM read). Status polls do not count, so a host that
+  only polls still trips it.
+
+Either one names the step of the test, the completion entries still
+missing per tenant, the AXI reads and writes outstanding and the packet
+reads in flight per rank. The model bounds its own loops (one ring of
+descriptors per fetch), because a loop that never lets time advance can
+stop no watchdog.
+
+Every default-mode vector is checked twice: by the model, which accepts its
+reachable value or the float64 bound, and by the testbench against the
+float64 bound alone, which reports the worst error as a fraction of the
+bound per format (``sys_worst_error_over_bound_<format>``).
 
 .. list-table::
    :header-rows: 1
@@ -412,20 +461,47 @@ System level
      - Stimulus and check
      - Status
    * - ``sys_smoke``
-     - one tenant, one channel, one rank, SUM on FP32
-     - exists, known issue
+     - one tenant, one rank, WSUM on BF16 dim 64, six bags; vectors,
+       completion entry and ring counters
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_example``
+     - the call {op=WSUM, fmt=BF16, dim=128, table=7, bags=1024} over both
+       ranks, bags of 1 to 16 indices; every vector and the completion
+       entry
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_formats``
+     - every format at dims 16 to 256, every op, both modes
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_empty_repeat``
+     - empty bags, descriptors of only empty bags, and bags that repeat one
+       or two indices, every op and mode
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_accuracy``
+     - bags of 200 to 400 indices of every format and op in default mode,
+       every element within ``(n+1)*2^-24*sum(|w*x|)`` of the float64 sum
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_tenants``
+     - four tenants at weights 1:2:4:8, four descriptors each, three in
+       flight before the doorbell and one rung while they run
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_long_bag``
+     - bags of 3,000, 1,200 and 700 indices through a prefetch region of
+       256 indices, default and deterministic
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_bounds_abort``
+     - three tenants, an index past the table in one default and one
+       deterministic bag of tenant 1; only those bags abort, the other
+       tenants stay exact and log no error
+     - exists, known issue, not yet run since the model fix
+   * - ``sys_all_channels``
+     - 12 channels of two ranks, 16 tenants at weights 1 to 15, every
+       format and op, random AXI backpressure; reports index words read,
+       instruction entries and chunks per cycle at the host ports and
+       bursts per cycle per rank (R5)
+     - exists, known issue, its build not yet run
    * - ``sys_r1``
      - the R1 bag in deterministic SUM on one rank and split over two ranks,
        bit-exact against the golden cases (R1)
-     - not written
-   * - ``sys_random``
-     - random descriptors of every op, format and mode over 16 tenants and
-       programmable channels, empty bags and repeated indices, AXI
-       backpressure; deterministic bit-exact, default inside the bound
-     - not written
-   * - ``sys_throughput``
-     - all 12 channels populated, indices per cycle and merge chunks per
-       cycle reported against the design points (R5)
      - not written
    * - ``sys_mid_bag_switch``
      - a tenant's index read held back mid-bag with a second tenant active on
@@ -467,9 +543,9 @@ Corner cases and design review rows
    * - Case
      - Covered by
    * - Window closing in the middle of a 1 KiB row
-     - ``rank_window``
+     - ``rank_window_mid_row``, ``rank_window``
    * - Empty bags, bags that repeat an index
-     - golden cases (``model_golden``), ``rank_formats``, ``sys_random``
+     - golden cases (``model_golden``), ``rank_formats``, ``sys_empty_repeat``
    * - Uncorrectable error in a bag's last burst in deterministic mode
      - golden case ``ecc_last_burst_det``, ``rank_ecc``, ``sys_ecc_det``
    * - Partial of a timed-out generation arriving after its slot is reused
@@ -477,15 +553,15 @@ Corner cases and design review rows
    * - Tenant torn down with bags in flight on every channel
      - ``sys_teardown``
    * - R1
-     - golden R1 cases (``model_golden``, passing), ``rank_det_order``, ``sys_r1``, ``sys_random``
+     - golden R1 cases (``model_golden``, passing), ``rank_det_order``, ``sys_r1``, ``sys_all_channels``
    * - R2
-     - ``rank_one_row_bags``
+     - ``rank_one_row_bags``, ``rank_one_row_full_queue``
    * - R3
      - ``rank_full_rate``
    * - R4
      - ``rank_first_burst``
    * - R5
-     - ``sys_throughput``
+     - ``sys_all_channels``
    * - R6
      - ``rank_full_rate``, ``rank_bus_busy``
    * - R7
@@ -507,23 +583,25 @@ Targets
      - Measured by
    * - Each subchannel's data bus busy at least 70% of 200,000 cycles on
        random indices over 16 tables of 256-byte BF16 rows with a window open
-     - ``rank_bus_busy`` (top level, not written); ``rank_dram_sched_perf``
-       at unit level
+     - ``rank_bus_busy``; ``rank_dram_sched_perf`` at unit level
    * - Burst share within 3 points of weight share in every 65,536-cycle
        window, four backlogged tenants at 1:2:4:8
-     - ``rank_fairness`` (not written); ``rank_sched_fair`` at unit level
+     - ``rank_fairness`` (two back-to-back windows), ``rank_fairness_sliding``
+       (every window on a 1,024-cycle step over four windows' length);
+       ``rank_sched_fair`` at unit level
    * - First burst of a new tenant within 1,500 cycles with 15 others
        backlogged, for BF16, INT4 and the one-bank case
-     - ``rank_first_burst`` (not written); ``rank_sched_first_pick`` and
+     - ``rank_first_burst``; ``rank_sched_first_pick`` and
        ``rank_sched_first_pick_int4`` at unit level
    * - Last command within 48 cycles of a close request with the default
        timing set, every bank closed
-     - ``rank_window`` (not written); ``rank_dram_sched_window`` at unit
-       level
+     - ``rank_window_close`` (every close under full 1 KiB traffic, device
+       bank state at release, release at least tRP after the later PREA),
+       ``rank_window``; ``rank_dram_sched_window`` at unit level
    * - Deterministic results bit-exact against index-order FP32, default
        results within ``(n+1)*2^-24*sum(|w*x|)`` of the float64 sum
      - ``model_golden`` for the model (passing), ``rank_formats``,
-       ``rank_det_order``, ``sys_r1`` and ``sys_random`` for the design
+       ``rank_det_order``, ``sys_r1`` and ``sys_accuracy`` for the design
 
 Cover points
 ------------

@@ -1100,24 +1100,26 @@ package cnmp_model_pkg;
     endfunction
   endclass
 
+  // Register reset values. A logic member left without one starts random under
+  // --x-initial unique, and a random SQ_HEAD sends fetch() round the whole 32-bit count.
   class cnmp_host_tenant;
-    bit enable;
+    bit enable = 1'b0;
     logic [3:0] weight = 4'd1;
-    logic [8:0] merge_quota;
-    logic [5:0] rank_quota;
-    logic [7:0] mbx_credits;
-    logic [31:0] prefetch;
-    logic [5:0] axi_rd_cap;
-    logic [63:0] sq_base;
-    logic [4:0] sq_log2;
-    logic [31:0] sq_head;
-    logic [31:0] sq_tail;
-    logic [63:0] cq_base;
-    logic [4:0] cq_log2;
-    logic [31:0] cq_head;
-    logic [31:0] cq_tail;
-    logic [31:0] bags_done;
-    logic [31:0] bags_aborted;
+    logic [8:0] merge_quota = '0;
+    logic [5:0] rank_quota = '0;
+    logic [7:0] mbx_credits = '0;
+    logic [31:0] prefetch = '0;
+    logic [5:0] axi_rd_cap = '0;
+    logic [63:0] sq_base = '0;
+    logic [4:0] sq_log2 = '0;
+    logic [31:0] sq_head = '0;
+    logic [31:0] sq_tail = '0;
+    logic [63:0] cq_base = '0;
+    logic [4:0] cq_log2 = '0;
+    logic [31:0] cq_head = '0;
+    logic [31:0] cq_tail = '0;
+    logic [31:0] bags_done = '0;
+    logic [31:0] bags_aborted = '0;
   endclass
 
   class cnmp_system_model;
@@ -1127,6 +1129,7 @@ package cnmp_model_pkg;
     host_table_t htables[NUM_TABLES];
     cnmp_host_tenant tenants[NUM_TENANTS];
     cnmp_desc_expect expected[NUM_TENANTS][$];  // fetched, in completion order
+    string notes[$];  // stimulus that the specification leaves undefined
     logic [31:0] ctrl;
     logic [31:0] irq_enable;
     logic [15:0] poll_interval;
@@ -1289,11 +1292,15 @@ package cnmp_model_pkg;
       tenants[tenant].sq_tail = tail;
     endfunction
 
-    // Predicts every descriptor between the tenant's head and tail, in ring order.
+    // Predicts every descriptor between the tenant's head and tail, in ring order. A tail
+    // more than one ring ahead of the head is a software error, so at most one ring is taken.
     function int unsigned fetch(int unsigned tenant);
       cnmp_host_tenant tc = tenants[tenant];
       int unsigned fetched = 0;
-      while (tc.sq_head != tc.sq_tail) begin
+      if (tc.sq_tail - tc.sq_head > (32'd1 << tc.sq_log2))
+        notes.push_back($sformatf("tenant %0d tail %0d is more than a ring past head %0d", tenant,
+                                  tc.sq_tail, tc.sq_head));
+      while (tc.sq_head != tc.sq_tail && fetched < (32'd1 << tc.sq_log2)) begin
         int unsigned position = tc.sq_head & ((1 << tc.sq_log2) - 1);
         desc_t desc = desc_t'(mem.read_line(tc.sq_base + 64 * position));
         cnmp_desc_expect e = predict_descriptor(tenant, desc, position);

@@ -193,8 +193,10 @@ module cnmp_tb_axi_mem
       if (!m_axi_rvalid || m_axi_rready) begin
         id = chance(r_valid_percent) ? pick_read_id() : -1;
         if (id >= 0) begin
-          read_burst_t burst = reads[id][0];
-          longint unsigned addr = burst.addr + 64 * burst.beat;
+          read_burst_t burst;
+          longint unsigned addr;
+          burst = reads[id][0];
+          addr = burst.addr + 64 * burst.beat;
           m_axi_rvalid <= 1'b1;
           m_axi_rid <= AXI_ID_W'(id);
           m_axi_rdata <= image.read_line(addr);
@@ -238,9 +240,12 @@ module cnmp_tb_axi_mem
 
       // Beats meet their address in order; an errored burst writes nothing
       while (aw_queue.size() != 0 && w_queue.size() != 0) begin
-        write_beat_t beat = w_queue.pop_front();
-        longint unsigned addr = aw_queue[0].addr + 64 * aw_queue[0].beat;
-        bit last_due = aw_queue[0].beat == aw_queue[0].len;
+        write_beat_t beat;
+        longint unsigned addr;
+        bit last_due;
+        beat = w_queue.pop_front();
+        addr = aw_queue[0].addr + 64 * aw_queue[0].beat;
+        last_due = aw_queue[0].beat == aw_queue[0].len;
         write_beats++;
         if (beat.last != last_due)
           tb_fail($sformatf("axi wlast %0d on beat %0d of a %0d-beat burst at %h", beat.last,
@@ -249,8 +254,9 @@ module cnmp_tb_axi_mem
           for (int k = 0; k < AXI_DATA_W / 8; k++) if (beat.strb[k]) image.write8(addr + k, beat.data[8*k+:8]);
         aw_queue[0].beat++;
         if (last_due) begin
-          write_burst_t done = aw_queue.pop_front();
+          write_burst_t done;
           write_resp_t resp;
+          done = aw_queue.pop_front();
           resp.id = done.id;
           resp.resp = done.error ? RESP_SLVERR : RESP_OKAY;
           resp.due = cycle + longint'($urandom_range(12, 1));

@@ -80,7 +80,8 @@ module cnmp_tb_chan_ctl
     end else begin
       // Requests
       if (req_take) begin
-        int r = int'(host_ctl_req.rank);
+        int r;
+        r = int'(host_ctl_req.rank);
         if (r >= RANKS) tb_fail($sformatf("chan %0d: request to rank %0d, which is not fitted", CHANNEL, r));
         else if (host_ctl_req.write) writes_done[r]++;
         else begin
@@ -99,7 +100,8 @@ module cnmp_tb_chan_ctl
           if (read_issued[r].size() == 0) begin
             tb_fail($sformatf("chan %0d rank %0d: response without a read", CHANNEL, r));
           end else begin
-            longint unsigned latency = cycle - read_issued[r].pop_front();
+            longint unsigned latency;
+            latency = cycle - read_issued[r].pop_front();
             if (latency > read_latency_max) read_latency_max = int'(latency);
             if (latency > PKT_RD_LATENCY_MAX)
               tb_fail($sformatf("chan %0d rank %0d: read latency %0d, limit %0d", CHANNEL, r, latency,

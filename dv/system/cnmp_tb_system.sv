@@ -97,9 +97,23 @@ module cnmp_tb_system
   string test_name;
   int unsigned seed;
   longint unsigned watchdog_cycles = 400000;  // each test sets its own
+  longint unsigned stall_cycles = 20000;  // cycles without progress at any port
+  longint unsigned last_progress;
+  string phase = "reset";  // step of the test, named by the watchdog
   bit ended;
+  bit reporting;
+  event report_outstanding;
   dram_timing_t rank_timing[CHANNELS][RANKS_PER_CHANNEL];
   logic [2:0] rank_col_bits[CHANNELS][RANKS_PER_CHANNEL];
+
+  // TRAFFIC COUNTS
+  longint unsigned index_ranges[$];  // start and end address of every index array
+  longint unsigned index_words;  // index words requested over AXI
+  longint unsigned instr_packets;
+  longint unsigned instr_entries;
+  longint unsigned chunk_responses;
+  longint unsigned rank_bursts[NUM_DEST];
+  logic [CHANNELS*RANKS_PER_CHANNEL*NUM_SUBCH-1:0] rank_rd_issued;  // RD command by rank and subchannel
 
   // CLOCK, RESET AND WATCHDOG
   always #2 clk = ~clk;
@@ -121,11 +135,69 @@ module cnmp_tb_system
           rank_timing[c][r] = DEFAULT_TIMING;
           rank_col_bits[c][r] = 3'd5;
         end
-    if (!ended && cycle > watchdog_cycles) begin
-      tb_fail($sformatf("watchdog: test still running after %0d cycles", watchdog_cycles));
-      end_test();
+    if (reporting) end_test();
+    else if (!ended && cycle > watchdog_cycles)
+      watchdog_fire($sformatf("watchdog: test still running after %0d cycles", watchdog_cycles));
+    else if (!ended && cycle - last_progress > stall_cycles)
+      watchdog_fire($sformatf("stall watchdog: no progress at any port for %0d cycles", stall_cycles));
+    if (!ended && !reporting && fail_count >= FAIL_LIMIT) end_test();
+  end
+
+  // The channel blocks print their part on the event, and the test ends one cycle later.
+  function automatic void watchdog_fire(string msg);
+    tb_fail($sformatf("%s, during %s", msg, phase));
+    $display("outstanding at cycle %0d:%s", cycle, outstanding());
+    ->report_outstanding;
+    reporting = 1;
+  endfunction
+
+  function automatic string outstanding();
+    string msg = "";
+    if (model != null)
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        int unsigned posted = 0;
+        foreach (model.expected[t][i])
+          if (model.mem.read_line(model.expected[t][i].cpl_addr)[CPL_W-1] === model.expected[t][i].cpl_phase)
+            posted++;
+        if (posted != model.expected[t].size())
+          msg = {msg, $sformatf("\n  tenant %0d: %0d of %0d completion entries posted", t, posted,
+                                model.expected[t].size())};
+      end
+    msg = {msg, $sformatf("\n  axi: %0d reads outstanding, %0d write bursts without data, %0d B responses queued",
+                          u_mem.reads_outstanding, u_mem.aw_queue.size(), u_mem.b_queue.size())};
+    msg = {msg, $sformatf("\n  instruction packets %0d, entries %0d, chunk responses %0d, last progress at cycle %0d",
+                          instr_packets, instr_entries, chunk_responses, last_progress)};
+    return msg;
+  endfunction
+
+  // PROGRESS AND TRAFFIC MONITOR
+  // Status polls are left out of progress, so a host that only polls still trips the stall watchdog.
+  always @(posedge clk) begin
+    bit moved;
+    moved = (m_axi_arvalid && m_axi_arready) || (m_axi_rvalid && m_axi_rready) ||
+        (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+        (m_axi_bvalid && m_axi_bready) || (s_axi_db_awvalid && s_axi_db_awready) ||
+        (s_apb_psel && s_apb_penable && s_apb_pready) || rank_rd_issued != '0;
+    if (m_axi_arvalid && m_axi_arready)
+      for (int i = 0; i + 1 < index_ranges.size(); i += 2)
+        if (m_axi_araddr >= index_ranges[i] && m_axi_araddr < index_ranges[i+1])
+          index_words += 16 * (longint'(m_axi_arlen) + 1);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (host_ctl_req_valid[c] && ctl_host_req_ready[c] && host_ctl_req[c].write) begin
+        moved = 1;
+        if (host_ctl_req[c].hdr.pkt_type == PKT_INSTR) begin
+          instr_packets++;
+          instr_entries += host_ctl_req[c].hdr.count;
+        end
+      end
+      if (ctl_host_rsp_valid[c] && ctl_host_rsp[c].hdr.rsp_type == RSP_CHUNK) begin
+        moved = 1;
+        chunk_responses++;
+      end
     end
-    if (!ended && fail_count >= FAIL_LIMIT) end_test();
+    for (int d = 0; d < CHANNELS * RANKS_PER_CHANNEL; d++)
+      for (int s = 0; s < NUM_SUBCH; s++) if (rank_rd_issued[NUM_SUBCH*d+s]) rank_bursts[d]++;
+    if (moved || !rst_n) last_progress = cycle;
   end
 
   // HOST AND ITS MODELS
@@ -331,6 +403,12 @@ module cnmp_tb_system
         .rank_ctl_win_released(rank_ctl_win_released)
     );
 
+    always @(report_outstanding)
+      for (int r = 0; r < RANKS; r++)
+        if (u_ctl.read_issued[r].size() != 0)
+          $display("  chan %0d rank %0d: %0d packet reads in flight, oldest issued at cycle %0d", c, r,
+                   u_ctl.read_issued[r].size(), u_ctl.read_issued[r][0]);
+
     for (genvar r = 0; r < RANKS_PER_CHANNEL; r++) begin : g_rank
       if (r < RANKS) begin : g_fitted
         logic [NUM_SUBCH-1:0] rank_dram_cmd_valid;
@@ -359,6 +437,8 @@ module cnmp_tb_system
         );
 
         for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_dram
+          assign rank_rd_issued[NUM_SUBCH*(2*c+r)+s] = rank_dram_cmd_valid[s] && rank_dram_cmd[s].op == DRAM_RD;
+
           cnmp_tb_dram_model #(
               .SUBCH(s),
               .STORE_ID(2 * c + r),
@@ -377,6 +457,7 @@ module cnmp_tb_system
           );
         end
       end else begin : g_empty
+        assign rank_rd_issued[NUM_SUBCH*(2*c+r)+:NUM_SUBCH] = '0;
         assign rank_ctl_pkt_rsp_valid[r] = 1'b0;
         assign rank_ctl_pkt_rsp_hdr[r] = '0;
         assign rank_ctl_pkt_rsp_payload[r] = '0;

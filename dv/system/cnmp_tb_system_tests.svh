@@ -5,12 +5,18 @@
   localparam fp32_t FILL = 32'hDEAD_BEEF;  // output lines before the design writes them
   localparam int SQ_LOG2_USED = 6;
   localparam int CQ_LOG2_USED = 6;
+  localparam int PREFETCH_LINES = 512;  // 32 KiB prefetch buffer
 
   longint unsigned heap_next = HEAP_REGION;
   int unsigned table_bases[NUM_DEST];  // next free burst address per rank
   int unsigned pattern_next;
   int unsigned populated[$];  // destinations with a rank engine
   logic [31:0] sq_tail[NUM_TENANTS];
+  longint unsigned traffic_start;
+
+  // Worst default-mode error seen, as a fraction of the bound, by format
+  real accuracy_worst[5];
+  int unsigned accuracy_bags[5];
 
   // REGISTER ACCESS
   task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
@@ -73,29 +79,39 @@
     foreach (table_bases[d]) table_bases[d] = 0;
     foreach (sq_tail[t]) sq_tail[t] = 0;
     pattern_next = 0;
+    phase = "reset";
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     repeat (8) @(posedge clk);
 
+    phase = "link start";
     reg_write(16'h0018, {8'd0, second, channels});
     reg_write(16'h0000, 32'h1);
     reg_poll(16'h0004, 32'h2, 32'h2, 20000, "link up on every populated rank");
+    phase = "rank id set-up";
     foreach (populated[i]) begin
       rank_reg_write(populated[i], 16'h0000, populated[i]);
       rank_reg_check(populated[i], 16'h0000);
     end
   endtask
 
+  // Mailbox and prefetch regions sit at depth*tenant and lines*tenant, so every tenant set up
+  // in one test must use the same depth and lines.
   task automatic setup_tenant(int unsigned tenant, int unsigned weight = 1, int unsigned rank_quota = 8,
-                              int unsigned mbx_depth = 16, int unsigned merge_quota = 64);
+                              int unsigned mbx_depth = 8, int unsigned merge_quota = 64,
+                              int unsigned prefetch_lines = 64);
     logic [15:0] base = 16'(16'h1000 + 16'h100 * tenant);
+    phase = $sformatf("tenant %0d set-up", tenant);
+    if (mbx_depth * (tenant + 1) > MBX_ENTRIES || prefetch_lines * (tenant + 1) > PREFETCH_LINES)
+      tb_fail($sformatf("tenant %0d: mailbox depth %0d or prefetch lines %0d do not fit", tenant, mbx_depth,
+                        prefetch_lines));
     foreach (populated[i])
       rank_reg_write(populated[i], 16'(16'h0100 + 4 * tenant),
-                     {8'(mbx_depth), 1'b0, 7'(16 * tenant), 2'b0, 6'(rank_quota), 4'b0, 4'(weight)});
+                     {8'(mbx_depth), 1'b0, 7'(mbx_depth * tenant), 2'b0, 6'(rank_quota), 4'b0, 4'(weight)});
     reg_write(base + 16'h08, merge_quota);
     reg_write(base + 16'h0C, rank_quota);
     reg_write(base + 16'h10, mbx_depth);
-    reg_write(base + 16'h14, {7'd0, 9'd64, 7'd0, 9'(64 * tenant)});
+    reg_write(base + 16'h14, {7'd0, 9'(prefetch_lines), 7'd0, 9'(prefetch_lines * tenant)});
     reg_write(base + 16'h18, 16);
     reg_write(base + 16'h20, 32'(SQ_REGION + 64'h10000 * tenant));
     reg_write(base + 16'h24, 32'((SQ_REGION + 64'h10000 * tenant) >> 32));
@@ -164,32 +180,47 @@
     return row;
   endfunction
 
-  // A table spread over the given ranks, one pattern entry per rank, rows_per_rank rows each.
-  task automatic add_table(int unsigned table_id, int unsigned owner, fmt_e fmt, int unsigned dim,
-                           int unsigned dests[$], int unsigned rows_per_rank);
+  // A table over an interleave region of 2^k entries, entries[e] naming the destination of entry
+  // e. Index i maps to entry i mod 2^k, so a destination that owns m entries holds
+  // m * index_limit / 2^k local rows. A region_base of 0 or more reuses a region written before
+  // with the same entries.
+  task automatic add_spread_table(int unsigned table_id, int unsigned owner, fmt_e fmt, int unsigned dim,
+                                  int unsigned entries[$], int unsigned index_limit, int region_base = -1);
     int unsigned row_bursts = (row_bytes_of(fmt, dim) + 63) / 64;
-    int unsigned k = $clog2(dests.size());
-    int unsigned base = pattern_next;
-    if ((1 << k) != dests.size()) tb_fail($sformatf("table %0d: %0d ranks is not a power of two", table_id, dests.size()));
-    pattern_next += 1 << k;
+    int unsigned k = $clog2(entries.size());
+    int unsigned base = region_base >= 0 ? region_base : pattern_next;
+    int unsigned owned[int unsigned];
+    int unsigned ordinal[$];
+    phase = $sformatf("table %0d set-up", table_id);
+    if ((1 << k) != entries.size() || index_limit % entries.size() != 0 || base + entries.size() > PATTERN_ENTRIES)
+      tb_fail($sformatf("table %0d: %0d entries at %0d for %0d indices", table_id, entries.size(), base,
+                        index_limit));
+    if (region_base < 0) pattern_next += 1 << k;
 
-    foreach (dests[i]) begin
-      int unsigned d = dests[i];
+    foreach (entries[e]) begin
+      if (!owned.exists(entries[e])) owned[entries[e]] = 0;
+      ordinal.push_back(owned[entries[e]]);
+      owned[entries[e]]++;
+    end
+    foreach (owned[d]) begin
+      int unsigned rows = owned[d] * (index_limit >> k);
       rank_reg_write(d, 16'(16'h1000 + 16 * table_id),
                      {3'b0, 5'(row_bursts), 3'b0, 9'(dim), 4'(fmt), 4'(owner), 3'b0, 1'b1});
       rank_reg_write(d, 16'(16'h1004 + 16 * table_id), table_bases[d]);
-      rank_reg_write(d, 16'(16'h1008 + 16 * table_id), rows_per_rank);
-      table_bases[d] += rows_per_rank * row_bursts + 64;
-      reg_write(16'(16'h0400 + 4 * (base + i)), {7'd0, 9'd1, 8'd0, 2'd0, 1'(d % 2), 4'(d / 2), 1'b1});
+      rank_reg_write(d, 16'(16'h1008 + 16 * table_id), rows);
+      table_bases[d] += rows * row_bursts + 64;
     end
+    if (region_base < 0)
+      foreach (entries[e])
+        reg_write(16'(16'h0400 + 4 * (base + e)), {7'd0, 9'(owned[entries[e]]), 8'(ordinal[e]), 2'd0,
+                                                   1'(entries[e] % 2), 4'(entries[e] / 2), 1'b1});
     reg_write(16'(16'h0800 + 8 * table_id), {7'd0, 9'(dim), 4'd0, 4'(fmt), 4'(owner), 3'd0, 1'b1});
     reg_write(16'(16'h0804 + 8 * table_id), {20'd0, 4'(k), 8'(base)});
 
     // Rows go into the model image and, coded, into the device store of the rank
-    foreach (dests[i]) begin
-      int unsigned d = dests[i];
+    foreach (owned[d]) begin
       cnmp_tb_beat_store store = dram_store(d);
-      for (int unsigned row = 0; row < rows_per_rank; row++) begin
+      for (int unsigned row = 0; row < owned[d] * (index_limit >> k); row++) begin
         model.ranks[d].write_row(table_id, row, random_row(fmt, dim, 64 * row_bursts));
         for (int b = 0; b < row_bursts; b++) begin
           int unsigned addr = model.ranks[d].burst_address(table_id, row, b);
@@ -197,6 +228,12 @@
         end
       end
     end
+  endtask
+
+  // A table spread over the given ranks, one pattern entry per rank, rows_per_rank rows each.
+  task automatic add_table(int unsigned table_id, int unsigned owner, fmt_e fmt, int unsigned dim,
+                           int unsigned dests[$], int unsigned rows_per_rank);
+    add_spread_table(table_id, owner, fmt, dim, dests, rows_per_rank * dests.size());
   endtask
 
   // DESCRIPTORS
@@ -222,6 +259,8 @@
     desc.off_ptr = heap_alloc(4 * lengths.size() + 4);
     desc.wgt_ptr = heap_alloc(4 * indices.size() + 4);
     desc.out_ptr = heap_alloc(4 * dim * lengths.size());
+    index_ranges.push_back(desc.idx_ptr);
+    index_ranges.push_back(desc.idx_ptr + 4 * indices.size());
     foreach (indices[i]) begin
       model.mem.write32(desc.idx_ptr + 4 * i, indices[i]);
       model.mem.write32(desc.wgt_ptr + 4 * i, random_fp32() & 32'hBFFF_FFFF);
@@ -247,10 +286,56 @@
   endfunction
 
   task automatic ring(int unsigned tenant);
+    phase = $sformatf("doorbell of tenant %0d", tenant);
+    if (traffic_start == 0) traffic_start = cycle;
     model.doorbell(tenant, sq_tail[tenant]);
     void'(model.fetch(tenant));
+    foreach (model.notes[i]) tb_fail($sformatf("model: %s", model.notes[i]));
+    model.notes.delete();
     u_db.write(16'(16'h1000 * tenant), sq_tail[tenant]);
   endtask
+
+  // CHECKS
+  // Default-mode elements against the float64 bound only, without the model's reachable value.
+  function automatic void check_accuracy(cnmp_desc_expect e);
+    int unsigned f = e.desc.fmt;
+    if (e.desc.det || e.refused || f >= 5) return;
+    foreach (e.bags[b]) begin
+      cnmp_sum_ref ref_sum = e.bags[b].sum_ref;
+      longint unsigned base = e.desc.out_ptr + 4 * longint'(b) * e.desc.dim;
+      if (e.bags[b].aborted || ref_sum.count == 0) continue;
+      for (int k = 0; k < e.desc.dim; k++) begin
+        fp32_t seen = model.mem.read32(base + 4 * k);
+        real error, ratio;
+        if (ref_sum.has_nan[k] || ref_sum.has_pos_inf[k] || ref_sum.has_neg_inf[k]) continue;
+        if (fp32_is_nan(seen) || fp32_is_inf(seen)) begin
+          tb_fail($sformatf("tenant %0d tag %04h bag %0d elem %0d: %s where the float64 sum is %g", e.tenant,
+                            e.desc.tag, b, k, fp32_str(seen), ref_sum.sum[k]));
+          return;
+        end
+        error = fp32_to_real(seen) - ref_sum.sum[k];
+        if (error < 0.0) error = -error;
+        ratio = error / ref_sum.bound(k);
+        if (ratio > accuracy_worst[f]) accuracy_worst[f] = ratio;
+        if (ratio > 1.0) begin
+          tb_fail($sformatf("tenant %0d tag %04h bag %0d (n %0d) elem %0d: error %g over bound %g (f64 %g, seen %s)",
+                            e.tenant, e.desc.tag, b, ref_sum.count, k, error, ref_sum.bound(k), ref_sum.sum[k],
+                            fp32_str(seen)));
+          return;
+        end
+      end
+      accuracy_bags[f]++;
+    end
+  endfunction
+
+  function automatic void report_accuracy();
+    string names[5] = '{"fp32", "fp16", "bf16", "int8", "int4"};
+    foreach (accuracy_bags[f])
+      if (accuracy_bags[f] != 0) begin
+        tb_measure($sformatf("sys_worst_error_over_bound_%s", names[f]), accuracy_worst[f]);
+        tb_measure_int($sformatf("sys_default_bags_checked_%s", names[f]), accuracy_bags[f]);
+      end
+  endfunction
 
   // Waits for the phase bit of every expected completion, then checks vectors and entries.
   task automatic finish_tenant(int unsigned tenant, int unsigned limit);
@@ -259,6 +344,7 @@
     int unsigned bags_aborted = 0;
     foreach (model.expected[tenant][i]) begin
       cnmp_desc_expect e = model.expected[tenant][i];
+      phase = $sformatf("wait for completion of tenant %0d desc %0d tag %04h", tenant, e.desc_index, e.desc.tag);
       while (model.mem.read_line(e.cpl_addr)[CPL_W-1] !== e.cpl_phase && cycle - start < limit)
         repeat (16) @(posedge clk);
       if (model.mem.read_line(e.cpl_addr)[CPL_W-1] !== e.cpl_phase) begin
@@ -267,6 +353,7 @@
         return;
       end
     end
+    phase = $sformatf("checks of tenant %0d", tenant);
     foreach (model.expected[tenant][i]) begin
       cnmp_desc_expect e = model.expected[tenant][i];
       string msg = model.check_outputs(e, model.mem, FILL);
@@ -275,6 +362,7 @@
                                        e.desc.tag, msg));
       msg = model.check_completion(e, cpl_t'(model.mem.read_line(e.cpl_addr)));
       if (msg != "") tb_fail(msg);
+      check_accuracy(e);
       bags_written += want.bags_written;
       bags_aborted += want.bags_aborted;
     end
@@ -291,20 +379,37 @@
   endtask
 
   task automatic expect_idle(int unsigned limit);
+    phase = "idle after the last completion";
     reg_poll(16'h0004, 32'h1, 32'h1, limit, "STATUS idle after the last completion");
   endtask
 
+  // Rates from the first doorbell to now, counted at the ports.
+  task automatic report_traffic();
+    real cycles = real'(cycle - traffic_start);
+    if (cycles <= 0.0) return;
+    tb_measure_int("sys_traffic_cycles", longint'(cycle - traffic_start));
+    tb_measure("sys_index_words_read_per_cycle", real'(index_words) / cycles);
+    tb_measure("sys_instruction_entries_per_cycle", real'(instr_entries) / cycles);
+    tb_measure("sys_chunks_per_cycle", real'(chunk_responses) / cycles);
+    foreach (populated[i])
+      tb_measure($sformatf("sys_bursts_per_cycle_rank%0d", populated[i]), real'(rank_bursts[populated[i]]) / cycles);
+  endtask
+
+  // STIMULUS
   // Indices of a table spread over ranks, each below the rows the ranks hold.
   function automatic void random_bags(int unsigned bags, int unsigned max_length, int unsigned index_limit,
-                                      ref int unsigned lengths[$], ref logic [31:0] indices[$]);
+                                      ref int unsigned lengths[$], ref logic [31:0] indices[$],
+                                      input int unsigned min_length = 1);
     lengths.delete();
     indices.delete();
     for (int b = 0; b < bags; b++) begin
-      int unsigned length = $urandom_range(max_length, 1);
+      int unsigned length = $urandom_range(max_length, min_length);
       lengths.push_back(length);
       for (int i = 0; i < length; i++) indices.push_back($urandom_range(index_limit - 1, 0));
     end
   endfunction
+
+  localparam fmt_e FORMATS[5] = '{FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4};
 
   // TESTS
   task automatic test_sys_smoke();
@@ -326,36 +431,36 @@
     int unsigned lengths[$];
     logic [31:0] indices[$];
     int unsigned dests[$] = '{0, 1};
-    watchdog_cycles = 2000000;
+    watchdog_cycles = 600000;
     bring_up(12'h001, SECOND_RANK);
     setup_tenant(0);
     add_table(7, 0, FMT_BF16, 128, dests, 512);
     random_bags(1024, 16, 1024, lengths, indices);
     queue_desc(0, build_desc(OP_WSUM, FMT_BF16, 0, 7, 128, 16'h0007, lengths, indices));
     ring(0);
-    finish_tenant(0, 1800000);
+    finish_tenant(0, 500000);
     expect_idle(4000);
+    report_traffic();
   endtask
 
   task automatic test_sys_formats();
     int unsigned dests[$] = '{0, 1};
-    fmt_e formats[5] = '{FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4};
     int unsigned dims[5] = '{32, 48, 128, 256, 16};
     int unsigned tag = 16'h0F00;
-    watchdog_cycles = 1500000;
+    watchdog_cycles = 600000;
     bring_up(12'h001, SECOND_RANK);
     setup_tenant(0);
-    foreach (formats[f]) add_table(10 + f, 0, formats[f], dims[f], dests, 64);
-    foreach (formats[f])
+    foreach (FORMATS[f]) add_table(10 + f, 0, FORMATS[f], dims[f], dests, 64);
+    foreach (FORMATS[f])
       for (int op = 0; op < 3; op++)
         for (int det = 0; det < 2; det++) begin
           int unsigned lengths[$];
           logic [31:0] indices[$];
           random_bags(6, 12, 128, lengths, indices);
-          queue_desc(0, build_desc(op_e'(op), formats[f], det[0], 10 + f, dims[f], 16'(tag++), lengths, indices));
+          queue_desc(0, build_desc(op_e'(op), FORMATS[f], det[0], 10 + f, dims[f], 16'(tag++), lengths, indices));
         end
     ring(0);
-    finish_tenant(0, 1400000);
+    finish_tenant(0, 500000);
     expect_idle(4000);
   endtask
 
@@ -363,7 +468,7 @@
     int unsigned dests[$] = '{0, 1};
     int unsigned lengths[$] = '{0, 4, 0, 0, 9, 1, 0, 17, 2, 0};
     int unsigned tag = 16'h0E00;
-    watchdog_cycles = 600000;
+    watchdog_cycles = 300000;
     bring_up(12'h001, SECOND_RANK);
     setup_tenant(0);
     add_table(5, 0, FMT_FP32, 64, dests, 32);
@@ -380,8 +485,150 @@
         queue_desc(0, build_desc(op_e'(op), FMT_FP32, det[0], 5, 64, 16'(tag++), all_empty, indices));
       end
     ring(0);
-    finish_tenant(0, 500000);
+    finish_tenant(0, 250000);
     expect_idle(4000);
+  endtask
+
+  // Long default-mode bags of every format and op, each element held to the float64 bound.
+  task automatic test_sys_accuracy();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned dims[5] = '{16, 32, 16, 32, 64};
+    int unsigned tag = 16'h0A00;
+    watchdog_cycles = 800000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0);
+    foreach (FORMATS[f]) add_table(20 + f, 0, FORMATS[f], dims[f], dests, 128);
+    foreach (FORMATS[f])
+      for (int op = 0; op < 3; op++) begin
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        random_bags(2, 400, 256, lengths, indices, 200);
+        queue_desc(0, build_desc(op_e'(op), FORMATS[f], 0, 20 + f, dims[f], 16'(tag++), lengths, indices));
+      end
+    ring(0);
+    finish_tenant(0, 700000);
+    expect_idle(4000);
+    report_accuracy();
+    foreach (FORMATS[f]) if (accuracy_bags[f] != 6) tb_fail($sformatf("format %0d: %0d of 6 long bags checked", f,
+                                                                         accuracy_bags[f]));
+  endtask
+
+  // Four tenants at weights 1:2:4:8, each with three descriptors in flight and a fourth rung
+  // while the others run.
+  task automatic test_sys_tenants();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned weights[4] = '{1, 2, 4, 8};
+    int unsigned tag = 16'h0100;
+    watchdog_cycles = 600000;
+    bring_up(12'h001, SECOND_RANK);
+    foreach (weights[t]) setup_tenant(t, weights[t], 8, 16, 64, 128);
+    foreach (weights[t]) add_table(30 + t, t, FORMATS[(t+2)%5], 64, dests, 64);
+    for (int round = 0; round < 4; round++) begin
+      foreach (weights[t]) begin
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        random_bags(16, 10, 128, lengths, indices, 0);
+        queue_desc(t, build_desc(op_e'((t + round) % 3), FORMATS[(t+2)%5], (t + round) % 4 == 3, 30 + t, 64,
+                                 16'(tag++), lengths, indices));
+      end
+      if (round >= 2) foreach (weights[t]) ring(t);
+    end
+    foreach (weights[t]) finish_tenant(t, 500000);
+    expect_idle(4000);
+  endtask
+
+  // Prefetch regions of 16 lines hold 256 indices, so every bag past that streams through.
+  task automatic test_sys_long_bag();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned lengths[$] = '{3, 3000, 5, 1200, 0, 700};
+    logic [31:0] indices[$];
+    int unsigned total = 0;
+    watchdog_cycles = 900000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0, 1, 8, 8, 64, 16);
+    add_table(9, 0, FMT_FP16, 32, dests, 128);
+    foreach (lengths[b]) total += lengths[b];
+    for (int i = 0; i < total; i++) indices.push_back($urandom_range(255, 0));
+    queue_desc(0, build_desc(OP_WSUM, FMT_FP16, 0, 9, 32, 16'h0B01, lengths, indices));
+    queue_desc(0, build_desc(OP_SUM, FMT_FP16, 1, 9, 32, 16'h0B02, lengths, indices));
+    ring(0);
+    finish_tenant(0, 800000);
+    expect_idle(4000);
+    report_traffic();
+  endtask
+
+  // Tenant 1 gets an index past its table in one default and one deterministic bag. Only those
+  // bags abort, and only tenant 1 logs an error.
+  task automatic test_sys_bounds_abort();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned tag = 16'h0C00;
+    logic [31:0] seen;
+    watchdog_cycles = 500000;
+    bring_up(12'h001, SECOND_RANK);
+    for (int t = 0; t < 3; t++) setup_tenant(t, t + 1);
+    for (int t = 0; t < 3; t++) add_table(40 + t, t, FMT_BF16, 32, dests, 64);
+    for (int t = 0; t < 3; t++)
+      for (int det = 0; det < 2; det++) begin
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        random_bags(8, 9, 128, lengths, indices);
+        if (t == 1) indices[lengths[0] + lengths[1] + 1] = 128 + 2 * det + 1;
+        queue_desc(t, build_desc(det ? OP_SUM : OP_WSUM, FMT_BF16, det[0], 40 + t, 32, 16'(tag++), lengths,
+                                 indices));
+      end
+    for (int t = 0; t < 3; t++) ring(t);
+    for (int t = 0; t < 3; t++) finish_tenant(t, 400000);
+    expect_idle(4000);
+
+    phase = "error logs";
+    for (int t = 0; t < 3; t++) begin
+      reg_read(16'(16'h1060 + 16'h100 * t), seen);
+      if (t != 1 && seen != 0) tb_fail($sformatf("tenant %0d ERR_COUNT %0d, expected 0", t, seen));
+      if (t == 1 && seen == 0) tb_fail("tenant 1 ERR_COUNT 0 after two bounds aborts");
+      reg_read(16'(16'h1068 + 16'h100 * t), seen);
+      if (t != 1 && seen != 0) tb_fail($sformatf("tenant %0d ERR_CAUSES %h, expected 0", t, seen));
+      if (t == 1 && !seen[CAUSE_BOUNDS]) tb_fail($sformatf("tenant 1 ERR_CAUSES %h without bounds", seen));
+    end
+  endtask
+
+  // Every channel with both ranks, 16 tenants at mixed weights over every format and op, and
+  // AXI backpressure drawn at random. Needs the build with every channel.
+  task automatic test_sys_all_channels();
+    int unsigned entries[$];
+    int unsigned tag = 16'h2000;
+    watchdog_cycles = 1500000;
+    if (CHANNELS != NUM_CHANNELS || SECOND_RANK != '1) begin
+      tb_fail($sformatf("sys_all_channels needs %0d channels of two ranks, this build has %0d", NUM_CHANNELS,
+                        CHANNELS));
+      return;
+    end
+    u_mem.ar_ready_percent = $urandom_range(90, 30);
+    u_mem.r_valid_percent = $urandom_range(95, 40);
+    u_mem.aw_ready_percent = $urandom_range(90, 30);
+    u_mem.w_ready_percent = $urandom_range(90, 30);
+    u_mem.b_valid_percent = $urandom_range(90, 30);
+    bring_up(12'hFFF, 12'hFFF);
+    for (int e = 0; e < 32; e++) entries.push_back(e % NUM_DEST);
+    for (int t = 0; t < NUM_TENANTS; t++) setup_tenant(t, 1 + (7 * t) % 15, 2, 8, 16, 32);
+
+    // Four interleave regions of 32 entries, rotated so that a different eight ranks own two
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      int unsigned rotated[$] = entries;
+      for (int k = 0; k < 8 * (t % 4); k++) rotated.push_back(rotated.pop_front());
+      add_spread_table(t, t, FORMATS[t%5], 32 + 16 * (t % 3), rotated, 256, t < 4 ? -1 : 32 * (t % 4));
+    end
+    for (int round = 0; round < 3; round++)
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        random_bags(24, 40, 256, lengths, indices, 0);
+        queue_desc(t, build_desc(op_e'((t + round) % 3), FORMATS[t%5], (t + round) % 5 == 4, t, 32 + 16 * (t % 3),
+                                 16'(tag++), lengths, indices));
+      end
+    for (int t = 0; t < NUM_TENANTS; t++) ring(t);
+    for (int t = 0; t < NUM_TENANTS; t++) finish_tenant(t, 1300000);
+    expect_idle(4000);
+    report_traffic();
   endtask
 
   task automatic run_test(string name);
@@ -390,6 +637,11 @@
       "sys_example": test_sys_example();
       "sys_formats": test_sys_formats();
       "sys_empty_repeat": test_sys_empty_repeat();
+      "sys_accuracy": test_sys_accuracy();
+      "sys_tenants": test_sys_tenants();
+      "sys_long_bag": test_sys_long_bag();
+      "sys_bounds_abort": test_sys_bounds_abort();
+      "sys_all_channels": test_sys_all_channels();
       default: tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

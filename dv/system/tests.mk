@@ -1,17 +1,23 @@
 SYS_TB_DIR := dv/system
 SYS_TB := $(BUILD_DIR)/sim/cnmp_tb_system/Vcnmp_tb_system
+SYS_TB_ALL := $(BUILD_DIR)/sim/cnmp_tb_system_all/Vcnmp_tb_system
 SYS_TB_SRCS := dv/rank/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv dv/rank/cnmp_tb_dram_model.sv \
 	$(SYS_TB_DIR)/cnmp_tb_axi_mem.sv $(SYS_TB_DIR)/cnmp_tb_apb_bfm.sv $(SYS_TB_DIR)/cnmp_tb_db_bfm.sv \
 	$(SYS_TB_DIR)/cnmp_tb_chan_ctl.sv $(SYS_TB_DIR)/cnmp_tb_system.sv
-SYS_TB_DEPS := $(SYS_TB_SRCS) $(SYS_TB_DIR)/cnmp_tb_system_tests.svh dv/model/cnmp_model_dpi.c
+SYS_TB_DEPS := $(SYS_TB_SRCS) $(SYS_TB_DIR)/cnmp_tb_system_tests.svh $(MODEL_DPI)
 SYS_SIM := -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(HOST_F) -f $(RANK_F) -f $(CHK_F) -f $(HOST_CHK_F) -f $(RANK_CHK_F)
+SYS_TB_ARGS := $(SYS_SIM) +incdir+$(SYS_TB_DIR) $(SYS_TB_SRCS) $(MODEL_DPI)
 
-# The model's DPI file does the FP32 arithmetic, so no multiply and add may be fused in it.
+# The default build has one channel with both ranks, which keeps the CI build and runs short.
 $(SYS_TB): $(sort $(HOST_SRCS) $(RANK_SRCS)) $(SYS_TB_DEPS)
-	$(call verilate,cnmp_tb_system,$(SYS_SIM) +incdir+$(SYS_TB_DIR) $(SYS_TB_SRCS) \
-		dv/model/cnmp_model_dpi.c -CFLAGS "-O2 -ffp-contract=off")
+	$(call verilate,cnmp_tb_system,$(SYS_TB_ARGS))
 
-# Every system test starts from random initial state on a fixed seed.
+# Every channel with both ranks, for the all-channel run only.
+$(SYS_TB_ALL): $(sort $(HOST_SRCS) $(RANK_SRCS)) $(SYS_TB_DEPS)
+	$(call verilate,cnmp_tb_system,-GCHANNELS=12 -GSECOND_RANK=12\'hFFF $(SYS_TB_ARGS),cnmp_tb_system_all)
+
+# Every system test starts from random initial state on a fixed seed. The cycle watchdog of
+# each test fires well inside the wall-clock limit.
 sys_run = timeout 300 $(SYS_TB) +test=$(1) +seed=$(2) +verilator+rand+reset+2 +verilator+seed+$(2) +verilator+quiet
 
 TESTS += sys_smoke
@@ -30,7 +36,32 @@ TESTS += sys_empty_repeat
 sys_empty_repeat_DEPS := $(SYS_TB)
 sys_empty_repeat_CMD := $(call sys_run,sys_empty_repeat,44)
 
-# Known issue: the testbench stalls in the reference model's prediction of the first
-# descriptor, before the doorbell reaches the design, so no system test has run to its
-# checks yet. A system test that has not finished in 300 s is killed and counted as failed.
+TESTS += sys_accuracy
+sys_accuracy_DEPS := $(SYS_TB)
+sys_accuracy_CMD := $(call sys_run,sys_accuracy,45)
+
+TESTS += sys_tenants
+sys_tenants_DEPS := $(SYS_TB)
+sys_tenants_CMD := $(call sys_run,sys_tenants,46)
+
+TESTS += sys_long_bag
+sys_long_bag_DEPS := $(SYS_TB)
+sys_long_bag_CMD := $(call sys_run,sys_long_bag,47)
+
+TESTS += sys_bounds_abort
+sys_bounds_abort_DEPS := $(SYS_TB)
+sys_bounds_abort_CMD := $(call sys_run,sys_bounds_abort,48)
+
+TESTS += sys_all_channels
+sys_all_channels_DEPS := $(SYS_TB_ALL)
+sys_all_channels_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_all_channels +seed=49 +verilator+rand+reset+2 \
+	+verilator+seed+49 +verilator+quiet
+
+# Known issues, one reason each
+# sys_smoke, sys_empty_repeat, sys_bounds_abort: the first run after the model's fetch stall
+#   was fixed stopped in the AXI memory model at its first write, fixed and not yet rerun.
+# sys_example, sys_formats, sys_accuracy, sys_tenants, sys_long_bag: not yet run.
+# sys_all_channels: needs its own build with every channel, which has not yet been run.
 KNOWN_FAIL += sys_smoke sys_example sys_formats sys_empty_repeat
+KNOWN_FAIL += sys_accuracy sys_tenants sys_long_bag sys_bounds_abort
+KNOWN_FAIL += sys_all_channels
