@@ -84,6 +84,8 @@ $(MODEL_DPI): dv/model/cnmp_model_dpi.c
 
 # TESTS
 TESTS :=
+# Tests outside make test, run only by name with make test-<name>
+TESTS_OUTSIDE_CI :=
 KNOWN_FAIL :=
 include $(sort $(wildcard dv/*/tests.mk dv/*/*/tests.mk))
 
@@ -134,6 +136,7 @@ help:
 	@echo "make lint | test | elab | model | clean"
 	@echo "make test-<name>, make test TESTS_FILTER=<pattern>"
 	@echo "tests: $(TESTS)"
+	@echo "run by name only: $(TESTS_OUTSIDE_CI)"
 
 # The largest testbenches are started first, as they take longest to build.
 LARGE_BINS := $(SYS_TB_ALL) $(SYS_TB) $(RANK_TB) $(HOST_CHAN_BIN)
@@ -146,7 +149,7 @@ test:
 	@$(call run_checks,results,$(call manifest,results,tests),$(SELECTED),$(filter $(LARGE_BINS),$(SELECTED_DEPS)))
 
 test-%:
-	$(if $(filter $*,$(TESTS)),,$(error no test named $*))
+	$(if $(filter $*,$(TESTS) $(TESTS_OUTSIDE_CI)),,$(error no test named $*))
 	$(file >$(call manifest,results,test-$*),$(call test_line,$*))
 	@$(call run_checks,results,$(call manifest,results,test-$*),$*)
 

@@ -52,7 +52,9 @@ TESTS += sys_bounds_abort
 sys_bounds_abort_DEPS := $(SYS_TB)
 sys_bounds_abort_CMD := $(call sys_run,sys_bounds_abort,48)
 
-TESTS += sys_all_channels
+# The all-channel build alone takes longer than the whole CI budget, so this run is made by
+# name only (make test-sys_all_channels).
+TESTS_OUTSIDE_CI += sys_all_channels
 sys_all_channels_DEPS := $(SYS_TB_ALL)
 sys_all_channels_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_all_channels +seed=49 +verilator+rand+reset+2 \
 	+verilator+seed+49 +verilator+quiet
