@@ -135,6 +135,13 @@ The controller owns the DRAM until it grants a window.
 #. The controller lowers grant and close once it sees released. Released
    stays high until the next grant.
 
+The rank's timers know nothing of the controller's own commands, and the
+controller's know nothing of the rank's. The controller therefore grants a
+window only with every bank precharged and its own tRP, tRC, tRRD and tFAW
+intervals expired. After released it counts tRC and tFAW from the rank's
+last activates as if it had issued them itself (with the default timing set
+released already covers tRC, because tRC equals tRAS plus tRP).
+
 A command is legal only in a cycle in which grant is high and released is
 low. Read data of an RD issued inside a window can return after the window
 closes. Reads that did not issue stay queued for the next window. A window

@@ -60,10 +60,9 @@ sys_all_channels_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_all_channels +seed=4
 	+verilator+seed+49 +verilator+quiet
 
 # Known issues, one reason each
-# sys_smoke, sys_empty_repeat, sys_bounds_abort: the first run after the model's fetch stall
-#   was fixed stopped in the AXI memory model at its first write, fixed and not yet rerun.
-# sys_example, sys_formats, sys_accuracy, sys_tenants, sys_long_bag: not yet run.
+# sys_empty_repeat: a deterministic SUM descriptor with empty bags and repeated indices stops
+#   on the stall watchdog before its completion posts.
+# sys_tenants: the first descriptor of tenant 3 (deterministic SUM) stops on the stall watchdog
+#   and its later descriptors wait behind it.
 # sys_all_channels: needs its own build with every channel, which has not yet been run.
-KNOWN_FAIL += sys_smoke sys_example sys_formats sys_empty_repeat
-KNOWN_FAIL += sys_accuracy sys_tenants sys_long_bag sys_bounds_abort
-KNOWN_FAIL += sys_all_channels
+KNOWN_FAIL += sys_empty_repeat sys_tenants sys_all_channels

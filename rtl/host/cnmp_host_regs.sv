@@ -230,10 +230,12 @@ module cnmp_host_regs
             (!cfg_q.second_rank_mask[c] || cp_regs_link_up[c][1]);
       end
     end
+    // The ports report a tenant idle only once its abort tenant has been answered, so
+    // their flags count only while the tenant is being torn down.
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_idle[t] = df_regs_tenant_idle[t] && sp_regs_tenant_idle[t] && mg_regs_tenant_idle[t];
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        tenant_idle[t] = tenant_idle[t] && cp_regs_tenant_idle[c][t];
+        tenant_idle[t] = tenant_idle[t] && (!tcfg_q[t].teardown || cp_regs_tenant_idle[c][t]);
       end
     end
   end

@@ -154,13 +154,15 @@ module cnmp_host_merge_chk
   end
 
   // CHUNKS ACCEPTED ONCE
+  // A deterministic bag takes many terms from one source, each with the same chunk numbers,
+  // so only folded partials are counted here.
   logic [NUM_DEST-1:0][ChunksMax-1:0] accepted_q[MERGE_SLOTS];
   logic [MG_LANES-1:0] lane_repeat;
 
   always_comb begin
     for (int l = 0; l < MG_LANES; l++) begin
       lane_repeat[l] = in_lane_valid_s1[l] && slots_add_accept_s1[l] &&
-          in_lane_s1[l].chunk.source < DEST_W'(NUM_DEST) &&
+          !in_lane_s1[l].chunk.hdr.term && in_lane_s1[l].chunk.source < DEST_W'(NUM_DEST) &&
           accepted_q[in_lane_s1[l].chunk.hdr.merge_slot][in_lane_s1[l].chunk.source]
                     [in_lane_s1[l].chunk.hdr.chunk];
     end
@@ -176,7 +178,7 @@ module cnmp_host_merge_chk
         accepted_q[sp_mg_bag_start.merge_slot] <= '0;
       end
       for (int l = 0; l < MG_LANES; l++) begin
-        if (in_lane_valid_s1[l] && slots_add_accept_s1[l] &&
+        if (in_lane_valid_s1[l] && slots_add_accept_s1[l] && !in_lane_s1[l].chunk.hdr.term &&
             in_lane_s1[l].chunk.source < DEST_W'(NUM_DEST)) begin
           accepted_q[in_lane_s1[l].chunk.hdr.merge_slot][in_lane_s1[l].chunk.source]
                     [in_lane_s1[l].chunk.hdr.chunk] <= 1'b1;
