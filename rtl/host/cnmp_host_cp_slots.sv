@@ -84,34 +84,22 @@ module cnmp_host_cp_slots
 
   // SLOT TABLE
   slot_tag_t [RANK_SLOTS-1:0] tag_q;
-  slot_tag_t [RANK_SLOTS-1:0] tag_d;
-  slot_state_e [RANK_SLOTS-1:0] state_d;
   logic [RANK_SLOTS-1:0] armed_q;  // a status was issued after the event
-  logic [RANK_SLOTS-1:0] armed_d;
   logic [RANK_SLOTS-1:0] abort_req_q;  // aborted while its packets go out
-  logic [RANK_SLOTS-1:0] abort_req_d;
   logic [RANK_SLOTS-1:0] fence_send_q;  // abort slot packet due
-  logic [RANK_SLOTS-1:0] fence_send_d;
   logic [RANK_SLOTS-1:0] timer_on_q;
-  logic [RANK_SLOTS-1:0] timer_on_d;
   logic [RANK_SLOTS-1:0][31:0] deadline_q;
   logic [RANK_SLOTS-1:0] timeout_pend_q;
-  logic [RANK_SLOTS-1:0] timeout_pend_d;
   logic [RANK_SLOTS-1:0] free_pend_q;
-  logic [RANK_SLOTS-1:0] free_pend_d;
   logic [RANK_SLOTS-1:0][CHUNK_W-1:0] last_chunk_q;
   logic [RANK_SLOTS-1:0] drain_q;  // fenced while complete, read out instead
-  logic [RANK_SLOTS-1:0] drain_d;
   logic [RANK_SLOTS-1:0] drain_pend_q;  // drain read due
-  logic [RANK_SLOTS-1:0] drain_pend_d;
   logic [RANK_SLOTS-1:0] link_report_q;  // bag lost to a link start
-  logic [RANK_SLOTS-1:0] link_report_d;
   logic [RANK_SLOTS-1:0] abort_hit;
   logic [RANK_SLOTS-1:0] ready_mask;
   logic [RANK_SLOTS-1:0] term_mask;
   logic [RANK_SLOTS-1:0] pick_mask;
   logic [RANK_SLOTS-1:0] report_mask;
-  logic [RANK_SLOTS-1:0] deadline_load;
   logic [31:0] deadline_value;
 
   // TERMS
@@ -119,11 +107,8 @@ module cnmp_host_cp_slots
   // flight are recent. Both still count in that status, so they are taken off its figure.
   logic [RANK_SLOTS-1:0] det_live;
   logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] avail_q;
-  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] avail_d;
   logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] owed_q;
-  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] owed_d;
   logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] recent_q;
-  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] recent_d;
   logic pop_issue;
 
   // READ SEQUENCER
@@ -240,244 +225,259 @@ module cnmp_host_cp_slots
   assign open_last = (open_chunks == '0) ? '0 : CHUNK_W'(open_chunks - 1'b1);
 
   // SLOT NEXT STATE
-  always_comb begin
-    state_d = slots_state_q;
-    tag_d = tag_q;
-    armed_d = armed_q;
-    abort_req_d = abort_req_q;
-    fence_send_d = fence_send_q;
-    timer_on_d = timer_on_q;
-    timeout_pend_d = timeout_pend_q;
-    free_pend_d = free_pend_q;
-    drain_d = drain_q;
-    drain_pend_d = drain_pend_q;
-    link_report_d = link_report_q;
-    avail_d = avail_q;
-    owed_d = owed_q;
-    recent_d = recent_q;
-    deadline_load = '0;
+  assign deadline_value = now + regs_timeout;
 
-    for (int s = 0; s < RANK_SLOTS; s++) begin
-      logic grant_here;
-      logic pop_here;
-      logic [TERM_COUNT_W+1:0] held;
-      grant_here = term_grant_valid && term_grant_slot == RSLOT_W'(s) && det_live[s];
-      pop_here   = pop_issue && cur_slot_q == RSLOT_W'(s);
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot
+    slot_state_e state_d;
+    slot_tag_t tag_d;
+    logic armed_d;
+    logic abort_req_d;
+    logic fence_send_d;
+    logic timer_on_d;
+    logic timeout_pend_d;
+    logic free_pend_d;
+    logic drain_d;
+    logic drain_pend_d;
+    logic link_report_d;
+    logic [TERM_COUNT_W-1:0] avail_d;
+    logic [TERM_COUNT_W-1:0] owed_d;
+    logic [TERM_COUNT_W-1:0] recent_d;
+    logic deadline_load;
+    logic grant_here;
+    logic pop_here;
+    logic [TERM_COUNT_W+1:0] held;
+
+    assign grant_here = term_grant_valid && term_grant_slot == RSLOT_W'(s) && det_live[s];
+    assign pop_here = pop_issue && cur_slot_q == RSLOT_W'(s);
+    assign held = (TERM_COUNT_W + 2)'(owed_q[s]) + (TERM_COUNT_W + 2)'(recent_q[s])
+        + (TERM_COUNT_W + 2)'(grant_here);
+
+    always_comb begin
+      state_d = slots_state_q[s];
+      tag_d = tag_q[s];
+      armed_d = armed_q[s];
+      abort_req_d = abort_req_q[s];
+      fence_send_d = fence_send_q[s];
+      timer_on_d = timer_on_q[s];
+      timeout_pend_d = timeout_pend_q[s];
+      free_pend_d = free_pend_q[s];
+      drain_d = drain_q[s];
+      drain_pend_d = drain_pend_q[s];
+      link_report_d = link_report_q[s];
+      avail_d = avail_q[s];
+      owed_d = owed_q[s];
+      recent_d = recent_q[s];
+      deadline_load = 1'b0;
 
       // Term counts
       if (status_issue) begin
-        recent_d[s] = '0;
+        recent_d = '0;
       end
       if (pop_here) begin
-        owed_d[s] = owed_d[s] - 1'b1;
-        recent_d[s] = recent_d[s] + 1'b1;
+        owed_d = owed_d - 1'b1;
+        recent_d = recent_d + 1'b1;
       end
 
       // The merge takes a bag's terms in index order over every rank, so a deterministic slot
       // can wait long with terms ready. Its timer runs only while it has none to offer.
       if (det_live[s] && timer_on_q[s] && (avail_q[s] != '0 || owed_q[s] != '0)) begin
-        deadline_load[s] = 1'b1;
+        deadline_load = 1'b1;
       end
       if (grant_here) begin
-        owed_d[s]  = owed_d[s] + 1'b1;
-        avail_d[s] = avail_q[s] - 1'b1;
+        owed_d  = owed_d + 1'b1;
+        avail_d = avail_q[s] - 1'b1;
       end
-      held = (TERM_COUNT_W + 2)'(owed_q[s]) + (TERM_COUNT_W + 2)'(recent_q[s])
-          + (TERM_COUNT_W + 2)'(grant_here);
       if (status_valid && det_live[s]) begin
-        avail_d[s] = ((TERM_COUNT_W + 2)'(status_terms[s]) > held) ?
+        avail_d = ((TERM_COUNT_W + 2)'(status_terms[s]) > held) ?
             TERM_COUNT_W'((TERM_COUNT_W + 2)'(status_terms[s]) - held) : '0;
       end
 
       // Status arming
       if (status_issue && (slots_state_q[s] == SLOT_ENDED
           || (slots_state_q[s] == SLOT_FENCED && !fence_send_q[s]))) begin
-        armed_d[s] = 1'b1;
+        armed_d = 1'b1;
       end
 
       // Timer expiry
       if (timer_on_q[s] && deadline_q[s] == now) begin
-        timer_on_d[s] = 1'b0;
-        timeout_pend_d[s] = 1'b1;
+        timer_on_d = 1'b0;
+        timeout_pend_d = 1'b1;
       end
 
       if (link_restart) begin
         // A bag that the merge has not aborted yet is reported, and the slot is freed at
         // the rank by reset rank, so no free report follows.
         if (slots_state_q[s] != SLOT_FREE) begin
-          state_d[s] = SLOT_FENCED;
+          state_d = SLOT_FENCED;
         end
         if (slots_state_q[s] != SLOT_FREE && slots_state_q[s] != SLOT_FENCED
             && !abort_req_q[s]) begin
-          link_report_d[s] = 1'b1;
+          link_report_d = 1'b1;
         end
-        free_pend_d[s] = 1'b0;
-        drain_d[s] = 1'b0;
-        drain_pend_d[s] = 1'b0;
-        armed_d[s] = 1'b0;
-        abort_req_d[s] = 1'b0;
-        fence_send_d[s] = 1'b0;
-        timer_on_d[s] = 1'b0;
-        timeout_pend_d[s] = 1'b0;
+        free_pend_d = 1'b0;
+        drain_d = 1'b0;
+        drain_pend_d = 1'b0;
+        armed_d = 1'b0;
+        abort_req_d = 1'b0;
+        fence_send_d = 1'b0;
+        timer_on_d = 1'b0;
+        timeout_pend_d = 1'b0;
       end else if (link_done) begin
         if (slots_state_q[s] == SLOT_FENCED) begin
-          state_d[s] = SLOT_FREE;
+          state_d = SLOT_FREE;
         end
       end else if (tenant_fence_valid && tag_q[s].tenant == tenant_fence_tenant
           && slots_state_q[s] != SLOT_FREE) begin
-        state_d[s] = SLOT_FENCED;
-        drain_d[s] = 1'b0;
-        drain_pend_d[s] = 1'b0;
-        armed_d[s] = 1'b0;
-        abort_req_d[s] = 1'b0;
-        fence_send_d[s] = 1'b0;
-        timer_on_d[s] = 1'b0;
+        state_d = SLOT_FENCED;
+        drain_d = 1'b0;
+        drain_pend_d = 1'b0;
+        armed_d = 1'b0;
+        abort_req_d = 1'b0;
+        fence_send_d = 1'b0;
+        timer_on_d = 1'b0;
       end else if (pack_open_valid && pack_open_slot == RSLOT_W'(s)) begin
-        state_d[s] = SLOT_OPEN;
-        tag_d[s] = pack_open_tag;
-        drain_d[s] = 1'b0;
-        drain_pend_d[s] = 1'b0;
-        armed_d[s] = 1'b0;
-        abort_req_d[s] = 1'b0;
-        fence_send_d[s] = 1'b0;
-        timer_on_d[s] = 1'b0;
-        timeout_pend_d[s] = 1'b0;
-        avail_d[s] = '0;
-        owed_d[s] = '0;
-        recent_d[s] = '0;
+        state_d = SLOT_OPEN;
+        tag_d = pack_open_tag;
+        drain_d = 1'b0;
+        drain_pend_d = 1'b0;
+        armed_d = 1'b0;
+        abort_req_d = 1'b0;
+        fence_send_d = 1'b0;
+        timer_on_d = 1'b0;
+        timeout_pend_d = 1'b0;
+        avail_d = '0;
+        owed_d = '0;
+        recent_d = '0;
       end else if (send_last_valid && send_last_slot == RSLOT_W'(s)
           && slots_state_q[s] == SLOT_OPEN) begin
-        armed_d[s] = 1'b0;
+        armed_d = 1'b0;
         if (abort_req_q[s] || abort_hit[s]) begin
           // The abort slot packet follows the bag's last packet, so the rank sees the slot open.
-          state_d[s] = SLOT_FENCED;
-          fence_send_d[s] = 1'b1;
-          abort_req_d[s] = 1'b0;
+          state_d = SLOT_FENCED;
+          fence_send_d = 1'b1;
+          abort_req_d = 1'b0;
         end else begin
-          state_d[s] = SLOT_ENDED;
-          timer_on_d[s] = regs_timeout != '0;
-          deadline_load[s] = 1'b1;
+          state_d = SLOT_ENDED;
+          timer_on_d = regs_timeout != '0;
+          deadline_load = 1'b1;
         end
       end else if (abort_hit[s]) begin
         if (slots_state_q[s] == SLOT_OPEN) begin
-          abort_req_d[s] = 1'b1;
+          abort_req_d = 1'b1;
         end else begin
           // A complete slot is read out, since reading its last chunk frees it without an
           // abort slot packet.
-          state_d[s] = SLOT_FENCED;
-          fence_send_d[s] = slots_state_q[s] == SLOT_ENDED;
-          drain_d[s] = slots_state_q[s] != SLOT_ENDED;
-          drain_pend_d[s] = slots_state_q[s] != SLOT_ENDED;
-          armed_d[s] = 1'b0;
-          timer_on_d[s] = 1'b0;
-          timeout_pend_d[s] = 1'b0;
+          state_d = SLOT_FENCED;
+          fence_send_d = slots_state_q[s] == SLOT_ENDED;
+          drain_d = slots_state_q[s] != SLOT_ENDED;
+          drain_pend_d = slots_state_q[s] != SLOT_ENDED;
+          armed_d = 1'b0;
+          timer_on_d = 1'b0;
+          timeout_pend_d = 1'b0;
         end
       end else if (status_valid) begin
         if (slots_state_q[s] == SLOT_FENCED && armed_q[s] && status_free[s]) begin
-          state_d[s] = SLOT_FREE;
-          free_pend_d[s] = 1'b1;
-          drain_d[s] = 1'b0;
-          drain_pend_d[s] = 1'b0;
+          state_d = SLOT_FREE;
+          free_pend_d = 1'b1;
+          drain_d = 1'b0;
+          drain_pend_d = 1'b0;
         end else if (slots_state_q[s] == SLOT_ENDED && !tag_q[s].det && status_complete[s]) begin
-          state_d[s] = SLOT_READY;
+          state_d = SLOT_READY;
         end else if (slots_state_q[s] == SLOT_ENDED && tag_q[s].det && armed_q[s]
             && status_free[s]) begin
-          state_d[s] = SLOT_FREE;
-          free_pend_d[s] = 1'b1;
-          timer_on_d[s] = 1'b0;
-          timeout_pend_d[s] = 1'b0;
+          state_d = SLOT_FREE;
+          free_pend_d = 1'b1;
+          timer_on_d = 1'b0;
+          timeout_pend_d = 1'b0;
         end
       end
 
       // Sequencer pick
-      if (cur_load && pick_valid && pick_slot == RSLOT_W'(s) && state_d[s] == SLOT_READY) begin
-        state_d[s] = SLOT_READING;
+      if (cur_load && pick_valid && pick_slot == RSLOT_W'(s) && state_d == SLOT_READY) begin
+        state_d = SLOT_READING;
       end
 
       // Drain read back, or found the slot already freed by an earlier last chunk
       if (rsp_valid && rsp_slot == RSLOT_W'(s) && slots_state_q[s] == SLOT_FENCED && drain_q[s]
           && !drain_pend_q[s] && (rsp_empty || rsp_chunk == last_chunk_q[s])
           && !link_restart && !tenant_fence_valid) begin
-        state_d[s] = SLOT_FREE;
-        free_pend_d[s] = 1'b1;
-        drain_d[s] = 1'b0;
+        state_d = SLOT_FREE;
+        free_pend_d = 1'b1;
+        drain_d = 1'b0;
       end
 
       // Last chunk read back
       if (rsp_live && !rsp_empty && rsp_slot == RSLOT_W'(s) && rsp_chunk == last_chunk_q[s]
           && !tag_q[s].det) begin
-        state_d[s] = SLOT_FREE;
-        free_pend_d[s] = 1'b1;
-        timer_on_d[s] = 1'b0;
-        timeout_pend_d[s] = 1'b0;
+        state_d = SLOT_FREE;
+        free_pend_d = 1'b1;
+        timer_on_d = 1'b0;
+        timeout_pend_d = 1'b0;
       end
 
       // A report for a slot that has been fenced or freed is stale, and so are its terms.
-      if (state_d[s] == SLOT_FENCED || state_d[s] == SLOT_FREE) begin
-        timeout_pend_d[s] = 1'b0;
-        avail_d[s] = '0;
-        owed_d[s] = '0;
+      if (state_d == SLOT_FENCED || state_d == SLOT_FREE) begin
+        timeout_pend_d = 1'b0;
+        avail_d = '0;
+        owed_d = '0;
+      end
+
+      // Report takes
+      if (slots_abort_take && fence_idx == RSLOT_W'(s)) begin
+        fence_send_d = 1'b0;
+      end
+      if (slots_rd_take && drain_valid && drain_idx == RSLOT_W'(s)) begin
+        drain_pend_d = 1'b0;
+      end
+      if (slots_free_take && free_idx == RSLOT_W'(s)) begin
+        free_pend_d = 1'b0;
+      end
+      if (slots_timeout_take && timeout_idx == RSLOT_W'(s)) begin
+        timeout_pend_d = 1'b0;
+        link_report_d  = 1'b0;
       end
     end
 
-    if (slots_abort_take) begin
-      fence_send_d[fence_idx] = 1'b0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slots_state_q[s] <= SLOT_FREE;
+        armed_q[s] <= 1'b0;
+        abort_req_q[s] <= 1'b0;
+        fence_send_q[s] <= 1'b0;
+        timer_on_q[s] <= 1'b0;
+        timeout_pend_q[s] <= 1'b0;
+        free_pend_q[s] <= 1'b0;
+        drain_q[s] <= 1'b0;
+        drain_pend_q[s] <= 1'b0;
+        link_report_q[s] <= 1'b0;
+        avail_q[s] <= '0;
+        owed_q[s] <= '0;
+        recent_q[s] <= '0;
+      end else begin
+        slots_state_q[s] <= state_d;
+        armed_q[s] <= armed_d;
+        abort_req_q[s] <= abort_req_d;
+        fence_send_q[s] <= fence_send_d;
+        timer_on_q[s] <= timer_on_d;
+        timeout_pend_q[s] <= timeout_pend_d;
+        free_pend_q[s] <= free_pend_d;
+        drain_q[s] <= drain_d;
+        drain_pend_q[s] <= drain_pend_d;
+        link_report_q[s] <= link_report_d;
+        avail_q[s] <= avail_d;
+        owed_q[s] <= owed_d;
+        recent_q[s] <= recent_d;
+      end
     end
-    if (slots_rd_take && drain_valid) begin
-      drain_pend_d[drain_idx] = 1'b0;
-    end
-    if (slots_free_take) begin
-      free_pend_d[free_idx] = 1'b0;
-    end
-    if (slots_timeout_take) begin
-      timeout_pend_d[timeout_idx] = 1'b0;
-      link_report_d[timeout_idx]  = 1'b0;
-    end
-  end
 
-  assign deadline_value = now + regs_timeout;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots_state_q <= '{default: SLOT_FREE};
-      armed_q <= '0;
-      abort_req_q <= '0;
-      fence_send_q <= '0;
-      timer_on_q <= '0;
-      timeout_pend_q <= '0;
-      free_pend_q <= '0;
-      drain_q <= '0;
-      drain_pend_q <= '0;
-      link_report_q <= '0;
-      avail_q <= '0;
-      owed_q <= '0;
-      recent_q <= '0;
-    end else begin
-      slots_state_q <= state_d;
-      armed_q <= armed_d;
-      abort_req_q <= abort_req_d;
-      fence_send_q <= fence_send_d;
-      timer_on_q <= timer_on_d;
-      timeout_pend_q <= timeout_pend_d;
-      free_pend_q <= free_pend_d;
-      drain_q <= drain_d;
-      drain_pend_q <= drain_pend_d;
-      link_report_q <= link_report_d;
-      avail_q <= avail_d;
-      owed_q <= owed_d;
-      recent_q <= recent_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_q <= tag_d;
-    for (int s = 0; s < RANK_SLOTS; s++) begin
-      if (deadline_load[s]) begin
+    always_ff @(posedge clk) begin
+      tag_q[s] <= tag_d;
+      if (deadline_load) begin
         deadline_q[s] <= deadline_value;
       end
-    end
-    if (pack_open_valid) begin
-      last_chunk_q[pack_open_slot] <= open_last;
+      if (pack_open_valid && pack_open_slot == RSLOT_W'(s)) begin
+        last_chunk_q[s] <= open_last;
+      end
     end
   end
 

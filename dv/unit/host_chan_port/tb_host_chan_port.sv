@@ -19,6 +19,7 @@ module tb_host_chan_port;
   // SCOREBOARD RECORDS
   class tb_part;
     bit active;
+    bit det;
     int rank;
     int slot;
     int rows;
@@ -295,7 +296,7 @@ module tb_host_chan_port;
   function automatic bit part_finished(tb_part p);
     if (!p.active) return 1;
     if (p.aborted) return p.freed;
-    if (p.terms.size() != 0) return p.freed && p.terms_seen == p.rows;
+    if (p.det) return p.freed && p.terms_seen == p.rows;
     return p.freed && p.seen_count == p.chunks;
   endfunction
 
@@ -466,7 +467,7 @@ module tb_host_chan_port;
                cp_mg_chunk.hdr.rank_slot,
                p.slot
                ));
-        end else if (b.det && p.rows != 0) begin
+        end else if (b.det) begin
           check_term(b, r, p);
         end else if (int'(cp_mg_chunk.hdr.chunk) >= p.chunks || p.seen[cp_mg_chunk.hdr.chunk]) begin
           fail($sformatf(
@@ -816,6 +817,7 @@ module tb_host_chan_port;
           p = b.part[r];
           pick = $urandom_range(free_slots[r].size() - 1);
           p.active = 1;
+          p.det = b.det;
           p.rank = r;
           p.slot = free_slots[r][pick];
           free_slots[r].delete(pick);
