@@ -44,6 +44,11 @@ that is open but aborted is also dropped and credited, but it is not an
 error, and its ``last`` closes the bag. An accepted ``first`` packet opens
 the slot with the tags of its header.
 
+An accepted deterministic packet with ``first``, ``last`` and ``count`` 0 is
+an empty bag. It has no term to deliver, so it is credited at once and is
+neither queued nor allowed to open its slot. The host may send the slot's next
+bag right after it, and that bag must find the slot free.
+
 The FIFOs share one ``cnmp_ram_1r1w`` of 128 entries of header and payload.
 Tenant ``t`` owns entries ``mbx_base`` to ``mbx_base + mbx_depth - 1``, with
 head, tail and count in flops. An empty FIFO restarts at its base, so a

@@ -83,9 +83,9 @@ term, it also frees the slot. ``term_seq`` counts the pops of the slot since
 it was opened.
 
 A deterministic slot can also become complete after its last term has been
-popped, when its last packet is end-only, or with no term at all, when the
-bag has no row. Such a slot is freed without a read once it is complete, no
-term is left and no pop of it is on its way to the reduction.
+popped, when its last packet is end-only. Such a slot is freed without a read
+once it is complete, no term is left and no pop of it is on its way to the
+reduction. An empty deterministic bag never opens its slot.
 
 Aborted slots
 -------------

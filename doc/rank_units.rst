@@ -284,8 +284,8 @@ marker's allocation on ``ag_res_abort_end_*``. The reduction completes the
 slot like any other, and the result unit then frees it with
 ``res_slots_free_valid`` without waiting for a chunk read, because the host
 never reads an aborted slot. A deterministic slot that is complete with no
-term left (an end-only last packet after every term was popped, or a bag with
-no row) is freed the same way.
+term left (an end-only last packet after every term was popped) is freed the
+same way.
 
 Accumulator reads from the result unit take priority over the reduction's own
 read-modify-write, and they see every add of a complete slot, including adds

@@ -160,13 +160,8 @@ rank_first_burst_int4_CMD := $(call rank_run,rank_first_burst_int4,35)
 rank_first_burst_one_bank_DEPS := $(RANK_TB)
 rank_first_burst_one_bank_CMD := $(call rank_run,rank_first_burst_one_bank,36)
 
-# Known issues, each listed with its symptom in the README: these tests stop on the cycle
-# watchdog (a slot that never completes or frees), on a wrong deterministic term, or on
-# the result checker during reset under traffic.
-KNOWN_FAIL += rank_empty_bags rank_first_burst_one_bank rank_formats
-KNOWN_FAIL += rank_random_2 rank_random_3 rank_random_4 rank_reset
-KNOWN_FAIL += rank_tenants16 rank_first_burst_all_one_bank
-# A deterministic slot reused after a bag that ended on a marker loses the next bag (watchdog).
-KNOWN_FAIL += rank_det_random_5 rank_det_random_6 rank_det_random_7
+# Known issue, listed with its symptom in the README
+# A new tenant's first burst misses 1,500 cycles when every backlogged tenant hits one bank.
+KNOWN_FAIL += rank_first_burst_all_one_bank
 rank_first_burst_all_one_bank_DEPS := $(RANK_TB)
 rank_first_burst_all_one_bank_CMD := $(call rank_run,rank_first_burst_all_one_bank,37)

@@ -144,6 +144,9 @@ module cnmp_rank_mailbox
   logic wr_room;
   logic wr_discard;
   logic wr_accept;
+  logic wr_empty_det;
+  logic wr_push;
+  logic wr_empty_done;
   logic wr_drop;
   logic wr_proto_err;
   logic wr_open;
@@ -175,8 +178,16 @@ module cnmp_rank_mailbox
   assign wr_accept = is_instr && wr_form_ok && wr_slot_ok && !wr_discard && wr_room;
   assign wr_drop = is_instr && !wr_accept;
   assign wr_proto_err = wr_drop && !wr_discard;
-  assign wr_open = wr_accept && wr_hdr_q.first;
-  assign wr_close = (wr_accept || wr_discard) && wr_hdr_q.last;
+
+  // An empty deterministic bag has no term to deliver and is done at arrival, so it is
+  // consumed here and never opens its slot. The host may reuse the slot as soon as the packet
+  // is sent, before any end marker could have been reduced.
+  assign wr_empty_det = wr_hdr_q.first && wr_hdr_q.last && wr_hdr_q.det &&
+      (wr_hdr_q.count == '0);
+  assign wr_push = wr_accept && !wr_empty_det;
+  assign wr_empty_done = wr_accept && wr_empty_det;
+  assign wr_open = wr_push && wr_hdr_q.first;
+  assign wr_close = (wr_push || wr_discard) && wr_hdr_q.last;
 
   // Row cost looked up once per packet. A table of dim 0 is given one half per term, so
   // its slot still holds at most 64 terms.
@@ -217,8 +228,8 @@ module cnmp_rank_mailbox
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      push[t] = wr_accept && (wr_tenant == TENANT_W'(t));
-      drop[t] = wr_drop && (wr_tenant == TENANT_W'(t));
+      push[t] = wr_push && (wr_tenant == TENANT_W'(t));
+      drop[t] = (wr_drop || wr_empty_done) && (wr_tenant == TENANT_W'(t));
       pick_pop[t] = dec_mbx_pop[t];
       discard_pop[t] = dec_mbx_discard_valid && (dec_mbx_discard_tenant == TENANT_W'(t));
       pop[t] = pick_pop[t] || discard_pop[t];
@@ -293,7 +304,7 @@ module cnmp_rank_mailbox
   end
 
   always_ff @(posedge clk) begin
-    if (wr_accept) begin
+    if (wr_push) begin
       entry_q[wr_addr] <= wr_entry;
     end
   end
@@ -355,7 +366,7 @@ module cnmp_rank_mailbox
     logic added;
     logic removed;
 
-    assign added = wr_accept && (wr_slot == RSLOT_W'(s));
+    assign added = wr_push && (wr_slot == RSLOT_W'(s));
     assign removed = ((dec_mbx_pop != '0) && (pop_slot == RSLOT_W'(s))) ||
         (dec_mbx_discard_valid && (discard_slot == RSLOT_W'(s)));
 
@@ -412,7 +423,7 @@ module cnmp_rank_mailbox
       .in_re    (dec_ram_re),
       .in_raddr (dec_ram_raddr),
       .out_rdata(ram_dec_rdata),
-      .in_we    (wr_accept),
+      .in_we    (wr_push),
       .in_waddr (wr_addr),
       .in_wdata ({wr_hdr_q, wr_payload_q})
   );
