@@ -91,18 +91,25 @@ module cnmp_rank_rr_ecc
   logic [BEATS_PER_CYCLE-1:0] first_corr_q;
   logic [BEATS_PER_CYCLE-1:0] first_uncorr_q;
 
-  assign burst_done_d1 = half_valid_d1_q && second_half_q;
+  logic issue_out_valid;
+  logic half_take_d1;
+
+  // The devices are not reset with the rank, so data of reads issued before a rank reset can
+  // still arrive. A half with no issued entry behind it is dropped, so that later bursts keep
+  // their own halves paired.
+  assign half_take_d1  = half_valid_d1_q && issue_out_valid;
+  assign burst_done_d1 = half_take_d1 && second_half_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       second_half_q <= 1'b0;
-    end else if (half_valid_d1_q) begin
+    end else if (half_take_d1) begin
       second_half_q <= !second_half_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (half_valid_d1_q && !second_half_q) begin
+    if (half_take_d1 && !second_half_q) begin
       first_data_q   <= half_data_d1_q;
       first_corr_q   <= half_corr_d1_q;
       first_uncorr_q <= half_uncorr_d1_q;
@@ -111,10 +118,9 @@ module cnmp_rank_rr_ecc
 
   // ISSUED ENTRIES
   logic [RB_IDX_W-1:0] issue_out_idx;
-  // Room and presence are guaranteed by the RD spacing and are checked by the bound checker.
+  // Room is guaranteed by the RD spacing and is checked by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic issue_in_ready;
-  logic issue_out_valid;
   logic [$clog2(IssueDepth+1)-1:0] issue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 

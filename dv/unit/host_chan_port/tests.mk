@@ -26,8 +26,6 @@ endef
 $(foreach s,$(HOST_CHAN_SCENARIOS),$(eval $(call host_chan_test,$(s))))
 
 # Known issues.
-# host_chan_rank_reset_traffic: read data that the DRAM model returns after a rank reset pairs
-# with the wrong burst half in the rank read return, so later partials of that rank are wrong.
 # host_chan_det_backpressure: a deterministic slot is reported free while the rank still shows
 # it complete and not free, so the terms of its later rows never arrive.
-KNOWN_FAIL += host_chan_rank_reset_traffic host_chan_det_backpressure
+KNOWN_FAIL += host_chan_det_backpressure
