@@ -27,9 +27,11 @@ that none exists yet.
        index order from a per-tenant order trace written by the splitter.
        Copies, fold and arrival-order merge stay in default mode.
      - Golden case in ``model_golden`` (the model's chain gives 0x3F800000,
-       the one-rank fold 0x3F800001). The system test of this bag does not
-       exist yet, and random deterministic rank bags run in ``rank_random_2``,
-       which is on the known-issues list.
+       the one-rank fold 0x3F800001). Deterministic bags of every op and
+       format run bit-exact end to end in ``sys_formats`` and
+       ``sys_long_bag``, and random deterministic rank traffic in
+       ``rank_det_random_5`` to ``rank_det_random_7``. The directed system
+       test of exactly this bag does not exist yet.
    * - R2
      - A bag's last row is still in the address generator, or its later
        bursts wait for a full read queue, when every burst counted so far has
@@ -41,7 +43,8 @@ that none exists yet.
        the mark has been processed and every allocation has been added.
      - ``rank_one_row_bags`` (one-row bags on two tenants, split rows, with
        the reduction checker asserting that no burst is added to an inactive
-       slot). It does not force the other subchannel's queue full.
+       slot) and ``rank_one_row_full_queue``, which holds the other
+       subchannel's read queue full while one-row bags split across both.
    * - R3
      - Both subchannels at 70% deliver 1.4 half-bursts per cycle into a
        return buffer with one write port.
@@ -63,10 +66,11 @@ that none exists yet.
        next in the round, and the scheduler picks only a tenant whose head row
        fits now in the read queues and the return buffer, with one queue entry
        reserved for every backlogged tenant holding none.
-     - ``rank_first_burst`` (BF16) and ``rank_first_burst_int4`` pass.
-       ``rank_first_burst_one_bank`` is on the known-issues list. The
-       scheduler unit tests ``rank_sched_first_pick`` and
-       ``rank_sched_first_pick_int4`` check the pick latency alone.
+     - ``rank_first_burst`` (BF16), ``rank_first_burst_int4`` and
+       ``rank_first_burst_one_bank`` pass. ``rank_first_burst_all_one_bank``
+       (every tenant's rows on one bank) misses the target and is on the
+       known-issues list. The scheduler unit tests ``rank_sched_first_pick``
+       and ``rank_sched_first_pick_int4`` check the pick latency alone.
    * - R5
      - Twenty-four ranks at 70% on 256-byte rows deliver 4.2 rows per cycle
        against a four-index splitter, and small bags over 24 ranks return up
@@ -76,7 +80,8 @@ that none exists yet.
        up to four chunks per cycle with the bank chosen from slot and chunk.
        Four indices per cycle stays as the host's design point.
      - The splitter rate test ``host_splitter_rate`` reports indices per
-       cycle. The all-channel system throughput run does not exist yet.
+       cycle. The all-channel system run ``sys_all_channels`` exists but has
+       not been run, because its build does not fit the CI time.
    * - R6
      - Accumulator banks asked for up to 7 accesses per cycle out of 4 by the
        read-modify-write of every burst plus a four-copy fold per chunk read
@@ -119,7 +124,9 @@ that none exists yet.
        slot until the rank reports it free, and acknowledges. The merge frees
        the slot only after every acknowledgment, and chunks are matched on
        tenant as well.
-     - Protocol model (``make model``). No system test yet.
+     - Protocol model (``make model``) and the channel port unit tests
+       ``host_chan_abort`` and ``host_chan_timeout``. No system test with a
+       merge quota of 1 and generation wrap yet.
    * - R10
      - The host is reset while ranks keep their state, so credits, slots and
        generations disagree and an old partial can pass the generation check.
@@ -129,4 +136,83 @@ that none exists yet.
        reset or an epoch change the host aborts bags with state at that rank,
        sends reset rank, waits for a clean status and takes its counters as
        the credit baseline.
-     - Protocol model (``make model``). No system test yet.
+     - Protocol model (``make model``) and the channel port unit tests
+       ``host_chan_host_reset``, ``host_chan_host_reset_traffic``,
+       ``host_chan_rank_reset`` and ``host_chan_rank_reset_traffic``. No
+       system test yet.
+
+Second review
+-------------
+
+A second review worked six further cases through the plan. The table keeps
+each case that held, with the change made and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A long deterministic bag is merged while it is still being split. Its
+       first term comes back poisoned, the merge aborts the bag and frees the
+       slot, and another tenant's bag takes it. The splitter, never told,
+       later writes the first bag's source set into the reused slot.
+     - high
+     - A poisoned or timed-out term stops the bag at the splitter
+       (``mg_sp_stop``). The merge slot stays allocated until the splitter's
+       abort-marked bag end arrives with the final source set, and only then
+       is every source fenced and the slot freed. The merge checker asserts
+       that no slot is freed while the order unit still holds it.
+     - Not yet shown by a system test. ``sys_bounds_abort`` covers a refused
+       row in a deterministic bag, not a term poisoned while the bag is
+       still being split.
+   * - S2
+     - Fifteen tenants with 64-byte rows keep both read queues full down to
+       the reserved entries, and a tenant with 1 KiB rows never finds the 16
+       free entries its row needs.
+     - high
+     - A tenant whose row is short of shared queue or return space keeps its
+       turn until the row fits. A tenant blocked only by its own term places
+       is skipped.
+     - ``rank_large_row_share`` (a 1 KiB tenant and a 64-byte tenant at equal
+       weight, both backlogged).
+   * - S3
+     - Reset gives the reset epoch the same value every time, so a rank reset
+       between two polls goes unseen.
+     - high
+     - The epoch field is a link tag chosen by the host, never zero, written
+       by reset rank and cleared to zero by a rank reset. A zero or changed
+       tag restarts the link.
+     - ``host_chan_rank_reset``, ``host_chan_rank_reset_traffic`` and
+       ``host_chan_host_reset_traffic``.
+   * - S4
+     - One tenant, a 2,000-index deterministic bag with index 0 on rank A and
+       the rest on rank B. The one-entry packet for A stays open, the merge
+       waits for term 0, B fills, and the splitter stalls with no tenant to
+       switch to.
+     - high
+     - A bag that stalls for any reason closes its open packets, at once when
+       it waits for resources and after 7 cycles when no index has arrived.
+     - Splitter unit test ``host_splitter_det``. The system test of this
+       bag does not exist yet.
+   * - S5
+     - Two tenants that empty and refill their FIFOs in turn are each placed
+       next in the round on every refill, so an always-backlogged tenant is
+       never reached.
+     - medium
+     - The deficit is signed. A newly backlogged tenant takes an early turn
+       only when it owes nothing, and its debt is kept while it is idle.
+     - ``rank_reentry``.
+   * - S6
+     - The rank raises released at its PREA without waiting for tRP, and the
+       host's own commands before a grant are unknown to the rank's timers.
+     - high
+     - Released rises tRP after the later PREA. The controller grants a
+       window only with every bank precharged and its own intervals expired,
+       as the interface specification states.
+     - ``rank_window_handover`` (the controller model issues its own commands
+       between windows and the device model checks both), ``rank_window_close``.

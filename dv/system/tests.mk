@@ -60,9 +60,8 @@ sys_all_channels_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_all_channels +seed=4
 	+verilator+seed+49 +verilator+quiet
 
 # Known issues, one reason each
-# sys_empty_repeat: a deterministic SUM descriptor with empty bags and repeated indices stops
-#   on the stall watchdog before its completion posts.
-# sys_tenants: the first descriptor of tenant 3 (deterministic SUM) stops on the stall watchdog
-#   and its later descriptors wait behind it.
+# sys_empty_repeat, sys_tenants: a deterministic bag's rank slot queued behind a row that waits
+#   for term places is reported free before the rank takes it, so the merge waits on the stall
+#   watchdog for a term that never comes.
 # sys_all_channels: needs its own build with every channel, which has not yet been run.
 KNOWN_FAIL += sys_empty_repeat sys_tenants sys_all_channels

@@ -42,33 +42,73 @@ This list names only what runs in the tests listed under Testing.
 - RAM wrappers with behavioral models and an ASAP7 tiling checked against
   them, FIFOs and arbiters (`lib_` tests).
 - Rank engine (`cnmp_rank_top`) with every unit on the main path: mailbox
-  and decoder, deficit round robin scheduler, address generator, two FR-FCFS
-  DRAM schedulers with full timing tracking and the window controller, read
-  return with Hsiao correction, the 32-lane reduction datapath and the result
-  unit. The rank tests that pass are listed below.
-- Host (`cnmp_host_top`) with descriptor fetch, registers, bag splitter, 12
-  channel ports and merge, clean in lint and elaboration. The splitter,
-  descriptor fetch and register unit tests pass (`host_splitter_`,
-  `host_desc_fetch_` and `host_regs_` tests), and the channel port passes five
-  of its eight unit tests. No system test passes yet.
+  and decoder, deficit round robin scheduler with term places and a signed
+  deficit, address generator, two FR-FCFS DRAM schedulers with full timing
+  tracking, discard of aborted bursts and the window controller, read return
+  with Hsiao correction and the per-bag sequence reorder, the 32-lane
+  reduction datapath and the result unit. Every rank top-level test passes
+  (`make test TESTS_FILTER=rank_%`) except the first-burst case listed under
+  Known issues: every format with SUM, WSUM and MEAN, 32 bags in flight, rows
+  of 64 B to 1 KiB, page crossing, one-row bags, repeated indices, empty bags,
+  16 tenants, ECC single and double errors, out-of-range rows, aborts, reset
+  rank and reset under traffic, window close in the middle of a 1 KiB row,
+  window handover with the controller's own DRAM commands, and random
+  default, deterministic and mixed traffic on fixed seeds.
+- Host (`cnmp_host_top`) with descriptor fetch and completion feedback,
+  registers, bag splitter with the deterministic order trace, 12 channel
+  ports with link start on a host-chosen link tag, timeouts, abort fences and
+  teardown, and the merge with the deterministic index-order chain. The
+  descriptor fetch, splitter and channel port unit tests pass
+  (`host_desc_fetch_`, `host_splitter_`, `host_chan_` tests), apart from the
+  two channel port cases listed under Known issues.
+- End to end from doorbell to completion entry, with two real rank engines on
+  one channel, checked against the reference model: the example call of the
+  requirements (WSUM, BF16, dim 128, table 7, 1,024 bags, `sys_example`),
+  every op and format in both modes with deterministic results bit-exact
+  (`sys_formats`), long bags past the prefetch region in both modes
+  (`sys_long_bag`), an out-of-range index aborting only its own bags
+  (`sys_bounds_abort`), and the default-mode error bound on long bags of
+  every format (`sys_accuracy`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
-- Murphi models of the host-to-rank protocol and of the merge slot pipeline
-  (`make model`, results in `doc/protocol_model.rst`).
+- Murphi models of the host-to-rank protocol and of the merge slot pipeline,
+  which pass at the sizes in `doc/protocol_model.rst` (`make model`).
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Data bus busy, random BF16 256-byte rows over 16 tables, 200,000 cycles | 70% per subchannel | 82.4% and 82.8% | `make test-rank_bus_busy` |
-| Burst share error at weights 1:2:4:8, every 65,536-cycle window | 3 points | 0.01 points | `make test-rank_fairness` |
-| First burst of a newly active tenant, 15 backlogged, INT4 | 1,500 cycles | 941 cycles | `make test-rank_first_burst_int4` |
-| Close request to last command, default timing | 48 cycles | 17 cycles (unit test) | `make test-rank_dram_sched_window` |
+| Data bus busy, random BF16 256-byte rows over 16 tables, 200,000 cycles | 70% per subchannel | 81.2% and 81.1% | `make test-rank_bus_busy` |
+| Burst share error at weights 1:2:4:8, two back-to-back 65,536-cycle windows | 3 points | 0.01 points | `make test-rank_fairness` |
+| Burst share error at weights 1:2:4:8, 193 windows of 65,536 cycles sliding in steps of 1,024 | 3 points | 0.02 points | `make test-rank_fairness_sliding` |
+| First burst of a newly active tenant, 15 backlogged, BF16 | 1,500 cycles | 80 cycles | `make test-rank_first_burst` |
+| First burst of a newly active tenant, 15 backlogged, INT4 | 1,500 cycles | 145 cycles | `make test-rank_first_burst_int4` |
+| First burst, the new tenant's rows on one bank | 1,500 cycles | 78 cycles | `make test-rank_first_burst_one_bank` |
+| First burst, every tenant's rows on one bank | 1,500 cycles | 2,253 cycles (missed) | `make test-rank_first_burst_all_one_bank` |
+| Close request to last command at the rank top, 1 KiB rows, 60 closes | 48 cycles | 17 cycles, no bank open at release | `make test-rank_window_close` |
+| Default-mode error over the bound (n+1)·2^-24·Σ\|w·x\|, worst element | at most 1 | 0.006 | `make test-sys_accuracy` |
 | Splitter indices per cycle, long bags over 24 ranks | 4 (design point) | 3.56 | `make test-host_splitter_rate` |
+| Example call, one channel of two ranks: index words and chunks per cycle | none | 0.31 and 0.55 | `make test-sys_example` |
 
 The figures were read from single runs of these targets on fixed seeds.
-Layout (`make pnr`), synthesis of the full design, coverage, formal and
-mutation runs have not been done.
+Coverage, formal and mutation runs and layout (`make pnr`) have not been
+done. Synthesis has been run on three units only (see below).
+
+## Synthesis
+
+`make synth` synthesizes each top with the OpenROAD flow's Yosys script for
+ASAP7 (slang front end, RAMs on the fakeram7 and fakeregfile macros) and times
+it with OpenSTA at 1,876 ps at the slow corner, with input and output delays
+of 20% of the period on every port. `SYNTH_RANK_UNITS` and `SYNTH_HOST_UNITS`
+run named units alone from the same configuration. Neither whole top has
+finished yet on this machine. The three units below were synthesized from
+the RTL of an earlier commit, and all meet the clock.
+
+| Unit, synthesized alone | Cells | Cell area (µm²) | Macros | Worst setup slack |
+| --- | --- | --- | --- | --- |
+| `cnmp_host_chan_port` (12 in the host) | 94,084 | 13,002 | 9 fakeregfile_64x64 | +263 ps |
+| `cnmp_rank_dram_sched` (2 in the rank) | 63,029 | 8,436 | none | +508 ps |
+| `cnmp_rank_addr_gen` | 15,714 | 1,547 | none | +757 ps |
 
 ## Testing
 
@@ -81,19 +121,25 @@ Yosys 0.69 (with `read_slang`) on PATH:
   `rtl/lint/verilator.vlt`) and slang on each top in `TOPS` (default
   `cnmp_rank_top cnmp_host_top`), and lints the ASAP7 RAM tiling at every RAM
   size of the design.
-- `make test` builds every test binary, then runs each test with a time limit
-  (`TEST_TIMEOUT`, 600 s). A test passes when its command exits 0 and its log
+- `make test` builds the test binaries and starts each test as soon as its
+  binary exists, with builds and tests sharing one pool of `JOBS` jobs
+  (default `nproc`, or the `-j` given to make). A test passes when its
+  command exits 0 within `TEST_TIMEOUT` (600 s) and its log
   `build/results/<test>.log` has a line starting `TEST PASSED` and no error.
+  Every test stops on its own cycle watchdog well before that limit.
   `make test-<name>` runs one test, and `make test TESTS_FILTER=lib_` runs the
-  tests whose name contains `lib_`.
+  tests whose name contains `lib_` (a word with `%` is a make pattern, as in
+  `rank_%`). `sys_all_channels`, which needs its own build with every channel
+  populated, runs only by name (`make test-sys_all_channels`) and is not part
+  of `make test`.
 - `make elab` reads each top into Yosys with the behavioral RAMs and fails on
   any latch, combinational loop, multiply driven net or undriven bit.
 - Each target prints one PASS or FAIL line per check and closes with
   `N passed, N failed`. Tests on the known-issues list print KNOWN-FAIL or
   KNOWN-PASS and never fail the target.
 - `bash .ci/run` installs the Python packages it needs (numpy, softfloatpy,
-  ml-dtypes), runs the three targets and prints the summed count as its last
-  line.
+  ml-dtypes), runs `make -k -j$(nproc) lint test elab`, prints the ten longest
+  checks and the summed count as its last line.
 - `make model` runs the Murphi protocol models (Debian package `rumur`). It
   is not part of CI.
 
@@ -102,32 +148,50 @@ Yosys 0.69 (with `read_slang`) on PATH:
 Each line is a listed known issue; its test stays in the suite and does not
 fail CI.
 
-- `rank_abort`, `rank_empty_bags`, `rank_formats`, `rank_page_cross`,
-  `rank_row_sizes`, `rank_tenants16`, `rank_window` and
-  `rank_first_burst_one_bank` stop on the cycle watchdog: a slot never
-  completes or is never freed (aborted slots, end-only bags, some row sizes).
-- `rank_random_2`, `rank_random_3` and `rank_random_4` see wrong chunk data on
-  a weighted deterministic bag.
-- `rank_reset` fires the result checker's slot-free assertion under reset.
-- `sys_smoke`, `sys_example`, `sys_formats` and `sys_empty_repeat`: the system
-  testbench stalls in the reference model's prediction of the first
-  descriptor, so no system test reaches its checks.
-- Deterministic mode is not built in the host (order trace and term grants),
-  so a deterministic bag ends by its timeout.
-- `host_chan_abort`, `host_chan_timeout` and `host_chan_teardown` stop with
-  fenced rank slots that the rank never frees: an aborted slot whose bag end
-  mark has already left the rank decoder gets no abort end marker.
-- Host timeouts, abort fences and teardown in the channel port, and the
-  completion feedback that limits a tenant to two descriptors in progress, are
-  incomplete.
-- The scheduler reserves one read queue entry for every other backlogged
-  tenant, not only for those holding none, and does not check a
-  deterministic row's term place.
-- The Murphi message model has passed only at one tenant with rank and host
-  resets. The teardown run at the reduced size has not finished, so `make
-  model` has not been seen to pass.
-- CI misses its ten-minute aim. A full `.ci/run` on a clean clone took 48
-  minutes on this machine with other jobs running, most of it in the rank and
-  system testbench builds and the host elaboration.
-- The test plan's cover points, coverage, formal, mutation, synthesis and
-  layout runs are not done.
+- `sys_empty_repeat` and `sys_tenants` stop on the stall watchdog, and
+  `host_chan_det_backpressure` fails, on one fault: when a deterministic row
+  waits in the rank for term places, a later bag's rank slot behind it is
+  reported free to the splitter by a status that shows the slot free before
+  the rank has taken it. The slot can then be given to a second live bag, and
+  the merge waits for a term that never comes.
+- `rank_first_burst_all_one_bank` misses the first-burst target at 2,253
+  cycles against 1,500 when every backlogged tenant's rows fall on one bank.
+  The bursts already queued for that bank drain at one row cycle each ahead
+  of the new tenant's first burst, a queue the scheduler's bound does not
+  count.
+- A deterministic bag whose end-only packet waits for its tenant's turn after
+  its last term is already available could, by reasoning, have its slot
+  reused before the rank frees it. No test has hit this.
+- The rank accepts instruction, abort slot and abort tenant packets while its
+  link tag is zero, where the protocol rules say it drops them. Reset rank
+  clears what was accepted, so no test shows a wrong result.
+- A tenant's deterministic bags are merged one after another with one term in
+  flight per bag, so one tenant's deterministic throughput is low.
+- The splitter reaches 3.56 indices per cycle against its design point of 4
+  in `host_splitter_rate`. Most of the loss comes from the test's interleave
+  (a full channel queue) and rank slot quota, and about 3% from the
+  splitter's own bag-end and bag-start cycles.
+- `sys_all_channels` (12 channels, 16 tenants) has not been run, so the
+  all-channel figures of indices, chunks and bursts per cycle are not
+  measured.
+- No system test yet for a mid-bag tenant switch, an AXI read or write error,
+  teardown with bags on every channel, host or rank reset under traffic, a
+  timed-out partial arriving after its slot is reused, generation wrap at a
+  merge quota of 1, or a term poisoned while its bag is still being split.
+  These paths are built and run only in the unit and rank tests named in
+  `doc/design_review.rst`.
+- The host error log, counters and indirect rank register access have no
+  system test, and the rank registers are not checked by write and read-back
+  through the host.
+- CI misses its ten-minute aim. A full `.ci/run` on a clean clone took 23.5
+  minutes on this machine's 8 cores while other jobs ran (77 CPU-minutes in
+  all). The host elaboration alone takes about 600 CPU-seconds on one thread,
+  most of it in Yosys `check` and `opt_clean` on the flattened host, so CI
+  cannot fall under ten minutes until that step is restructured. On two cores
+  the run is expected to take about 40 minutes.
+- Neither top has finished synthesis (`make synth`): the rank top ran out of
+  memory on the loaded machine and the host, at about 94,000 cells per channel
+  port, is larger than a whole-top run can take here. Only the three units in
+  the table above have been timed.
+- The test plan's cover points, coverage, formal, mutation and layout runs
+  are not done.
