@@ -177,7 +177,8 @@ fail CI.
 - No system test yet for a mid-bag tenant switch, an AXI read or write error,
   teardown with bags on every channel, host or rank reset under traffic, a
   timed-out partial arriving after its slot is reused, generation wrap at a
-  merge quota of 1, or a term poisoned while its bag is still being split.
+  merge quota of 1, a term poisoned while its bag is still being split, or a
+  one-tenant deterministic bag of 2,000 indices with index 0 alone on one rank.
   These paths are built and run only in the unit and rank tests named in
   `doc/design_review.rst`.
 - The host error log, counters and indirect rank register access have no
