@@ -184,12 +184,13 @@ fail CI.
 - The host error log, counters and indirect rank register access have no
   system test, and the rank registers are not checked by write and read-back
   through the host.
-- CI misses its ten-minute aim. A full `.ci/run` on a clean clone took 23.5
-  minutes on this machine's 8 cores while other jobs ran (77 CPU-minutes in
-  all). The host elaboration alone takes about 600 CPU-seconds on one thread,
-  most of it in Yosys `check` and `opt_clean` on the flattened host, so CI
-  cannot fall under ten minutes until that step is restructured. On two cores
-  the run is expected to take about 40 minutes.
+- CI misses its ten-minute aim. A full `.ci/run` on a clean clone took 11
+  minutes 17 seconds on this machine's 8 cores with nothing else running (76
+  CPU-minutes in all, 109 checks). The host elaboration alone takes about 590
+  CPU-seconds (560 s wall) on one thread, most of it in Yosys `check` and
+  `opt_clean` on the flattened host, so CI cannot fall under ten minutes until
+  that step is restructured. On two cores the run is expected to take about
+  40 minutes.
 - Neither top has finished synthesis (`make synth`): the rank top ran out of
   memory on the loaded machine and the host, at about 94,000 cells per channel
   port, is larger than a whole-top run can take here. Only the three units in
