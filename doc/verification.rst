@@ -426,7 +426,9 @@ Rank level
      - one tenant always backlogged while two others hold one packet each and
        become backlogged again during each other's turn; the backlogged
        tenant keeps at least its weight share less 3 points
-     - written, not yet run
+     - passes (0.673 share), though the two other tenants were seldom
+       backlogged at once, so the starvation pattern is only lightly
+       exercised
 
 System level
 ~~~~~~~~~~~~
