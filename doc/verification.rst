@@ -395,7 +395,7 @@ Rank level
      - the controller activates and precharges banks of its own between
        windows and grants only once its tRP, tRC, tRRD and tFAW have run out;
        the device models check both owners' commands together
-     - written, not yet run
+     - passes
    * - ``rank_ecc``
      - single-bit errors in every beat position, double-bit errors in a
        parameter burst and in a bag's last burst in deterministic mode;
@@ -465,42 +465,42 @@ bound per format (``sys_worst_error_over_bound_<format>``).
    * - ``sys_smoke``
      - one tenant, one rank, WSUM on BF16 dim 64, six bags; vectors,
        completion entry and ring counters
-     - exists, known issue, not yet run since the model fix
+     - passes
    * - ``sys_example``
      - the call {op=WSUM, fmt=BF16, dim=128, table=7, bags=1024} over both
        ranks, bags of 1 to 16 indices; every vector and the completion
        entry
-     - exists, known issue, not yet run since the model fix
+     - passes
    * - ``sys_formats``
      - every format at dims 16 to 256, every op, both modes
-     - exists, known issue, not yet run since the model fix
+     - passes
    * - ``sys_empty_repeat``
      - empty bags, descriptors of only empty bags, and bags that repeat one
        or two indices, every op and mode
-     - exists, known issue, not yet run since the model fix
+     - known issue: stops on the stall watchdog on a deterministic descriptor (rank slot reported free before the rank takes it)
    * - ``sys_accuracy``
      - bags of 200 to 400 indices of every format and op in default mode,
        every element within ``(n+1)*2^-24*sum(|w*x|)`` of the float64 sum
-     - exists, known issue, not yet run since the model fix
+     - passes (worst element 0.006 of its bound)
    * - ``sys_tenants``
      - four tenants at weights 1:2:4:8, four descriptors each, three in
        flight before the doorbell and one rung while they run
-     - exists, known issue, not yet run since the model fix
+     - known issue: stops on the stall watchdog on tenant 3's deterministic descriptor (same cause)
    * - ``sys_long_bag``
      - bags of 3,000, 1,200 and 700 indices through a prefetch region of
        256 indices, default and deterministic
-     - exists, known issue, not yet run since the model fix
+     - passes
    * - ``sys_bounds_abort``
      - three tenants, an index past the table in one default and one
        deterministic bag of tenant 1; only those bags abort, the other
        tenants stay exact and log no error
-     - exists, known issue, not yet run since the model fix
+     - passes
    * - ``sys_all_channels``
      - 12 channels of two ranks, 16 tenants at weights 1 to 15, every
        format and op, random AXI backpressure; reports index words read,
        instruction entries and chunks per cycle at the host ports and
        bursts per cycle per rank (R5)
-     - exists, known issue, its build not yet run
+     - known issue, run by name only and not yet run
    * - ``sys_r1``
      - the R1 bag in deterministic SUM on one rank and split over two ranks,
        bit-exact against the golden cases (R1)
