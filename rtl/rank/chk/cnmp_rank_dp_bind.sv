@@ -8,6 +8,7 @@ bind cnmp_rank_read_return cnmp_rank_read_return_chk u_chk (
     .ds_rr_rd_valid     (ds_rr_rd_valid),
     .issue_in_ready     ({g_subch[1].u_ecc.issue_in_ready, g_subch[0].u_ecc.issue_in_ready}),
     .issue_out_valid    ({g_subch[1].u_ecc.issue_out_valid, g_subch[0].u_ecc.issue_out_valid}),
+    .half_valid         ({g_subch[1].u_ecc.half_valid_d1_q, g_subch[0].u_ecc.half_valid_d1_q}),
     .busy               (u_release.busy_q),
     .filled             (u_release.filled_q),
     .param_ready        (u_release.param_ready_q),

@@ -12,6 +12,7 @@ module cnmp_rank_read_return_chk
     input logic [NUM_SUBCH-1:0] ds_rr_rd_valid,
     input logic [NUM_SUBCH-1:0] issue_in_ready,
     input logic [NUM_SUBCH-1:0] issue_out_valid,
+    input logic [NUM_SUBCH-1:0] half_valid,
 
     // Entries
     input logic        [RB_ENTRIES-1:0]               busy,
@@ -38,6 +39,21 @@ module cnmp_rank_read_return_chk
     input rr_burst_t rr_rd_burst
 );
 
+  // CYCLES SINCE RESET
+  localparam int StrayWindow = 64;  // well past the device read latency
+
+  localparam int SinceWidth = $clog2(StrayWindow + 1);
+
+  logic [SinceWidth-1:0] since_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q < SinceWidth'(StrayWindow)) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
   // BEATS
   for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_subch
     a_no_beat_dropped :
@@ -51,6 +67,12 @@ module cnmp_rank_read_return_chk
     a_data_after_rd :
     assert property (@(posedge clk) disable iff (!rst_n)
         burst_done[subch] |-> issue_out_valid[subch]);
+
+    // The assembly drops a half with no issued read, which only data of reads issued before
+    // a rank reset may be.
+    a_stray_half_after_reset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        half_valid[subch] && !issue_out_valid[subch] |-> since_reset_q < SinceWidth'(StrayWindow));
   end
 
   // ENTRIES
