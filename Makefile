@@ -87,7 +87,7 @@ TESTS :=
 # Tests outside make test, run only by name with make test-<name>
 TESTS_OUTSIDE_CI :=
 KNOWN_FAIL :=
-include $(sort $(wildcard dv/*/tests.mk dv/*/*/tests.mk))
+include $(sort $(wildcard dv/*/tests*.mk dv/*/*/tests*.mk))
 
 # A TESTS_FILTER word with % is a make pattern, any other word matches as a substring.
 match_word = $(if $(findstring %,$(2)),$(filter $(2),$(1)),$(findstring $(2),$(1)))

@@ -631,7 +631,14 @@
     report_traffic();
   endtask
 
+  // GROUPS OF TESTS
+  `include "cnmp_tb_system_det_tests.svh"
+  `include "cnmp_tb_system_err_tests.svh"
+  `include "cnmp_tb_system_reset_tests.svh"
+  `include "cnmp_tb_system_reg_tests.svh"
+
   task automatic run_test(string name);
+    bit found = 1'b1;
     case (name)
       "sys_smoke": test_sys_smoke();
       "sys_example": test_sys_example();
@@ -642,6 +649,11 @@
       "sys_long_bag": test_sys_long_bag();
       "sys_bounds_abort": test_sys_bounds_abort();
       "sys_all_channels": test_sys_all_channels();
-      default: tb_fail($sformatf("unknown test %s", name));
+      default: found = 1'b0;
     endcase
+    if (!found) run_det_test(name, found);
+    if (!found) run_err_test(name, found);
+    if (!found) run_reset_test(name, found);
+    if (!found) run_reg_test(name, found);
+    if (!found) tb_fail($sformatf("unknown test %s", name));
   endtask

@@ -4,7 +4,7 @@ SYS_TB_ALL := $(BUILD_DIR)/sim/cnmp_tb_system_all/Vcnmp_tb_system
 SYS_TB_SRCS := dv/rank/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv dv/rank/cnmp_tb_dram_model.sv \
 	$(SYS_TB_DIR)/cnmp_tb_axi_mem.sv $(SYS_TB_DIR)/cnmp_tb_apb_bfm.sv $(SYS_TB_DIR)/cnmp_tb_db_bfm.sv \
 	$(SYS_TB_DIR)/cnmp_tb_chan_ctl.sv $(SYS_TB_DIR)/cnmp_tb_system.sv
-SYS_TB_DEPS := $(SYS_TB_SRCS) $(SYS_TB_DIR)/cnmp_tb_system_tests.svh $(MODEL_DPI)
+SYS_TB_DEPS := $(SYS_TB_SRCS) $(wildcard $(SYS_TB_DIR)/*.svh) $(MODEL_DPI)
 SYS_SIM := -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(HOST_F) -f $(RANK_F) -f $(CHK_F) -f $(HOST_CHK_F) -f $(RANK_CHK_F)
 SYS_TB_ARGS := $(SYS_SIM) +incdir+$(SYS_TB_DIR) $(SYS_TB_SRCS) $(MODEL_DPI)
 
