@@ -201,6 +201,13 @@ elab:
 model:
 	$(MAKE) -C dv/protocol
 
+# PLANTED BUGS
+# Deliberate test bugs, each applied to its own copy of the design under build/planted and
+# run against the test that must catch it. It is not part of CI.
+.PHONY: planted
+planted:
+	bash dv/planted/run_planted.sh
+
 clean:
 	rm -rf $(BUILD_DIR)
 include syn/synth.mk
