@@ -1055,6 +1055,7 @@ package cnmp_model_pkg;
     bit cpl_phase;
     bit refused;
     bit axi_read_error;
+    bit desc_unread;  // the descriptor line itself came back with an error
     cnmp_bag_expect bags[$];
 
     function cpl_status_e status();
@@ -1468,6 +1469,12 @@ package cnmp_model_pkg;
       e.axi_read_error = 1;
     endfunction
 
+    // Nothing of the descriptor is known to the design, so no bag can have been written.
+    function void note_desc_read_error(cnmp_desc_expect e);
+      e.axi_read_error = 1;
+      e.desc_unread = 1;
+    endfunction
+
     // CHECKS
     function string check_output(cnmp_desc_expect e, int unsigned bag, fp32_vec_t seen);
       cnmp_bag_expect be = e.bags[bag];
@@ -1501,7 +1508,12 @@ package cnmp_model_pkg;
         fp32_vec_t seen = new[e.desc.dim];
         longint unsigned base = e.desc.out_ptr + 4 * longint'(b) * e.desc.dim;
         foreach (seen[k]) seen[k] = image.read32(base + 4 * k);
-        if (e.bags[b].aborted) begin
+        if (e.axi_read_error && !e.desc_unread && seen[0] === fill) begin
+          foreach (seen[k]) if (seen[k] !== fill) begin
+            msg = {msg, $sformatf("bag %0d after an AXI read error is written in part, element %0d\n", b, k)};
+            break;
+          end
+        end else if (e.bags[b].aborted || e.desc_unread) begin
           foreach (seen[k]) if (seen[k] !== fill) begin
             msg = {msg, $sformatf("bag %0d aborts but element %0d was written\n", b, k)};
             break;
@@ -1517,7 +1529,7 @@ package cnmp_model_pkg;
     function string check_completion(cnmp_desc_expect e, cpl_t seen);
       cpl_t want = e.completion();
       string msg = "";
-      if (seen.tag !== want.tag) msg = {msg, $sformatf(" tag %04h/%04h", want.tag, seen.tag)};
+      if (seen.tag !== want.tag && !e.desc_unread) msg = {msg, $sformatf(" tag %04h/%04h", want.tag, seen.tag)};
       if (seen.status !== want.status) msg = {msg, $sformatf(" status %0d/%0d", want.status, seen.status)};
       if (want.status != CPL_OK && !e.cause_mask()[seen.first_cause])
         msg = {msg, $sformatf(" first_cause %0d (of %04h)/%0d", want.first_cause, e.cause_mask(), seen.first_cause)};
@@ -1525,7 +1537,9 @@ package cnmp_model_pkg;
         msg = {msg, $sformatf(" first_cause 0/%0d", seen.first_cause)};
       if (seen.desc_index !== want.desc_index)
         msg = {msg, $sformatf(" desc_index %0d/%0d", want.desc_index, seen.desc_index)};
-      if (e.axi_read_error) begin
+      if (e.desc_unread) begin
+        if (seen.bags_written !== 0) msg = {msg, $sformatf(" bags_written 0/%0d", seen.bags_written)};
+      end else if (e.axi_read_error) begin
         if (seen.bags_written + seen.bags_aborted !== e.desc.bags)
           msg = {msg, $sformatf(" bags written+aborted %0d/%0d", e.desc.bags, seen.bags_written + seen.bags_aborted)};
       end else begin

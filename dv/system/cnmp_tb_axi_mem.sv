@@ -42,6 +42,7 @@ module cnmp_tb_axi_mem
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam int IDS = 1 << AXI_ID_W;
 
   typedef struct {
@@ -56,7 +57,7 @@ module cnmp_tb_axi_mem
     longint unsigned addr;
     int unsigned len;
     int unsigned beat;
-    bit error;
+    logic [1:0] resp;
   } write_burst_t;
 
   typedef struct {
@@ -79,7 +80,9 @@ module cnmp_tb_axi_mem
   int unsigned r_valid_percent = 75;
   int unsigned b_valid_percent = 60;
   bit interleave = 0;  // R beats of different IDs may interleave
-  bit error_lines[longint unsigned];  // 64-byte lines answered with SLVERR
+  bit error_lines[longint unsigned];  // 64-byte lines answered with SLVERR on read and write
+  logic [1:0] read_error_lines[longint unsigned];  // response code by line, reads only
+  logic [1:0] write_error_lines[longint unsigned];  // response code by line, writes only
 
   // STATE
   read_burst_t reads[IDS][$];
@@ -96,14 +99,32 @@ module cnmp_tb_axi_mem
   int unsigned write_beats;
   int unsigned read_errors;
   int unsigned write_errors;
+  longint unsigned read_error_addrs[$];  // lines answered with an error, in order
+  longint unsigned write_error_addrs[$];  // first line of every burst answered with an error
   int unsigned reads_max;
 
   function automatic void inject_error(longint unsigned addr);
     error_lines[addr&~64'h3F] = 1;
   endfunction
 
+  function automatic void inject_read_error(longint unsigned addr, logic [1:0] resp = RESP_SLVERR);
+    read_error_lines[addr&~64'h3F] = resp;
+  endfunction
+
+  function automatic void inject_write_error(longint unsigned addr, logic [1:0] resp = RESP_SLVERR);
+    write_error_lines[addr&~64'h3F] = resp;
+  endfunction
+
   function automatic void clear_errors();
     error_lines.delete();
+    read_error_lines.delete();
+    write_error_lines.delete();
+  endfunction
+
+  function automatic logic [1:0] read_resp(longint unsigned line);
+    if (read_error_lines.exists(line)) return read_error_lines[line];
+    if (error_lines.exists(line)) return RESP_SLVERR;
+    return RESP_OKAY;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -128,9 +149,13 @@ module cnmp_tb_axi_mem
     return legal;
   endfunction
 
-  function automatic bit burst_hits_error(longint unsigned addr, int unsigned len);
-    for (int unsigned i = 0; i <= len; i++) if (error_lines.exists((addr & ~64'h3F) + 64 * i)) return 1;
-    return 0;
+  function automatic logic [1:0] burst_write_resp(longint unsigned addr, int unsigned len);
+    for (int unsigned i = 0; i <= len; i++) begin
+      longint unsigned line = (addr & ~64'h3F) + 64 * i;
+      if (write_error_lines.exists(line)) return write_error_lines[line];
+      if (error_lines.exists(line)) return RESP_SLVERR;
+    end
+    return RESP_OKAY;
   endfunction
 
   // READ CHANNELS
@@ -195,14 +220,25 @@ module cnmp_tb_axi_mem
         if (id >= 0) begin
           read_burst_t burst;
           longint unsigned addr;
+          logic [1:0] resp;
           burst = reads[id][0];
           addr = burst.addr + 64 * burst.beat;
+          resp = read_resp(addr);
           m_axi_rvalid <= 1'b1;
           m_axi_rid <= AXI_ID_W'(id);
-          m_axi_rdata <= image.read_line(addr);
-          m_axi_rresp <= error_lines.exists(addr) ? RESP_SLVERR : RESP_OKAY;
+          m_axi_rresp <= resp;
           m_axi_rlast <= burst.beat == burst.len;
-          if (error_lines.exists(addr)) read_errors++;
+
+          // An error beat carries random data, so a design that uses it gives wrong results.
+          if (resp != RESP_OKAY) begin
+            logic [AXI_DATA_W-1:0] junk;
+            for (int w = 0; w < AXI_DATA_W / 32; w++) junk[32*w+:32] = $urandom;
+            m_axi_rdata <= junk;
+            read_errors++;
+            read_error_addrs.push_back(addr);
+          end else begin
+            m_axi_rdata <= image.read_line(addr);
+          end
         end else begin
           m_axi_rvalid <= 1'b0;
           m_axi_rlast <= 1'b0;
@@ -230,7 +266,7 @@ module cnmp_tb_axi_mem
         burst.addr = m_axi_awaddr & ~64'h3F;
         burst.len = m_axi_awlen;
         burst.beat = 0;
-        burst.error = burst_hits_error(burst.addr, burst.len);
+        burst.resp = burst_write_resp(burst.addr, burst.len);
         aw_queue.push_back(burst);
         write_bursts++;
       end
@@ -250,7 +286,7 @@ module cnmp_tb_axi_mem
         if (beat.last != last_due)
           tb_fail($sformatf("axi wlast %0d on beat %0d of a %0d-beat burst at %h", beat.last,
                             aw_queue[0].beat, aw_queue[0].len + 1, aw_queue[0].addr));
-        if (!aw_queue[0].error)
+        if (aw_queue[0].resp == RESP_OKAY)
           for (int k = 0; k < AXI_DATA_W / 8; k++) if (beat.strb[k]) image.write8(addr + k, beat.data[8*k+:8]);
         aw_queue[0].beat++;
         if (last_due) begin
@@ -258,9 +294,12 @@ module cnmp_tb_axi_mem
           write_resp_t resp;
           done = aw_queue.pop_front();
           resp.id = done.id;
-          resp.resp = done.error ? RESP_SLVERR : RESP_OKAY;
+          resp.resp = done.resp;
           resp.due = cycle + longint'($urandom_range(12, 1));
-          if (done.error) write_errors++;
+          if (done.resp != RESP_OKAY) begin
+            write_errors++;
+            write_error_addrs.push_back(done.addr);
+          end
           b_queue.push_back(resp);
         end
       end

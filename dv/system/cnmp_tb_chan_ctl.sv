@@ -38,6 +38,7 @@ module cnmp_tb_chan_ctl
   int unsigned ready_percent = 80;
   int unsigned window_open_cycles = 0;  // 0 keeps every window open
   int unsigned window_gap_cycles = 200;
+  bit hold_closed[RANKS_PER_CHANNEL] = '{default: 1'b0};  // closes the rank's window and keeps it closed while set
 
   // STATE
   chan_rsp_t rsp_queue[$];
@@ -138,13 +139,13 @@ module cnmp_tb_chan_ctl
         win_timer[r]++;
         case (win_state[r])
           WIN_IDLE:
-          if (win_timer[r] >= 8) begin
+          if (win_timer[r] >= 8 && !hold_closed[r]) begin
             ctl_rank_win_grant[r] <= 1'b1;
             win_state[r] = WIN_OPEN;
             win_timer[r] = 0;
           end
           WIN_OPEN:
-          if (window_open_cycles != 0 && win_timer[r] >= window_open_cycles) begin
+          if ((window_open_cycles != 0 && win_timer[r] >= window_open_cycles) || hold_closed[r]) begin
             ctl_rank_win_close[r] <= 1'b1;
             win_state[r] = WIN_CLOSING;
             win_timer[r] = 0;
@@ -158,7 +159,7 @@ module cnmp_tb_chan_ctl
             win_timer[r] = 0;
           end
           default:
-          if (win_timer[r] >= window_gap_cycles) begin
+          if (win_timer[r] >= window_gap_cycles && !hold_closed[r]) begin
             ctl_rank_win_grant[r] <= 1'b1;
             win_state[r] = WIN_OPEN;
             win_timer[r] = 0;
