@@ -632,3 +632,129 @@ Coverage work must reach every point below in the rank and system tests.
   completion ring holding back only its own tenant.
 * NaN (signaling and quiet), infinities, subnormal inputs and results, -0.0
   and overflow in a partial sum.
+
+Planted bugs
+------------
+
+We test whether the bound checkers, model checks and target monitors fire
+by planting deliberate one-line bugs, one at a time, in copies of the
+design. ``make planted`` runs ``dv/planted/run_planted.sh``, which reads
+``dv/planted/planted_bugs.tsv``. For each row it extracts the committed tree
+with ``git archive`` into ``build/planted/<id>/``, replaces the old text with
+the new text by ``sed`` in that copy only, and runs the row's test there. The
+design carries no switch for any of these bugs. A bug counts as caught only
+when its test fails on a checker assertion, a model check, a monitor figure
+or the cycle watchdog, never on a build error or the wall-clock limit. The
+run is not part of CI, because every row builds its own testbench (about 5 to
+10 minutes for the rank testbench and 15 for the system testbench).
+
+The table below gives the result of one run of each row, or says that the
+row has not been run. The copies were taken at commits f361f3c, ac07994 and
+5a80c88, which hold the same RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Planted fault
+     - Test
+     - Result
+   * - ``df_axi_cap``
+     - Descriptor fetch issues one AXI read past the tenant's cap
+     - ``host_desc_fetch_random``
+     - Caught by ``a_tenant_cap`` of the descriptor fetch checker
+   * - ``sp_rank_quota``
+     - Splitter lets a tenant hold one rank slot past its quota
+     - ``host_splitter_random``
+     - Caught by ``a_rank_quota`` of the splitter checker
+   * - ``sp_merge_quota``
+     - Splitter lets a tenant hold one merge slot past its quota
+     - ``host_splitter_random``
+     - Caught by ``a_merge_quota`` of the splitter checker
+   * - ``ds_window``
+     - DRAM scheduler issue gate without ``win_ds_open``
+     - ``rank_dram_sched_window``
+     - Not caught, see below
+   * - ``ds_act_close``
+     - ACT allowed in the cycle in which close is first sampled
+     - ``rank_dram_sched_window``
+     - Caught by ``a_no_act_after_close`` of the window checker
+   * - ``ds_trcd``
+     - tRCD counter loaded one short
+     - ``rank_dram_sched_hot``
+     - Caught by ``a_trcd`` of the DRAM scheduler checker
+   * - ``ecc_uncorr``
+     - Uncorrectable flag of a burst's second half dropped
+     - ``rank_read_return``
+     - Caught by the testbench check of the poison flag
+   * - ``rank_added_twice``
+     - Read return leaves a released entry eligible, so a burst can be released twice
+     - ``rank_read_return``
+     - Caught by the testbench check of released bursts (released twice)
+   * - ``sched_new_first``
+     - No early turn for a newly backlogged tenant
+     - ``rank_first_burst``
+     - Not caught, first burst after at most 980 cycles, see below
+   * - ``regs_tras_reset``
+     - tRAS reset value 82 instead of 18
+     - ``rank_window_close``
+     - Caught by the window-close figure, 81 cycles against 48
+   * - ``sched_weight``
+     - Scheduler quantum ignores the tenant weight
+     - ``rank_fairness``
+     - Caught by the burst share figure, 28.3 points against 3
+   * - ``ds_ccd_bus``
+     - tCCD_L spacing applied to every RD
+     - ``rank_bus_busy``
+     - Caught by the bus-busy figure, 64.1% against 70%
+   * - ``rank_slot_quota``
+     - Rank opens a slot when the tenant is at its quota
+     - ``rank_errors``
+     - Caught by ``a_open_under_quota`` of the slot table checker
+   * - ``rank_mbx_depth``
+     - Mailbox accepts a packet into a full tenant FIFO
+     - ``rank_errors``
+     - Caught by ``a_no_overflow`` of the mailbox checker
+   * - ``det_chain``
+     - Every deterministic entry is made the head of its slot's order
+     - ``rank_det_random_5``
+     - Caught by the model check of a deterministic chunk (bit-exact compare)
+   * - ``regs_trcd``
+     - tRCD register keeps one less than was written
+     - ``rank_random_2``
+     - Caught by the tRCD check of the DRAM device model
+   * - ``rank_bounds``
+     - A row equal to the table's row count passes the bounds check
+     - ``rank_bounds``
+     - Not run
+   * - ``rank_read_twice``
+     - Burst address does not advance inside a row
+     - ``rank_row_sizes``
+     - Not run
+   * - ``mg_lost_update``
+     - Merge address hazard check always reports free
+     - ``sys_example``
+     - Not run
+
+Notes on the results:
+
+* ``ds_window`` is not caught. By reasoning the edit changes no command,
+  because an ACT also needs ``win_ds_act_allow``, an RD or PRE needs an open
+  bank, and every bank is closed outside a window. No equivalence check has
+  been run on it. ``ds_act_close`` was planted on the window rule in its
+  place.
+* ``sched_new_first`` is not caught. Without the early turn the new tenant's
+  first bursts came after 538, 811, 906 and 980 cycles, against 80 with it.
+  Plain deficit round robin over 15 tenants at weight 15 reaches the new
+  tenant within two rounds, so ``rank_first_burst`` does not check the early
+  turn, and no planted bug has yet made the first-burst figure fail.
+* ``regs_tras_reset`` is caught only by the figure of ``rank_window_close``.
+  ``a_last_command_bound`` of the window checker applies only while the
+  registers hold the default timing set, which this bug changes.
+* No bug was planted for ``a_chunk_once`` of the merge checker. No source
+  repeats a chunk in the system tests, and the merge's own chunk order check
+  drops a repeat before the checker would count it, so by reasoning a
+  one-line fault in the merge alone does not reach it.
+* ``rank_bounds``, ``rank_read_twice`` and ``mg_lost_update`` have not been
+  run, so the table-bounds and read-once checks of the rank testbench and
+  ``a_no_lost_update`` of the merge checker have no planted result yet.

@@ -27,6 +27,7 @@ partial sums for 16 isolated tenants.
 | `rtl/common/` | package, FP32 units, Hsiao SEC-DED, RAM wrappers, FIFOs, arbiters |
 | `syn/` | ASAP7 RAM tiling onto fakeram7 and fakeregfile macros, Yosys elaboration script |
 | `dv/` | reference model, unit and top-level testbenches, protocol models, test inputs in `dv/tests/cases/` |
+| `dv/planted/` | deliberate test bugs for the checkers and monitors, applied to copies of the design by `make planted` |
 | `doc/` | interface specification, architecture, unit notes, design review, verification plan |
 | `include/` | register header for software |
 
@@ -71,6 +72,12 @@ This list names only what runs in the tests listed under Testing.
   every format (`sys_accuracy`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
+- Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 16 of 19
+  deliberate one-line bugs were run, each on its own copy of the design. 14
+  were caught, by the quota, window and tRCD checkers, the DRAM device
+  model's tRCD check, testbench model checks (ECC poison flag, a burst
+  released twice, a deterministic result) and the bus-busy, burst share and
+  window-close figures. Two were not caught (see Known issues).
 - Murphi models of the host-to-rank protocol and of the merge slot pipeline,
   which pass at the sizes in `doc/protocol_model.rst` (`make model`).
 
@@ -195,5 +202,17 @@ fail CI.
   memory on the loaded machine and the host, at about 94,000 cells per channel
   port, is larger than a whole-top run can take here. Only the three units in
   the table above have been timed.
+- Two planted bugs are not caught. `ds_window` drops `win_ds_open` from the
+  DRAM scheduler's issue gate, which by reasoning changes no command, because
+  an ACT also needs `win_ds_act_allow` and an RD or PRE an open bank. No
+  equivalence check has been run on it. `sched_new_first` removes the early
+  turn of a newly backlogged tenant, and `rank_first_burst` still passes at
+  980 cycles, because plain deficit round robin at that test's weights
+  reaches the new tenant within two rounds. No planted bug has made the
+  first-burst figure fail.
+- `a_chunk_once` of the merge checker has no planted bug that reaches it. No
+  source repeats a chunk in the system tests, and the merge's own chunk order
+  check drops a repeat first. The planted rows for the rank table-bounds and
+  read-once checks and for `a_no_lost_update` of the merge have not been run.
 - The test plan's cover points, coverage, formal, mutation and layout runs
   are not done.
