@@ -45,6 +45,8 @@ that none exists yet.
        the reduction checker asserting that no burst is added to an inactive
        slot) and ``rank_one_row_full_queue``, which holds the other
        subchannel's read queue full while one-row bags split across both.
+       ``sys_err_r2`` runs split one-row bags of both modes end to end next
+       to a tenant that keeps the other subchannel busy, and passes.
    * - R3
      - Both subchannels at 70% deliver 1.4 half-bursts per cycle into a
        return buffer with one write port.
@@ -113,8 +115,11 @@ that none exists yet.
        back for it. Abort tenant goes out after the tenant's last queued
        packet and frees the tenant's slots without a last instruction.
      - Splitter unit tests ``host_splitter_errors`` and
-       ``host_splitter_teardown`` end every bag. The system tests do not
-       exist yet.
+       ``host_splitter_teardown`` end every bag. ``sys_err_axi_read`` puts
+       an AXI read error in the middle of a 3,000-index bag and finds every
+       rank slot free and every credit returned afterwards, but it is a known
+       issue because the completion entry does not count the bags that were
+       never dispatched. The teardown system test does not exist yet.
    * - R9
      - A bag aborted at the merge leaves its other partials alive. With a
        merge quota of 1 the 4-bit generation wraps in 16 bags and the old
@@ -125,8 +130,10 @@ that none exists yet.
        the slot only after every acknowledgment, and chunks are matched on
        tenant as well.
      - Protocol model (``make model``) and the channel port unit tests
-       ``host_chan_abort`` and ``host_chan_timeout``. No system test with a
-       merge quota of 1 and generation wrap yet.
+       ``host_chan_abort`` and ``host_chan_timeout``. ``sys_err_gen_wrap``
+       runs this case at a merge quota of 1 with every vector exact, but the
+       merge hands out its 256 slots in turn, so the generation does not
+       wrap in its 25 bags and the test is a known issue.
    * - R10
      - The host is reset while ranks keep their state, so credits, slots and
        generations disagree and an old partial can pass the generation check.
@@ -167,9 +174,9 @@ each case that held, with the change made and the test that covers it.
        abort-marked bag end arrives with the final source set, and only then
        is every source fenced and the slot freed. The merge checker asserts
        that no slot is freed while the order unit still holds it.
-     - Not yet shown by a system test. ``sys_bounds_abort`` covers a refused
-       row in a deterministic bag, not a term poisoned while the bag is
-       still being split.
+     - ``sys_err_poison_splitting`` poisons the first term of a 2,000-index
+       bag while it is split, next to a second tenant at a merge quota of 4,
+       and passes.
    * - S2
      - Fifteen tenants with 64-byte rows keep both read queues full down to
        the reserved entries, and a tenant with 1 KiB rows never finds the 16

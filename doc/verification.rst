@@ -512,7 +512,7 @@ bound per format (``sys_worst_error_over_bound_<format>``).
    * - ``sys_axi_read_error``
      - AXI read error in the middle of a 20,000-index bag; every slot and
        credit returned, completion status 3 (R8)
-     - not written
+     - written as ``sys_err_axi_read`` with a 3,000-index bag
    * - ``sys_teardown``
      - tenant torn down with bags in flight on every channel; only that
        tenant's bags abort, teardown completes (R8)
@@ -521,7 +521,7 @@ bound per format (``sys_worst_error_over_bound_<format>``).
      - merge quota 1, an out-of-range index in a bag whose other rank has its
        window held closed, then 20 more bags; a partial from a timed-out
        generation arriving after its slot is reused is dropped (R9)
-     - not written
+     - written as ``sys_err_gen_wrap`` and ``sys_err_stale_reuse``
    * - ``sys_link_start``
      - host reset under traffic and one rank reset under traffic, each
        followed by correct new descriptors (R10)
@@ -534,7 +534,81 @@ bound per format (``sys_worst_error_over_bound_<format>``).
      - malformed descriptors, decreasing offsets, a bag over 65,535 indices,
        invalid pattern entries, timeouts, AXI write errors, full completion
        ring; completion entries and error logs
-     - not written
+     - not written as one test. Timeouts, AXI read and write errors are in
+       the ``sys_err_`` tests below
+   * - ``sys_err_isolation``
+     - 16 tenants at once over both ranks. Tenant 3 reads past its table,
+       tenant 7 reads a row with an uncorrectable beat, and tenant 11 has a
+       bag whose rank 1 part waits behind a window held closed past
+       ``TIMEOUT`` (5,000). Only those three bags abort, with causes 1, 3 and
+       4, every other vector is exact, each of the three tenants logs exactly
+       one error (``ERR_LAST`` cause and bag, ``ERR_CAUSES``, ``IRQ_STATUS``),
+       the other 13 log none, rank bounds, ECC and protocol counters are
+       checked per tenant, and a fresh descriptor per tenant runs exact
+     - passes (16,500 cycles)
+   * - ``sys_err_ecc_single``
+     - single-bit errors in each of the 16 beat positions, in data and check
+       bits, on both ranks, and in the parameter burst of INT8 rows, read in
+       default and deterministic bags of two tenants; every vector exact,
+       ``ERR_ECC_CORR`` of each tenant at each rank (read through
+       ``RANK_REG_*``) equal to the corrected beats the model's bags read,
+       ``ERR_ECC_UNCORR`` zero
+     - passes (4,000 cycles)
+   * - ``sys_err_axi_read``
+     - random backpressure on every AXI channel; SLVERR or DECERR on a
+       descriptor line, an index line, an offset line, a weight line and an
+       index line in the middle of a 3,000-index bag (R8), each of a
+       different tenant, with clean descriptors before and after it and a
+       sixth tenant running clean. The errored beat carries random data.
+       Status 3 and cause 5 for that descriptor only, no vector written from
+       the first bag that needs the errored line on, ``bags_written`` equal to
+       the vectors written, cause 5 logged, every rank slot free and every
+       credit returned (status read after an indirect register read), and a
+       fresh descriptor per tenant exact
+     - known issue (``bags_written + bags_aborted`` leaves out the bags that
+       were never dispatched)
+   * - ``sys_err_axi_write``
+     - a write error on one output line of a dim 16 descriptor and on one
+       completion entry of another tenant, under random backpressure; only
+       that bag aborts (status 1, cause 6), the entry after the lost one posts
+       normally, each tenant logs cause 6 and a third tenant logs nothing
+     - passes (2,600 cycles)
+   * - ``sys_err_stale_reuse``
+     - two tenants at a merge quota of 1, ``TIMEOUT`` from 24 to 500 cycles
+       and both windows opening and closing, over 288 bags. A written vector
+       must be exact and an unwritten bag must have timed out (cause 4, one
+       log entry each). The port monitor counts merge slots given again to the
+       same or the other tenant and chunks of a bag whose slot was given to a
+       newer bag, and the test requires all three
+     - known issue (157 bags timed out, ``STALE_DROPS`` 25, slots reused 32
+       times by the same tenant and 8 times by the other, but no chunk of a
+       timed-out bag arrived after its slot was reused, because the merge
+       hands out its 256 slots in turn)
+   * - ``sys_err_gen_wrap``
+     - merge quota 1, an out-of-range index in bag 2 whose rank 1 part waits
+       behind a window held closed, then 20 more bags over both ranks (R9);
+       every vector exact, one bounds error logged, and a generation wrap
+       seen on some merge slot
+     - known issue (every vector exact, but no slot is given twice in 25
+       bags, so no generation wraps)
+   * - ``sys_err_poison_splitting``
+     - an uncorrectable beat in the first row of a 2,000-index deterministic
+       bag, poisoned while the bag is still being split, next to three
+       default-mode descriptors of a second tenant at a merge quota of 4 (S1);
+       only that bag aborts with cause 3, ``ERR_ECC_UNCORR`` is 1, the later
+       bags of both tenants are exact and both tenants run again
+     - passes (3,900 cycles)
+   * - ``sys_err_r2``
+     - ``col_bits`` 1 and a table at an odd burst address, so both bursts of
+       every 128-byte row of tenant 0 sit on different subchannels, in 96
+       one-row bags of both modes, while tenant 1 keeps subchannel 1 of rank 0
+       busy with misses on one bank (R2); every vector exact. The test does
+       not see the read queue depth
+     - passes (5,500 cycles)
+
+Every ``sys_err_`` test also checks ``STATUS`` idle and every tenant's
+``TSTATUS`` idle at the end, and reports ``STALE_DROPS``, the abort slot
+packets sent and the merge slot reuse it saw.
 
 Corner cases and design review rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -551,13 +625,13 @@ Corner cases and design review rows
    * - Uncorrectable error in a bag's last burst in deterministic mode
      - golden case ``ecc_last_burst_det``, ``rank_ecc``, ``sys_ecc_det``
    * - Partial of a timed-out generation arriving after its slot is reused
-     - ``sys_stale_partial``
+     - ``sys_err_stale_reuse`` (known issue, the case is not reached)
    * - Tenant torn down with bags in flight on every channel
      - ``sys_teardown``
    * - R1
      - golden R1 cases (``model_golden``, passing), ``rank_det_order``, ``sys_r1``, ``sys_all_channels``
    * - R2
-     - ``rank_one_row_bags``, ``rank_one_row_full_queue``
+     - ``rank_one_row_bags``, ``rank_one_row_full_queue``, ``sys_err_r2``
    * - R3
      - ``rank_full_rate``
    * - R4
@@ -569,9 +643,9 @@ Corner cases and design review rows
    * - R7
      - ``sys_mid_bag_switch``
    * - R8
-     - ``sys_axi_read_error``, ``sys_teardown``
+     - ``sys_err_axi_read``, ``sys_teardown``
    * - R9
-     - ``sys_stale_partial``, protocol model
+     - ``sys_err_gen_wrap`` (known issue, no wrap reached), protocol model
    * - R10
      - ``sys_link_start``, ``rank_reset``, protocol model
 

@@ -70,6 +70,14 @@ This list names only what runs in the tests listed under Testing.
   (`sys_long_bag`), an out-of-range index aborting only its own bags
   (`sys_bounds_abort`), and the default-mode error bound on long bags of
   every format (`sys_accuracy`).
+- Error isolation end to end (`sys_err_` tests): 16 tenants at once where a
+  bounds error, an uncorrectable ECC error and a timeout each abort only
+  their own bag and log one error (`sys_err_isolation`), corrected single-bit
+  errors counted per tenant at each rank (`sys_err_ecc_single`), AXI write
+  errors on an output line and a completion entry (`sys_err_axi_write`), a
+  term poisoned while its 2,000-index deterministic bag is split
+  (`sys_err_poison_splitting`) and one-row bags split across subchannels
+  (`sys_err_r2`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
 - Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 16 of 19
@@ -181,11 +189,20 @@ fail CI.
 - `sys_all_channels` (12 channels, 16 tenants) has not been run, so the
   all-channel figures of indices, chunks and bursts per cycle are not
   measured.
-- No system test yet for a mid-bag tenant switch, an AXI read or write error,
-  teardown with bags on every channel, host or rank reset under traffic, a
-  timed-out partial arriving after its slot is reused, generation wrap at a
-  merge quota of 1, a term poisoned while its bag is still being split, or a
-  one-tenant deterministic bag of 2,000 indices with index 0 alone on one rank.
+- `sys_err_axi_read` fails: after an AXI read error the completion entry
+  leaves the bags that were never dispatched out of `bags_aborted`, so
+  `bags_written + bags_aborted` is short of the descriptor's bag count.
+  Status, cause, the vectors, the error log and the rank slots and credits
+  are right.
+- `sys_err_gen_wrap` and `sys_err_stale_reuse` fail because their stimulus
+  does not reach the case. The merge hands out its 256 slots in turn, so at a
+  merge quota of 1 no slot generation wraps in 25 bags, and a freed slot is
+  given out again only about 256 bags later, after any chunk of its timed-out
+  bag has been dropped (`STALE_DROPS` counts 25 in `sys_err_stale_reuse`).
+  Every vector the two tests check is exact.
+- No system test yet for a mid-bag tenant switch, teardown with bags on every
+  channel, host or rank reset under traffic, or a one-tenant deterministic bag
+  of 2,000 indices with index 0 alone on one rank.
   These paths are built and run only in the unit and rank tests named in
   `doc/design_review.rst`.
 - The host error log, counters and indirect rank register access have no
