@@ -155,7 +155,9 @@ is sent. A status that shows an ended default-mode slot complete hands it to
 the read sequencer, which reads chunks 0 to ``dim/16 - 1`` in order, with
 ``dim`` from ``regs_tables``. The slot is reported free to the splitter once
 the response to its last chunk has arrived. A deterministic slot is reported
-free once a status issued after its last packet shows it free.
+free once a status issued after its last packet shows it free. That status
+can follow a one-packet bag by a single cycle, and the packet port rule that
+a read sees the slot opened by every earlier packet covers that case.
 
 Deterministic terms
 -------------------
@@ -301,6 +303,11 @@ aborts.
        term against the rows
    * - ``host_chan_det_backpressure``
      - deterministic bags only, grants 15%, request ready 50%, chunk ready 30%
+   * - ``host_chan_det_end_wait``
+     - six deterministic bags whose end-only packet waits at the rank behind a
+       later bag of the tenant held on term places, after every term of the
+       first bag has been read. The slot must stay in use until the rank
+       frees it
    * - ``host_chan_rank_reset_traffic``
      - rank 1 reset under traffic, every lost bag reported, new bags complete
    * - ``host_chan_host_reset_traffic``
@@ -313,22 +320,18 @@ flight per rank (counted at the channel), no response without a read in
 flight, no chunk response without a reserved place, packet counts of 0 to 16
 (0 to 8 weighted) with count 0 only on a last packet, no instruction before
 link up, packet marks consistent with the open packet, and stable requests,
-chunks and timeout reports while they wait for ready.
+chunks and timeout reports while they wait for ready. It also rebuilds from
+the channel which rank slots the ranks hold, from the opening packet to the
+read of a default-mode slot's last chunk or a later status that shows the
+slot free, and asserts that no slot is reported free to the splitter while
+its rank holds it (``a_free_not_held``). At every free report the testbench
+also checks the slot table of the rank itself.
 
-With the rank's abort marker fix in the tree, ``host_chan_timeout``,
-``host_chan_abort`` and ``host_chan_teardown`` pass on both seeds, and so do
-``host_chan_basic``, ``host_chan_backpressure``, ``host_chan_one_rank`` and
-``host_chan_rank_reset``. The following are known failures:
-
-* ``host_chan_rank_reset_traffic`` fails on seed 2. Read data that the DRAM
-  model returns after the rank reset is paired with the wrong burst half in the
-  rank read return, so every later partial of that rank is wrong. Seed 1
-  passes.
-* ``host_chan_det`` and ``host_chan_det_backpressure`` stopped on the term
-  grant check, because the merge model kept its candidate list from one cycle
-  to the next and granted a slot with no term left. The model now clears the
-  list every cycle, and these two have not been rerun since.
-
-``host_chan_host_reset`` and ``host_chan_host_reset_traffic`` pass on seed 1
-after a testbench fix of slot allocation against the link up edge. Seed 2 of
-both and the other tests have not been rerun on the final build.
+All 13 tests pass on seeds 1 and 2. ``host_chan_det_backpressure`` used to
+stop with a deterministic part never finished. A bag of one packet was
+marked ended when that packet went out, and the status issued in the next
+cycle reached the rank while the packet was still in the mailbox input
+register, so it showed the slot free. The port freed the slot, the splitter
+gave it to another bag and the terms of the first were lost. The rank now
+shows a slot taken from the cycle after the write of its opening packet,
+as the packet port rule requires.

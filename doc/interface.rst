@@ -113,9 +113,12 @@ most ``PKT_RD_LATENCY_MAX`` (32) cycles after the request. The host keeps at
 most ``PKT_RD_OUTSTANDING`` (8) reads in flight per rank, and the rank may
 rely on that.
 
-A read request sees the effects of every packet written in an earlier cycle
-that the rank has finished handling. A packet written in the same cycle as a
-read request is ordered after the read.
+A read request is ordered after every packet written in an earlier cycle and
+before a packet written in the same cycle. A status read therefore shows the
+slot of every earlier packet with ``first`` as taken, and counts every earlier
+instruction packet in its tenant's FIFO, even when the read follows the write
+by one cycle. The rows a packet carries take effect only as the rank reaches
+them, so a completion or a term shows once its rows have been reduced.
 
 Window handshake
 ~~~~~~~~~~~~~~~~
@@ -477,11 +480,23 @@ Credits, slots and ordering
   - 1`` frees the slot. A chunk read of a slot that is not complete returns an
   empty response.
 * A deterministic slot holds terms, one per row in index order, in a FIFO of
-  ``1024 / dim`` places (4 terms at dim 256, 64 at dim 16). A row is admitted
-  only when its term has a place. ``term_avail`` counts terms ready to read. A chunk read returns chunk ``c`` of the head
-  term, and reading chunk ``dim/16 - 1`` pops it. The slot is free once the
-  term of the last row has been popped. ``slot_complete`` is set while
-  ``term_avail`` is nonzero.
+  ``1024 / dim`` places (4 terms at dim 256, 16 at dim 64, 64 at dim 16). A
+  row is admitted only when its term has a place. A row that finds every
+  place taken waits at the head of its tenant's FIFO, and the tenant's later
+  packets at this rank wait behind it until the host pops a term.
+* ``term_avail`` counts terms ready to read. A chunk read returns chunk ``c``
+  of the head term, and reading chunk ``dim/16 - 1`` pops it. Terms leave in
+  row order, and ``term_seq`` numbers them from 0. ``slot_complete`` is set
+  while ``term_avail`` is nonzero.
+* A deterministic slot stays taken until its ``last`` packet has been handled
+  and every term has been popped, in whichever order the two happen. It is
+  free from then on, so a status issued after the bag's last packet that
+  shows the slot free tells the host it may give the slot to a new bag.
+* A row refused by the bounds or owner check, or with an uncorrectable error
+  in any of its bursts, still takes a place and gives a term, so the terms
+  after it keep their numbers. Its data is not defined. The poisoned term and
+  every chunk read from the slot after it carry ``error`` and the bag's first
+  ``cause``, and the host must abort the bag when it sees one.
 * A default-mode slot whose bag brought no row (only an end-only packet)
   reads as +0.0 in every chunk. A deterministic slot with no row becomes free
   once its end-only packet is handled and has nothing to read.

@@ -234,7 +234,10 @@ of each tenant. A slot opens on ``mbx_slots_open_valid`` and frees on
 drives ``slots_mbx_quota_ok`` and, with ``mbx_slots_fifo_empty``,
 ``slots_res_tenant_idle``. ``slots_rd_open_*`` is a registered copy of the
 open, one cycle after the slot state changes. A slot is free in
-``slots_res_free`` exactly when it is not active.
+``slots_res_free`` when it is not active and is not being opened in this
+cycle. The open is handled one cycle after the packet's write, so a status
+read in that cycle must already see the slot taken, and the FIFO empty flags
+count a push of that cycle for the same reason.
 
 Checkers
 ~~~~~~~~
@@ -243,8 +246,9 @@ The bound checkers assert that no FIFO overflows or underflows, that the
 count steps by pushes and pops, that a head pointer stays in its region,
 that every pick is of a ready tenant with room and fits its credit, that the
 credit counts never pass capacity, that deficits stay bounded, that the open
-count of each tenant equals its active slots and never passes its quota, and
-that the row stream holds while valid and not ready.
+count of each tenant equals its active slots and never passes its quota,
+that an active slot or one being opened never shows free to a status read,
+and that the row stream holds while valid and not ready.
 
 Verification
 ~~~~~~~~~~~~

@@ -37,7 +37,10 @@ cycle, so one chunk response per cycle is sustained.
 The status payload is captured in the request cycle and held in an 8-entry
 snapshot queue until its response leaves. A packet written in the same cycle
 as the read is therefore not seen, as the packet port requires, and the
-payload does not travel down the pipeline. ``slot_complete`` shows a
+payload does not travel down the pipeline. A packet written in the cycle
+before is still in the mailbox input register, so the slot table and the
+mailbox add the slot it opens and the FIFO entry it takes to the free and
+empty flags of the snapshot. ``slot_complete`` shows a
 default-mode slot from completion until its last chunk is read, and a
 deterministic slot while it has terms.
 

@@ -484,10 +484,10 @@ module cnmp_rank_mailbox
   assign mbx_slots_abort_all_valid = is_reset;
   assign mbx_slots_abort_slot = wr_slot;
   assign mbx_slots_abort_tenant = wr_tenant;
-  assign mbx_slots_fifo_empty = ~nonempty;
+  assign mbx_slots_fifo_empty = ~nonempty & ~push;
 
   assign mbx_res_credits = credits_q;
-  assign mbx_res_fifo_empty = ~nonempty;
+  assign mbx_res_fifo_empty = ~nonempty & ~push;
   assign mbx_res_epoch = epoch_q;
 
 endmodule

@@ -113,9 +113,11 @@ module cnmp_rank_slots
   assign slots_rd_open_slot = open_slot_q;
   assign slots_state = state_q;
 
+  // A slot opened in this cycle shows taken already. The packet was written in the cycle
+  // before, and a status read of this cycle must see it.
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
-      slots_res_free[s] = !state_q[s].active;
+      slots_res_free[s] = !state_q[s].active && !open_hit[s];
     end
   end
 

@@ -169,6 +169,7 @@ module tb_host_chan_port;
   bit push_hold[Ranks];
   int unsigned det_percent;
   int unsigned grant_percent;
+  int grant_hold_bag;  // terms of this bag are not granted
   int unsigned link_reports;
   int unsigned terms_taken;
   tb_bag lost_queue[$];
@@ -337,6 +338,12 @@ module tb_host_chan_port;
     end
   endfunction
 
+  // The rank's own slot table, for the check that a slot handed back is free at the rank.
+  function automatic bit rank_holds(int r, int s);
+    if (r == 0) return g_rank[0].u_rank.u_slots.state_q[s].active;
+    return g_rank[1].u_rank.u_slots.state_q[s].active;
+  endfunction
+
   function automatic bit all_finished();
     foreach (bags[i]) begin
       for (int r = 0; r < Ranks; r++) begin
@@ -425,6 +432,10 @@ module tb_host_chan_port;
       end else begin
         if (b.tenant != int'(cp_sp_slot_free_tenant)) begin
           fail("free report with the wrong tenant");
+        end
+        if (rank_holds(int'(cp_sp_slot_free_rank), int'(cp_sp_slot_free_slot))) begin
+          fail($sformatf("slot %0d of rank %0d reported free while the rank holds it for bag %0d",
+                         cp_sp_slot_free_slot, cp_sp_slot_free_rank, b.id));
         end
         b.part[cp_sp_slot_free_rank].freed = 1;
         slot_owner[cp_sp_slot_free_rank][cp_sp_slot_free_slot] = null;
@@ -598,7 +609,7 @@ module tb_host_chan_port;
           if (b == null || !b.det) begin
             fail($sformatf("terms shown for slot %0d of rank %0d, which holds no deterministic bag",
                            s, r));
-          end else begin
+          end else if (b.id != grant_hold_bag) begin
             choice_rank.push_back(r);
             choice_slot.push_back(s);
           end
@@ -1023,6 +1034,93 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
+  // DIRECTED DETERMINISTIC BAGS
+  function automatic tb_bag directed_bag(int tenant, int r, int rows);
+    tb_bag b;
+    tb_part p;
+    b = new();
+    b.id = bags.size();
+    b.tenant = tenant;
+    b.table_id = tenant;
+    b.det = 1;
+    b.merge_slot = b.id % MERGE_SLOTS;
+    b.gen = (b.id / MERGE_SLOTS) % (1 << GEN_W);
+    p = b.part[r];
+    p.active = 1;
+    p.det = 1;
+    p.rank = r;
+    p.slot = free_slots[r].pop_front();
+    p.rows = rows;
+    p.chunks = dims[tenant] / CHUNK_FP32;
+    slot_owner[r][p.slot] = b;
+    live[bag_key(b.tenant, b.merge_slot, b.gen)] = b;
+    bags.push_back(b);
+    return b;
+  endfunction
+
+  // Rows go out in full packets, the first of them marked as the bag's first.
+  function automatic void push_rows(tb_bag b, int r, bit bag_last);
+    tb_part p;
+    p = b.part[r];
+    for (int k = 0; k < p.rows; k++) begin
+      host_entry_t e;
+      int local_row;
+      local_row = $urandom_range(TableRows - 1);
+      p.terms.push_back(tb_cp_pkg::fp32_of(real'((local_row % 7) + 1)));
+      e = base_entry(b, r, ENTRY_ROW);
+      e.local_row = LROW_W'(local_row);
+      e.weight = tb_cp_pkg::fp32_of(1.0);
+      e.pkt_first = k % PLAIN_ENTRIES == 0;
+      e.pkt_last = k % PLAIN_ENTRIES == PLAIN_ENTRIES - 1 || k == p.rows - 1;
+      e.bag_first = k < PLAIN_ENTRIES;
+      e.bag_last = bag_last && k == p.rows - 1;
+      stream_push(r, b, e, e.bag_last);
+    end
+  endfunction
+
+  function automatic void push_end_only(tb_bag b, int r);
+    host_entry_t e;
+    e = base_entry(b, r, ENTRY_END);
+    e.bag_last = 1'b1;
+    stream_push(r, b, e, 1);
+  endfunction
+
+  // A deterministic bag's end-only packet waits at the rank behind a later bag of its tenant
+  // whose rows wait for term places, while its own terms have all been read. The slot must
+  // stay in use until the end-only packet has been handled.
+  task automatic scenario_det_end_wait();
+    start(0);
+    for (int round = 0; round < 6; round++) begin
+      tb_bag early;
+      tb_bag blocker;
+      longint start_cycle;
+      early = directed_bag(1, 0, 1 + round % 3);
+      blocker = directed_bag(1, 0, 40);
+      grant_hold_bag = blocker.id;
+      push_rows(early, 0, 0);
+      push_rows(blocker, 0, 1);
+      push_end_only(early, 0);
+      start_cycle = cycle;
+      while (early.part[0].terms_seen != early.part[0].rows || !early.part[0].pushed_all) begin
+        @(negedge clk);
+        if (cycle - start_cycle > CycleLimit) begin
+          fail($sformatf("terms of bag %0d were not read", early.id));
+          finish_test();
+        end
+      end
+      repeat (2000) @(negedge clk);
+      if (early.part[0].freed) begin
+        fail($sformatf("bag %0d freed while its end-only packet waits at the rank", early.id));
+      end
+      if (!rank_holds(0, early.part[0].slot)) begin
+        fail($sformatf("rank let bag %0d go before its end-only packet", early.id));
+      end
+      grant_hold_bag = -1;
+      wait_finished("det_end_wait");
+    end
+    check_idle_state();
+  endtask
+
   task automatic scenario_timeout();
     start(1);
     regs_cfg.timeout = TimeoutCycles;
@@ -1265,6 +1363,7 @@ module tb_host_chan_port;
     rows_max = RowsMax;
     det_percent = 0;
     grant_percent = 50;
+    grant_hold_bag = -1;
     link_reports = 0;
     terms_taken = 0;
     mg_cp_term_grant_valid = 1'b0;
@@ -1342,6 +1441,7 @@ module tb_host_chan_port;
         chunk_percent = 30;
         scenario_traffic(1, 80);
       end
+      "det_end_wait": scenario_det_end_wait();
       "rank_reset_traffic": scenario_rank_reset_traffic();
       "host_reset_traffic": scenario_host_reset_traffic();
       default: fail($sformatf("unknown scenario %s", scenario));

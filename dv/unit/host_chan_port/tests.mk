@@ -7,7 +7,7 @@ HOST_CHAN_CHK := rtl/host/chk/cnmp_host_chan_port_chk.sv rtl/host/chk/cnmp_host_
 HOST_CHAN_TB_SRCS := $(HOST_CHAN_TB)/tb_cp_pkg.sv $(HOST_CHAN_TB)/tb_cp_dram.sv \
 	$(HOST_CHAN_TB)/tb_cp_ctl.sv $(HOST_CHAN_TB)/tb_host_chan_port.sv
 HOST_CHAN_SCENARIOS := basic backpressure one_rank timeout abort host_reset rank_reset teardown \
-	det det_backpressure rank_reset_traffic host_reset_traffic
+	det det_backpressure det_end_wait rank_reset_traffic host_reset_traffic
 host_chan_run = $(foreach s,$(2),$(HOST_CHAN_BIN) +scenario=$(1) +verilator+seed+$(s) \
 	+verilator+rand+reset+2 &&) true
 
@@ -24,8 +24,3 @@ host_chan_$(1)_DEPS := $(HOST_CHAN_BIN)
 host_chan_$(1)_CMD := $(call host_chan_run,$(1),1 2)
 endef
 $(foreach s,$(HOST_CHAN_SCENARIOS),$(eval $(call host_chan_test,$(s))))
-
-# Known issues.
-# host_chan_det_backpressure: a deterministic slot is reported free while the rank still shows
-# it complete and not free, so the terms of its later rows never arrive.
-KNOWN_FAIL += host_chan_det_backpressure

@@ -51,7 +51,13 @@ module cnmp_host_chan_port_chk
     // DETERMINISTIC TERMS
     input logic [RANKS_PER_CHANNEL-1:0]                                   term_grant,
     input logic [          RSLOT_W-1:0]                                   mg_cp_term_grant_slot,
-    input logic [RANKS_PER_CHANNEL-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms
+    input logic [RANKS_PER_CHANNEL-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] cp_mg_terms,
+
+    // SLOT FREE REPORTS
+    input host_table_t [NUM_TABLES-1:0] regs_tables,
+    input logic                         cp_sp_slot_free_valid,
+    input logic                         cp_sp_slot_free_rank,
+    input logic        [   RSLOT_W-1:0] cp_sp_slot_free_slot
 );
 
   localparam int Ranks = RANKS_PER_CHANNEL;
@@ -138,6 +144,70 @@ module cnmp_host_chan_port_chk
         && !queue_out_entry.pkt_first |-> pack_open_q[r])
     else $error("entry continues a packet while rank %0d has none open", r);
   end
+
+  // RANK SLOTS HELD
+  // Rebuilt from the channel alone. A first instruction packet makes the rank hold its slot,
+  // except an empty deterministic bag, which the rank uses up on arrival. The rank lets the
+  // slot go on the read of a default-mode slot's last chunk, and a status shows it free. Only
+  // a response to a read issued after the opening packet counts, so the responses still owed
+  // when the packet went out are skipped.
+  logic [Ranks-1:0][RANK_SLOTS-1:0] held_q;
+  logic [Ranks-1:0][RANK_SLOTS-1:0][CountWidth-1:0] skip_q;
+  logic [Ranks-1:0][RANK_SLOTS-1:0][TABLE_W-1:0] held_table_q;
+  status_t rsp_status;
+
+  assign rsp_status = status_t'(ctl_host_rsp.payload);
+
+  for (genvar r = 0; r < Ranks; r++) begin : g_held
+    for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot
+      logic opens;
+      logic [CHUNK_W:0] chunks;
+      logic lets_go;
+
+      assign opens = req_fire && host_ctl_req.write && host_ctl_req.rank == 1'(r)
+          && host_ctl_req.hdr.pkt_type == PKT_INSTR && host_ctl_req.hdr.first
+          && host_ctl_req.hdr.rank_slot == RSLOT_W'(s)
+          && !(host_ctl_req.hdr.det && host_ctl_req.hdr.last && host_ctl_req.hdr.count == '0);
+      assign chunks = regs_tables[held_table_q[r][s]].dim[DIM_W-1:4];
+      assign lets_go = rsp_counted[r] && skip_q[r][s] == '0
+          && ((ctl_host_rsp.hdr.rsp_type == RSP_STATUS && rsp_status.slot_free[s])
+          || (ctl_host_rsp.hdr.rsp_type == RSP_CHUNK && !ctl_host_rsp.hdr.det
+          && ctl_host_rsp.hdr.rank_slot == RSLOT_W'(s)
+          && (CHUNK_W + 1)'(ctl_host_rsp.hdr.chunk) == chunks - 1'b1));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q[r][s] <= 1'b0;
+          skip_q[r][s] <= '0;
+        end else if (opens) begin
+          held_q[r][s] <= 1'b1;
+          skip_q[r][s] <= reads_q[r] - CountWidth'(rsp_counted[r]);
+        end else if (read_lost[r]) begin
+          skip_q[r][s] <= '0;
+        end else if (rsp_counted[r] && skip_q[r][s] != '0) begin
+          skip_q[r][s] <= skip_q[r][s] - 1'b1;
+        end else if (lets_go) begin
+          held_q[r][s] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (opens) begin
+          held_table_q[r][s] <= host_ctl_req.hdr.table_id;
+        end
+      end
+    end
+  end
+
+  a_free_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cp_sp_slot_free_valid |-> !held_q[cp_sp_slot_free_rank][cp_sp_slot_free_slot])
+  else
+    $error(
+        "slot %0d of rank %0d handed back while the rank still holds it",
+        cp_sp_slot_free_slot,
+        cp_sp_slot_free_rank
+    );
 
   // CHUNK PLACES
   a_place_reserved :

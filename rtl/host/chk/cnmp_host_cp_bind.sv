@@ -29,5 +29,9 @@ bind cnmp_host_chan_port cnmp_host_chan_port_chk #(
     .abort_pend_q         (abort_pend_q),
     .term_grant           (term_grant),
     .mg_cp_term_grant_slot(mg_cp_term_grant_slot),
-    .cp_mg_terms          (cp_mg_terms)
+    .cp_mg_terms          (cp_mg_terms),
+    .regs_tables          (regs_tables),
+    .cp_sp_slot_free_valid(cp_sp_slot_free_valid),
+    .cp_sp_slot_free_rank (cp_sp_slot_free_rank),
+    .cp_sp_slot_free_slot (cp_sp_slot_free_slot)
 );

@@ -47,5 +47,6 @@ bind cnmp_rank_slots cnmp_rank_slots_chk u_slots_chk (
     .mbx_slots_open_slot  (mbx_slots_open_slot),
     .mbx_slots_open_tenant(mbx_slots_open_state.tenant),
     .res_slots_free_valid (res_slots_free_valid),
-    .res_slots_free_slot  (res_slots_free_slot)
+    .res_slots_free_slot  (res_slots_free_slot),
+    .slots_res_free       (slots_res_free)
 );

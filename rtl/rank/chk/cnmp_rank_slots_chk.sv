@@ -11,7 +11,8 @@ module cnmp_rank_slots_chk
     input logic             [    RSLOT_W-1:0]              mbx_slots_open_slot,
     input logic             [   TENANT_W-1:0]              mbx_slots_open_tenant,
     input logic                                            res_slots_free_valid,
-    input logic             [    RSLOT_W-1:0]              res_slots_free_slot
+    input logic             [    RSLOT_W-1:0]              res_slots_free_slot,
+    input logic             [ RANK_SLOTS-1:0]              slots_res_free
 );
 
   // OPEN AND FREE
@@ -24,6 +25,11 @@ module cnmp_rank_slots_chk
       mbx_slots_open_valid |->
       open_count_q[mbx_slots_open_tenant] <
       regs_tenant_cfg[mbx_slots_open_tenant].slot_quota);
+
+  // A status read in the cycle after the write of a first packet must see its slot taken.
+  a_open_shows_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbx_slots_open_valid |-> !slots_res_free[mbx_slots_open_slot]);
 
   a_free_active_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,6 +59,9 @@ module cnmp_rank_slots_chk
   for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot
     a_aborted_open :
     assert property (@(posedge clk) disable iff (!rst_n) state_q[s].aborted |-> state_q[s].active);
+
+    a_active_shows_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[s].active |-> !slots_res_free[s]);
   end
 
 endmodule

@@ -60,8 +60,7 @@ This list names only what runs in the tests listed under Testing.
   ports with link start on a host-chosen link tag, timeouts, abort fences and
   teardown, and the merge with the deterministic index-order chain. The
   descriptor fetch, splitter and channel port unit tests pass
-  (`host_desc_fetch_`, `host_splitter_`, `host_chan_` tests), apart from the
-  two channel port cases listed under Known issues.
+  (`host_desc_fetch_`, `host_splitter_`, `host_chan_` tests).
 - End to end from doorbell to completion entry, with two real rank engines on
   one channel, checked against the reference model: the example call of the
   requirements (WSUM, BF16, dim 128, table 7, 1,024 bags, `sys_example`),
@@ -163,20 +162,16 @@ Yosys 0.69 (with `read_slang`) on PATH:
 Each line is a listed known issue; its test stays in the suite and does not
 fail CI.
 
-- `sys_empty_repeat` and `sys_tenants` stop on the stall watchdog, and
-  `host_chan_det_backpressure` fails, on one fault: when a deterministic row
-  waits in the rank for term places, a later bag's rank slot behind it is
-  reported free to the splitter by a status that shows the slot free before
-  the rank has taken it. The slot can then be given to a second live bag, and
-  the merge waits for a term that never comes.
+- `sys_empty_repeat` and `sys_tenants` stopped on the stall watchdog because
+  a rank showed the slot of a one-packet deterministic bag free to a status
+  read in the cycle after the packet's write. The rank fault is fixed (the
+  same fault made `host_chan_det_backpressure` fail, which now passes), and
+  the two system tests have not been rerun on the fixed design.
 - `rank_first_burst_all_one_bank` misses the first-burst target at 2,253
   cycles against 1,500 when every backlogged tenant's rows fall on one bank.
   The bursts already queued for that bank drain at one row cycle each ahead
   of the new tenant's first burst, a queue the scheduler's bound does not
   count.
-- A deterministic bag whose end-only packet waits for its tenant's turn after
-  its last term is already available could, by reasoning, have its slot
-  reused before the rank frees it. No test has hit this.
 - The rank accepts instruction, abort slot and abort tenant packets while its
   link tag is zero, where the protocol rules say it drops them. Reset rank
   clears what was accepted, so no test shows a wrong result.
