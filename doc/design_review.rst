@@ -30,8 +30,10 @@ that none exists yet.
        the one-rank fold 0x3F800001). Deterministic bags of every op and
        format run bit-exact end to end in ``sys_formats`` and
        ``sys_long_bag``, and random deterministic rank traffic in
-       ``rank_det_random_5`` to ``rank_det_random_7``. The directed system
-       test of exactly this bag does not exist yet.
+       ``rank_det_random_5`` to ``rank_det_random_7``. ``sys_det_r1`` runs
+       exactly this bag end to end, on one rank and over two ranks. It passed
+       once and is a known issue, because on a later build the host stops
+       reading the terms of its last bag.
    * - R2
      - A bag's last row is still in the address generator, or its later
        bursts wait for a full read queue, when every burst counted so far has
@@ -176,7 +178,10 @@ each case that held, with the change made and the test that covers it.
        that no slot is freed while the order unit still holds it.
      - ``sys_err_poison_splitting`` poisons the first term of a 2,000-index
        bag while it is split, next to a second tenant at a merge quota of 4,
-       and passes.
+       and passes. ``sys_det_ecc_first_split`` does the same to a
+       5,000-index bag next to a tenant at a merge quota of 1. The poisoned
+       bag aborts alone, but the test is a known issue because on some
+       builds a later bag of the second tenant is never read.
    * - S2
      - Fifteen tenants with 64-byte rows keep both read queues full down to
        the reserved entries, and a tenant with 1 KiB rows never finds the 16
@@ -186,7 +191,9 @@ each case that held, with the change made and the test that covers it.
        turn until the row fits. A tenant blocked only by its own term places
        is skipped.
      - ``rank_large_row_share`` (a 1 KiB tenant and a 64-byte tenant at equal
-       weight, both backlogged).
+       weight, both backlogged). ``sys_det_slow_reader`` holds a
+       deterministic tenant on its own term places next to a default-mode
+       tenant at equal weight, which keeps 0.90 of the bursts.
    * - S3
      - Reset gives the reset epoch the same value every time, so a rank reset
        between two polls goes unseen.
@@ -204,8 +211,8 @@ each case that held, with the change made and the test that covers it.
      - high
      - A bag that stalls for any reason closes its open packets, at once when
        it waits for resources and after 7 cycles when no index has arrived.
-     - Splitter unit test ``host_splitter_det``. The system test of this
-       bag does not exist yet.
+     - Splitter unit test ``host_splitter_det``, and end to end
+       ``sys_det_one_tenant_2000``, which passes.
    * - S5
      - Two tenants that empty and refill their FIFOs in turn are each placed
        next in the round on every refill, so an always-backlogged tenant is

@@ -501,10 +501,54 @@ bound per format (``sys_worst_error_over_bound_<format>``).
        instruction entries and chunks per cycle at the host ports and
        bursts per cycle per rank (R5)
      - known issue, run by name only and not yet run
-   * - ``sys_r1``
-     - the R1 bag in deterministic SUM on one rank and split over two ranks,
-       bit-exact against the golden cases (R1)
-     - not written
+   * - ``sys_det_r1``
+     - the R1 bag (element 0 is 1.0 and four times 2^-24) in deterministic
+       SUM, on one rank and with its rows interleaved over both ranks, next to
+       two reorderings of it; bit-exact against the model and element 0 equal
+       to 0x3F800000, with the model's fold checked to differ (R1)
+     - known issue: passed on one build, and on a later one stops on the
+       stall watchdog with the last bag's terms ready at both ranks and never
+       read
+   * - ``sys_det_long_spread``
+     - a 3,000-index deterministic WSUM bag of FP16 rows over every populated
+       rank between two short bags, bit-exact
+     - passes (72,600 cycles, so about 24 cycles per index)
+   * - ``sys_det_one_tenant_2000``
+     - one tenant, a 2,000-index deterministic bag with its first index on
+       rank 0 and every other on rank 1 (S4), bit-exact
+     - passes
+   * - ``sys_det_repeat_empty``
+     - deterministic descriptors of every op on 64-byte rows and on 512-byte
+       rows with four term places, mixing empty bags, one-row bags, bags that
+       repeat one row up to 12 times or alternate two rows on the two ranks,
+       and descriptors of only empty bags; bit-exact, every empty bag +0.0
+     - known issue (rank slot given to a second bag while the rank still
+       holds the first)
+   * - ``sys_det_ecc_last``
+     - two flipped bits in the last burst of the last row of one
+       deterministic bag and one flipped bit in a row of another bag of the
+       same descriptor, next to a default-mode descriptor and a second tenant;
+       only that bag aborts (completion status 1, cause 3), exactly one error
+       logged for it, rank ECC counters of both tenants exact
+     - passes
+   * - ``sys_det_ecc_first_split``
+     - two flipped bits in the first burst of the first row of a 5,000-index
+       deterministic bag, which is still being split when its term returns,
+       while a second tenant with a merge quota of 1 keeps asking for merge
+       slots (S1); only that bag aborts and the second tenant stays exact
+     - known issue: stopped on the stall watchdog on one build (a later bag
+       of the second tenant is never read) and passed on a later one
+   * - ``sys_det_slow_reader``
+     - a deterministic tenant whose chunk reads the controller model holds
+       for 48 cycles each, sharing rank 0 at equal weight with a backlogged
+       default-mode tenant; the default tenant's burst share over 8,192
+       cycles, counted by the device models per table, must not fall more
+       than 3 points below its weight share, and both tenants finish exact
+     - passes (share 0.90, 0.78 bursts per cycle)
+   * - ``sys_det_formats_all``
+     - every format with SUM, WSUM and MEAN in deterministic mode over all
+       24 ranks, bit-exact; needs the all-channel build and runs by name only
+     - not yet run
    * - ``sys_mid_bag_switch``
      - a tenant's index read held back mid-bag with a second tenant active on
        the same channel (R7)
@@ -525,10 +569,6 @@ bound per format (``sys_worst_error_over_bound_<format>``).
    * - ``sys_link_start``
      - host reset under traffic and one rank reset under traffic, each
        followed by correct new descriptors (R10)
-     - not written
-   * - ``sys_ecc_det``
-     - an uncorrectable error in a deterministic bag's last burst; only that
-       bag aborts
      - not written
    * - ``sys_errors``
      - malformed descriptors, decreasing offsets, a bag over 65,535 indices,
@@ -621,15 +661,15 @@ Corner cases and design review rows
    * - Window closing in the middle of a 1 KiB row
      - ``rank_window_mid_row``, ``rank_window``
    * - Empty bags, bags that repeat an index
-     - golden cases (``model_golden``), ``rank_formats``, ``sys_empty_repeat``
+     - golden cases (``model_golden``), ``rank_formats``, ``sys_empty_repeat``, ``sys_det_repeat_empty``
    * - Uncorrectable error in a bag's last burst in deterministic mode
-     - golden case ``ecc_last_burst_det``, ``rank_ecc``, ``sys_ecc_det``
+     - golden case ``ecc_last_burst_det``, ``rank_ecc``, ``sys_det_ecc_last``
    * - Partial of a timed-out generation arriving after its slot is reused
      - ``sys_err_stale_reuse`` (known issue, the case is not reached)
    * - Tenant torn down with bags in flight on every channel
      - ``sys_teardown``
    * - R1
-     - golden R1 cases (``model_golden``, passing), ``rank_det_order``, ``sys_r1``, ``sys_all_channels``
+     - golden R1 cases (``model_golden``, passing), ``rank_det_order``, ``sys_det_r1``, ``sys_all_channels``
    * - R2
      - ``rank_one_row_bags``, ``rank_one_row_full_queue``, ``sys_err_r2``
    * - R3
@@ -677,7 +717,7 @@ Targets
    * - Deterministic results bit-exact against index-order FP32, default
        results within ``(n+1)*2^-24*sum(|w*x|)`` of the float64 sum
      - ``model_golden`` for the model (passing), ``rank_formats``,
-       ``rank_det_order``, ``sys_r1`` and ``sys_accuracy`` for the design
+       ``rank_det_order``, ``sys_det_r1`` and ``sys_accuracy`` for the design
 
 Cover points
 ------------

@@ -136,6 +136,7 @@ module cnmp_tb_dram_model
     // Data follows on two consecutive cycles
     addr = burst_address_of(col_bits, SUBCH[0], BG_W'(group), BANK_W'(b % 4), open_row[b], col);
     coded = store.read(addr);
+    store.count_rd(addr);
     if (data_due.exists(now + READ_LATENCY) || data_due.exists(now + READ_LATENCY + 1))
       device_error("read data of two RD commands overlap on the data bus");
     data_due[now+READ_LATENCY] = coded[0+:DRAM_DATA_W];

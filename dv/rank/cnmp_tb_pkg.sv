@@ -83,6 +83,7 @@ package cnmp_tb_pkg;
   class cnmp_tb_beat_store;
     coded_burst_t bursts[int unsigned];
     beat_t flips[int unsigned][int unsigned];  // by burst address and beat, since the last write
+    int unsigned rd_counts[int unsigned];  // RD commands by burst address
 
     function void write_line(int unsigned addr, logic [PAYLOAD_W-1:0] line);
       coded_burst_t coded;
@@ -94,6 +95,18 @@ package cnmp_tb_pkg;
     function coded_burst_t read(int unsigned addr);
       if (bursts.exists(addr)) return bursts[addr];
       return '0;
+    endfunction
+
+    function void count_rd(int unsigned addr);
+      if (rd_counts.exists(addr)) rd_counts[addr]++;
+      else rd_counts[addr] = 1;
+    endfunction
+
+    // RD commands to bursts first to last, both included
+    function longint unsigned rd_count_range(int unsigned first, int unsigned last);
+      longint unsigned total = 0;
+      foreach (rd_counts[addr]) if (addr >= first && addr <= last) total += rd_counts[addr];
+      return total;
     endfunction
 
     function void flip(int unsigned addr, int unsigned beat, beat_t mask);

@@ -38,6 +38,8 @@ module cnmp_tb_chan_ctl
   int unsigned ready_percent = 80;
   int unsigned window_open_cycles = 0;  // 0 keeps every window open
   int unsigned window_gap_cycles = 200;
+  int unsigned hold_tenant = NUM_TENANTS;  // tenant whose chunk reads are held, none by default
+  int unsigned hold_cycles = 0;  // cycles a chunk 0 read of that tenant waits before it is taken
   bit hold_closed[RANKS_PER_CHANNEL] = '{default: 1'b0};  // closes the rank's window and keeps it closed while set
 
   // STATE
@@ -52,9 +54,31 @@ module cnmp_tb_chan_ctl
   int unsigned windows_closed[RANKS_PER_CHANNEL];
   int unsigned read_latency_max;
   int unsigned rsp_queue_max;
+  int unsigned reads_held;
+
+  // SLOT OWNERS
+  logic [TENANT_W-1:0] slot_owner[RANKS_PER_CHANNEL][RANK_SLOTS];  // from each bag's first packet
+  bit slot_owned[RANKS_PER_CHANNEL][RANK_SLOTS];
+  int unsigned hold_count;
+  status_t status_shown[RANKS_PER_CHANNEL];  // last status printed under +verbose
 
   // PACKET FORWARDING
+  // A held read keeps ready low while it waits, so every request behind it on the channel
+  // waits as well, as behind a busy controller.
   logic req_take;
+  logic req_ready_q;
+  logic req_hold;
+
+  always_comb begin
+    req_hold = 1'b0;
+    if (host_ctl_req_valid && !host_ctl_req.write && host_ctl_req.rd_req.kind == RD_CHUNK &&
+        host_ctl_req.rd_req.chunk == '0 && hold_count < hold_cycles &&
+        slot_owned[host_ctl_req.rank][host_ctl_req.rd_req.rank_slot] &&
+        32'(slot_owner[host_ctl_req.rank][host_ctl_req.rd_req.rank_slot]) == hold_tenant)
+      req_hold = 1'b1;
+  end
+
+  assign ctl_host_req_ready = req_ready_q && !req_hold;
   assign req_take = host_ctl_req_valid && ctl_host_req_ready;
 
   always_comb begin
@@ -75,7 +99,9 @@ module cnmp_tb_chan_ctl
     if (!rst_n) begin
       rsp_queue.delete();
       foreach (read_issued[r]) read_issued[r].delete();
-      ctl_host_req_ready <= 1'b0;
+      foreach (slot_owned[r, s]) slot_owned[r][s] <= 0;
+      hold_count <= 0;
+      req_ready_q <= 1'b0;
       ctl_host_rsp_valid <= 1'b0;
       ctl_host_rsp <= '0;
     end else begin
@@ -84,15 +110,31 @@ module cnmp_tb_chan_ctl
         int r;
         r = int'(host_ctl_req.rank);
         if (r >= RANKS) tb_fail($sformatf("chan %0d: request to rank %0d, which is not fitted", CHANNEL, r));
-        else if (host_ctl_req.write) writes_done[r]++;
-        else begin
+        else if (host_ctl_req.write) begin
+          writes_done[r]++;
+          if (host_ctl_req.hdr.pkt_type == PKT_INSTR && host_ctl_req.hdr.first) begin
+            slot_owner[r][host_ctl_req.hdr.rank_slot] <= host_ctl_req.hdr.tenant;
+            slot_owned[r][host_ctl_req.hdr.rank_slot] <= 1;
+          end
+          if (verbose)
+            $display("%0d chan %0d rank %0d: packet type %0d tenant %0d slot %0d merge %0d gen %0d det %0d first %0d last %0d abort %0d count %0d",
+                     cycle, CHANNEL, r, host_ctl_req.hdr.pkt_type, host_ctl_req.hdr.tenant, host_ctl_req.hdr.rank_slot,
+                     host_ctl_req.hdr.merge_slot, host_ctl_req.hdr.gen, host_ctl_req.hdr.det, host_ctl_req.hdr.first,
+                     host_ctl_req.hdr.last, host_ctl_req.hdr.abort_bag, host_ctl_req.hdr.count);
+        end else begin
           read_issued[r].push_back(cycle);
           if (read_issued[r].size() > PKT_RD_OUTSTANDING)
             tb_fail($sformatf("chan %0d rank %0d: %0d reads in flight, limit %0d", CHANNEL, r,
                               read_issued[r].size(), PKT_RD_OUTSTANDING));
         end
       end
-      ctl_host_req_ready <= chance(ready_percent);
+      // Nonblocking, so that ready changes only after every process has sampled it
+      if (req_take) hold_count <= 0;
+      else if (req_hold) begin
+        if (hold_count == 0) reads_held++;
+        hold_count <= hold_count + 1;
+      end
+      req_ready_q <= chance(ready_percent);
 
       // Responses of both ranks queue up, one goes to the host per cycle
       for (int r = 0; r < RANKS; r++) begin
@@ -107,6 +149,24 @@ module cnmp_tb_chan_ctl
             if (latency > PKT_RD_LATENCY_MAX)
               tb_fail($sformatf("chan %0d rank %0d: read latency %0d, limit %0d", CHANNEL, r, latency,
                                 PKT_RD_LATENCY_MAX));
+          end
+          if (verbose && rank_ctl_pkt_rsp_hdr[r].rsp_type != RSP_STATUS)
+            $display("%0d chan %0d rank %0d: response type %0d tenant %0d slot %0d merge %0d gen %0d chunk %0d term %0d seq %0d error %0d cause %0d",
+                     cycle, CHANNEL, r, rank_ctl_pkt_rsp_hdr[r].rsp_type, rank_ctl_pkt_rsp_hdr[r].tenant,
+                     rank_ctl_pkt_rsp_hdr[r].rank_slot, rank_ctl_pkt_rsp_hdr[r].merge_slot, rank_ctl_pkt_rsp_hdr[r].gen,
+                     rank_ctl_pkt_rsp_hdr[r].chunk, rank_ctl_pkt_rsp_hdr[r].term, rank_ctl_pkt_rsp_hdr[r].term_seq,
+                     rank_ctl_pkt_rsp_hdr[r].error, rank_ctl_pkt_rsp_hdr[r].cause);
+          if (verbose && rank_ctl_pkt_rsp_hdr[r].rsp_type == RSP_STATUS) begin
+            status_t status;
+            status = status_t'(rank_ctl_pkt_rsp_payload[r][$bits(status_t)-1:0]);
+            status.reg_rd_seq = '0;
+            status.reg_rd_addr = '0;
+            status.reg_rd_data = '0;
+            if (status !== status_shown[r])
+              $display("%0d chan %0d rank %0d: status free %h complete %h idle %h fifo_empty %h term_avail %h", cycle,
+                       CHANNEL, r, status.slot_free, status.slot_complete, status.tenant_idle, status.fifo_empty,
+                       status.term_avail);
+            status_shown[r] = status;
           end
           rsp.rank = r[0];
           rsp.hdr = rank_ctl_pkt_rsp_hdr[r];

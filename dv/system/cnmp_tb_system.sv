@@ -486,6 +486,7 @@ module cnmp_tb_system
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sys_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     model = new;
     u_mem.image = model.mem;

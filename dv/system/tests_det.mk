@@ -1,0 +1,43 @@
+TESTS += sys_det_r1
+sys_det_r1_DEPS := $(SYS_TB)
+sys_det_r1_CMD := $(call sys_run,sys_det_r1,61)
+
+TESTS += sys_det_long_spread
+sys_det_long_spread_DEPS := $(SYS_TB)
+sys_det_long_spread_CMD := $(call sys_run,sys_det_long_spread,62)
+
+TESTS += sys_det_one_tenant_2000
+sys_det_one_tenant_2000_DEPS := $(SYS_TB)
+sys_det_one_tenant_2000_CMD := $(call sys_run,sys_det_one_tenant_2000,63)
+
+TESTS += sys_det_repeat_empty
+sys_det_repeat_empty_DEPS := $(SYS_TB)
+sys_det_repeat_empty_CMD := $(call sys_run,sys_det_repeat_empty,64)
+
+TESTS += sys_det_ecc_last
+sys_det_ecc_last_DEPS := $(SYS_TB)
+sys_det_ecc_last_CMD := $(call sys_run,sys_det_ecc_last,65)
+
+TESTS += sys_det_ecc_first_split
+sys_det_ecc_first_split_DEPS := $(SYS_TB)
+sys_det_ecc_first_split_CMD := $(call sys_run,sys_det_ecc_first_split,66)
+
+TESTS += sys_det_slow_reader
+sys_det_slow_reader_DEPS := $(SYS_TB)
+sys_det_slow_reader_CMD := $(call sys_run,sys_det_slow_reader,67)
+
+# Needs the build with every channel, so it runs by name only (make test-sys_det_formats_all).
+TESTS_OUTSIDE_CI += sys_det_formats_all
+sys_det_formats_all_DEPS := $(SYS_TB_ALL)
+sys_det_formats_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_det_formats_all +seed=68 +verilator+rand+reset+2 \
+	+verilator+seed+68 +verilator+quiet
+
+# Known issues, one reason each
+# sys_det_r1: on some builds the host stops reading the ready terms of the descriptor's last
+#   deterministic bag, and the test stops on the stall watchdog.
+# sys_det_repeat_empty: a rank slot is given to a second deterministic bag while the rank still
+#   holds the first, so the merge waits on the stall watchdog for a term that never comes.
+# sys_det_ecc_first_split: on some builds, after the long bag aborts, a later deterministic bag of
+#   the second tenant is never read, and the test stops on the stall watchdog.
+# sys_det_formats_all: needs its own build with every channel, which has not yet been run.
+KNOWN_FAIL += sys_det_r1 sys_det_repeat_empty sys_det_ecc_first_split sys_det_formats_all

@@ -69,6 +69,12 @@ This list names only what runs in the tests listed under Testing.
   (`sys_long_bag`), an out-of-range index aborting only its own bags
   (`sys_bounds_abort`), and the default-mode error bound on long bags of
   every format (`sys_accuracy`).
+- Deterministic mode end to end, bit-exact against the model's index-order
+  FP32 chain: a 3,000-index bag over every rank (`sys_det_long_spread`), one tenant's 2,000-index bag with its first index
+  alone on one rank (`sys_det_one_tenant_2000`), an uncorrectable error in a
+  bag's last burst aborting only that bag (`sys_det_ecc_last`), and a
+  deterministic tenant whose terms are read slowly next to a default-mode
+  tenant that keeps its burst share (`sys_det_slow_reader`).
 - Error isolation end to end (`sys_err_` tests): 16 tenants at once where a
   bounds error, an uncorrectable ECC error and a timeout each abort only
   their own bag and log one error (`sys_err_isolation`), corrected single-bit
@@ -103,6 +109,7 @@ This list names only what runs in the tests listed under Testing.
 | Default-mode error over the bound (n+1)·2^-24·Σ\|w·x\|, worst element | at most 1 | 0.006 | `make test-sys_accuracy` |
 | Splitter indices per cycle, long bags over 24 ranks | 4 (design point) | 3.56 | `make test-host_splitter_rate` |
 | Example call, one channel of two ranks: index words and chunks per cycle | none | 0.31 and 0.55 | `make test-sys_example` |
+| Burst share of a default-mode tenant next to a deterministic tenant held on its term places, equal weights, 8,192 cycles | at least 0.5 less 3 points | 0.90 (0.78 bursts per cycle) | `make test-sys_det_slow_reader` |
 
 The figures were read from single runs of these targets on fixed seeds.
 Coverage, formal and mutation runs and layout (`make pnr`) have not been
@@ -167,6 +174,8 @@ fail CI.
   read in the cycle after the packet's write. The rank fault is fixed (the
   same fault made `host_chan_det_backpressure` fail, which now passes), and
   the two system tests have not been rerun on the fixed design.
+  `sys_det_repeat_empty` stopped on the same fault before the fix (rank 0
+  slot 1 given to a second bag while the rank still held the first).
 - `rank_first_burst_all_one_bank` misses the first-burst target at 2,253
   cycles against 1,500 when every backlogged tenant's rows fall on one bank.
   The bursts already queued for that bank drain at one row cycle each ahead
@@ -176,14 +185,22 @@ fail CI.
   link tag is zero, where the protocol rules say it drops them. Reset rank
   clears what was accepted, so no test shows a wrong result.
 - A tenant's deterministic bags are merged one after another with one term in
-  flight per bag, so one tenant's deterministic throughput is low.
+  flight per bag, so one tenant's deterministic throughput is low
+  (`sys_det_long_spread` takes about 24 cycles per index).
+- `sys_det_r1` and `sys_det_ecc_first_split` stop on the stall watchdog on
+  some builds and pass on others, because the random initial state and
+  timing differ between builds. When they stop, a deterministic bag's terms
+  are ready at the rank (status shows them) and the host never reads them.
+  Both passed once, and `sys_det_r1` then gave 0x3F800000 for the first case
+  of the design review on one rank and over two ranks.
 - The splitter reaches 3.56 indices per cycle against its design point of 4
   in `host_splitter_rate`. Most of the loss comes from the test's interleave
   (a full channel queue) and rank slot quota, and about 3% from the
   splitter's own bag-end and bag-start cycles.
-- `sys_all_channels` (12 channels, 16 tenants) has not been run, so the
-  all-channel figures of indices, chunks and bursts per cycle are not
-  measured.
+- `sys_all_channels` (12 channels, 16 tenants) and `sys_det_formats_all`
+  (every format and op in deterministic mode over 24 ranks) have not been
+  run, so the all-channel figures of indices, chunks and bursts per cycle are
+  not measured.
 - `sys_err_axi_read` fails: after an AXI read error the completion entry
   leaves the bags that were never dispatched out of `bags_aborted`, so
   `bags_written + bags_aborted` is short of the descriptor's bag count.
@@ -196,8 +213,7 @@ fail CI.
   bag has been dropped (`STALE_DROPS` counts 25 in `sys_err_stale_reuse`).
   Every vector the two tests check is exact.
 - No system test yet for a mid-bag tenant switch, teardown with bags on every
-  channel, host or rank reset under traffic, or a one-tenant deterministic bag
-  of 2,000 indices with index 0 alone on one rank.
+  channel, or host or rank reset under traffic.
   These paths are built and run only in the unit and rank tests named in
   `doc/design_review.rst`.
 - The host error log, counters and indirect rank register access have no
