@@ -31,18 +31,17 @@ tee -o $reports/check.rpt check -assert
 # report. The RTL assigns no X to a signal, so an X bit in a module-level connection marks
 # an undriven bit. X in cell ports is left alone, as out-of-range selects produce it.
 write_rtlil $reports/design.il
-set design_file [open $reports/design.il r]
-set undriven 0
-set undriven_report [open $reports/undriven.rpt w]
-while {[gets $design_file line] >= 0} {
-  if {[regexp {^  connect .*[0-9]+'[01xz]*[xz]} $line]} {
-    puts $undriven_report $line
-    incr undriven
+# grep reads the 300 MB design dump in under a second, where a Tcl loop takes half a minute.
+# Its exit code 1 means no match, and any other failure stops the run.
+set undriven_pattern {^  connect .*[0-9]+'[01xz]*[xz]}
+if {[catch {exec grep -E -e $undriven_pattern $reports/design.il > $reports/undriven.rpt} grep_error grep_options]} {
+  set grep_code [dict get $grep_options -errorcode]
+  if {[lindex $grep_code 0] ne "CHILDSTATUS" || [lindex $grep_code 2] != 1} {
+    error "grep failed on $reports/design.il: $grep_error"
   }
 }
-close $design_file
-puts $undriven_report "$undriven connections with undriven bits"
-close $undriven_report
+set undriven [string trim [exec wc -l < $reports/undriven.rpt]]
+file delete $reports/design.il
 if {$undriven > 0} {
   error "$undriven connections with undriven bits in $top, see $reports/undriven.rpt"
 }
