@@ -334,4 +334,8 @@ cycle reached the rank while the packet was still in the mailbox input
 register, so it showed the slot free. The port freed the slot, the splitter
 gave it to another bag and the terms of the first were lost. The rank now
 shows a slot taken from the cycle after the write of its opening packet,
-as the packet port rule requires.
+as the packet port rule requires. On a copy of the design with that change
+taken out, seed 1 of ``host_chan_det_backpressure`` fails on the
+testbench's check of the rank's slot table at cycle 38,448, when slot 19 of
+rank 1 is reported free while the rank still holds it. ``a_free_not_held``
+does not fire there, because the status it trusts was the faulty one.
