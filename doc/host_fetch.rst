@@ -166,6 +166,10 @@ item and no read outstanding.
 Registers
 ---------
 
+The addresses and field positions come from ``cnmp_host_regs_pkg``, which
+also lists the rank registers for the register header test. The error logs,
+bag counters and ``IRQ_STATUS`` sit in ``cnmp_host_regs_log``.
+
 A read is decoded in the APB setup cycle and its data is registered, so
 ``pready`` is always high and every transfer takes two cycles. A write
 merges the strobed bytes into the value read in its setup cycle. ``pslverr``
@@ -187,8 +191,12 @@ is never set. Unmapped addresses read 0 and ignore writes.
        cycle, and busy holds until ``cp_regs_rreg_done`` of channel
        ``dest/2``, which for a read also loads ``RANK_REG_RDATA``
    * - error log
-     - a ``df`` and an ``mg`` error in one cycle both count, and
-       ``ERR_LAST`` keeps the ``mg`` one
+     - a ``df`` and an ``mg`` error in one cycle both count, and the record
+       keeps the ``mg`` one
+   * - ``ERR_DESC``
+     - the ``df`` error gives the ring position, and the ``mg`` error gives
+       the descriptor slot, whose position is kept from ``sp_regs_desc_*``
+       when the splitter starts the descriptor
    * - ``irq``
      - registered OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
    * - ``STATUS`` link up
@@ -210,7 +218,9 @@ beat, every buffer write inside its read's ring, AR stable while stalled,
 INCR bursts of 64-byte beats inside a 4 KiB page, ``m_axi_rready`` high, pops
 only of valid heads, heads stable until popped, and 1 to 4 pairs per clean
 ``ITEM_IDX``. ``cnmp_host_regs_chk`` asserts the APB and doorbell handshakes,
-OKAY responses, ``irq`` and the single-cycle rank access request.
+OKAY responses, ``irq``, the interrupt bit of every error and completion,
+the single-cycle rank access request, issued only from idle, and busy held
+until done.
 
 The testbench in ``dv/unit/host_desc_fetch`` drives the fetch from a
 splitter model that pops random tenants and an AXI memory model with random
@@ -259,6 +269,26 @@ and 7 only, and passed (rate 3.99 and 3.15 to 3.16).
        registers, error log, interrupts, counters, link up, teardown, rank
        access, doorbell bursts and strobes with backpressure
      - pass on seeds 1 to 8
+   * - ``host_regs_errlog``
+     - two errors of one tenant and of two tenants in one cycle, a clear
+       against a set, then random errors from both sources, descriptor
+       starts, completions and counters against a log model, with random
+       reads and clears
+     - pass on seeds 1 and 7
+   * - ``host_regs_irq``
+     - masking, clear against set, then random events, masks with strobes
+       and clears, ``irq`` compared with the model on every cycle
+     - pass on seeds 1 and 7
+   * - ``host_regs_rank_access``
+     - 88 accesses to every destination with answers after 1 to 40
+       cycles, writes and a done of another channel while busy, data of
+       absent ranks
+     - pass on seeds 1 and 7
+   * - ``host_regs_header``
+     - every macro and enumerator of ``include/cnmp_regs.h``, compiled
+       through DPI-C, against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg``
+       codes and layouts, and every symbol of the header checked
+     - pass on seeds 1 and 7
 
 Both modules lint clean under Verilator ``-Wall`` and slang inside
 ``cnmp_host_top``, and both elaborate in Yosys without latch, loop or

@@ -813,7 +813,7 @@ returns 0 with ``pslverr`` low. ``pready`` may be low for wait states.
      - [0] enable (0)
    * - 0x0004
      - ``STATUS``
-     - [0] idle, [1] link up on every populated rank, read-only
+     - [0] idle (1), [1] link up on every populated rank, read-only
    * - 0x0008
      - ``IRQ_STATUS``
      - [15:0] completion posted for tenant ``t``, [31:16] error logged for
@@ -833,34 +833,35 @@ returns 0 with ``pslverr`` low. ``pready`` may be low for wait states.
    * - 0x001C
      - ``RANK_REG_CTRL``
      - [4:0] destination ``2*channel + rank``, [8] write, [9] go (self
-       clearing), [31] busy
+       clearing), [31] busy (all 0)
    * - 0x0020
      - ``RANK_REG_ADDR``
-     - [15:0] rank register address
+     - [15:0] rank register address (0)
    * - 0x0024
      - ``RANK_REG_WDATA``
-     - write data
+     - write data (0)
    * - 0x0028
      - ``RANK_REG_RDATA``
-     - read data of the last finished indirect read
+     - read data of the last finished indirect read, read-only (0)
    * - 0x002C
      - ``STALE_DROPS``
-     - chunks dropped by the tag check, read-only
+     - chunks dropped by the tag check, read-only (0)
    * - 0x0400 + 4e
      - ``PATTERN[e]``
      - [0] valid, [4:1] channel, [5] rank, [15:8] ordinal, [24:16] count
+       (all 0)
    * - 0x0800 + 8n
      - ``HTABLE_CFG[n]``
-     - [0] valid, [7:4] owner, [11:8] format, [24:16] dim
+     - [0] valid, [7:4] owner, [11:8] format, [24:16] dim (all 0)
    * - 0x0804 + 8n
      - ``HTABLE_MAP[n]``
-     - [7:0] pattern base, [11:8] ``k``
+     - [7:0] pattern base, [11:8] ``k`` (all 0)
    * - 0x1000 + 0x100t
      - ``TCFG[t]``
-     - [0] enable, [1] teardown (write 1), [7:4] weight 1 to 15 (1)
+     - [0] enable (0), [1] teardown request (0), [7:4] weight 1 to 15 (1)
    * - 0x1004 + 0x100t
      - ``TSTATUS[t]``
-     - [0] teardown done, [1] idle, read-only
+     - [0] teardown done (0), [1] idle (1), read-only
    * - 0x1008 + 0x100t
      - ``MERGE_QUOTA[t]``
      - [8:0] merge slots (0)
@@ -878,45 +879,168 @@ returns 0 with ``pslverr`` low. ``pready`` may be low for wait states.
      - [5:0] reads outstanding (0)
    * - 0x1020, 0x1024 + 0x100t
      - ``SQ_BASE_LO``, ``SQ_BASE_HI``
-     - submission ring base
+     - submission ring base (0)
    * - 0x1028 + 0x100t
      - ``SQ_LOG2``
      - [4:0] ring size (0)
    * - 0x102C + 0x100t
      - ``SQ_HEAD``
-     - descriptors fetched, read-only
+     - descriptors fetched, read-only (0)
    * - 0x1030 + 0x100t
      - ``SQ_TAIL``
-     - last doorbell value, read-only
+     - last doorbell value, read-only (0)
    * - 0x1040, 0x1044 + 0x100t
      - ``CQ_BASE_LO``, ``CQ_BASE_HI``
-     - completion ring base
+     - completion ring base (0)
    * - 0x1048 + 0x100t
      - ``CQ_LOG2``
      - [4:0] ring size (0)
    * - 0x104C + 0x100t
      - ``CQ_HEAD``
-     - entries consumed, written by software
+     - entries consumed, written by software (0)
    * - 0x1050 + 0x100t
      - ``CQ_TAIL``
-     - entries posted, read-only
+     - entries posted, read-only (0)
    * - 0x1060 + 0x100t
      - ``ERR_COUNT[t]``
-     - errors logged, read-only
+     - errors logged, read-only, wraps (0)
    * - 0x1064 + 0x100t
      - ``ERR_LAST[t]``
-     - [3:0] cause, [15:8] merge slot, [31:16] low bits of the bag number
+     - [3:0] cause, [15:8] merge slot, [31:16] low bits of the bag number,
+       read-only (0)
    * - 0x1068 + 0x100t
      - ``ERR_CAUSES[t]``
-     - bit ``c`` set once cause ``c`` was logged, write 1 to clear
+     - bit ``c`` set once cause ``c`` was logged, write 1 to clear (0)
+   * - 0x106C + 0x100t
+     - ``ERR_DESC[t]``
+     - submission ring position of the descriptor of the last error,
+       read-only (0)
    * - 0x1070 + 0x100t
      - ``BAGS_DONE[t]``
-     - vectors written, read-only
+     - vectors written, read-only, wraps (0)
    * - 0x1074 + 0x100t
      - ``BAGS_ABORTED[t]``
-     - bags aborted, read-only
+     - bags aborted, read-only, wraps (0)
+   * - 0x1078 + 0x100t
+     - ``ERR_INFO[t]``
+     - [4:0] destination ``2*channel + rank``, [8] destination valid, [9]
+       descriptor valid, [10] bag valid, read-only (0)
 
-``include/cnmp_regs.h`` lists the same map for software.
+``include/cnmp_regs.h`` lists the same map for software. Bits not named in a
+field read 0 and ignore writes, and a read-only register ignores writes with
+``pslverr`` low. A write merges its strobed bytes into the register and
+leaves the other bytes as they were, and a write of 0 to a write-1-to-clear
+bit has no effect. ``STATUS`` link up is 1 while ``CHANNEL_MASK`` is 0.
+
+A ``TCFG`` write with bit 1 set requests a teardown of the tenant. The
+request stays set, and a write with bit 1 clear removes it only once
+``TSTATUS`` shows the teardown done. Teardown done is set once every bag of
+the tenant has been aborted or written and every unit holds no work of the
+tenant, and no sooner than 3 cycles after the request. By then every
+descriptor fetched before the request (counted in ``SQ_HEAD``) has its
+completion entry posted, with every unfinished bag counted as aborted and
+first cause 9 (teardown). A descriptor not yet fetched gets no completion
+entry.
+``STALE_DROPS`` counts for every tenant together and wraps. It counts only
+chunks dropped by the merge's tag check, not responses that a channel port
+discards under an abort fence. ``SQ_HEAD``,
+``SQ_TAIL`` and ``CQ_TAIL`` show the current counts. ``IRQ_STATUS`` bit ``t``
+is set when a completion entry of tenant ``t`` has been written. Every
+``IRQ_STATUS`` bit is set by its event whatever ``IRQ_ENABLE`` holds, and
+the enable only gates ``irq``.
+
+Error log
+~~~~~~~~~
+
+Every tenant has its own log, and an error is logged only against the
+tenant that owns the bag or descriptor. One error is logged for each of
+these events:
+
+* a bag that is aborted, for any cause, logged once by the merge when it
+  gives the bag up, so every bag counted in ``BAGS_ABORTED`` is logged;
+* a refused descriptor (cause 10);
+* a descriptor whose reads stop on an AXI read error (cause 5), once per
+  descriptor, and a bag that the same error aborts is logged as well;
+* a completion entry whose write gets an error response (cause 6).
+
+Causes found at a rank reach the log through the bag they abort. A chunk
+flagged by the rank (causes 1, 2, 3 and 13) and a timeout or link restart
+reported by a channel port (causes 4 and 12) abort the bag with that cause.
+A packet dropped by a rank (cause 11) is counted only in its
+``ERR_PROTOCOL``.
+
+A logged error adds 1 to ``ERR_COUNT``, sets bit ``cause`` of
+``ERR_CAUSES`` and bit ``16 + t`` of ``IRQ_STATUS``, and replaces
+``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` with its own record. The three
+change together, so software that reads ``ERR_COUNT`` before and after them
+and sees it unchanged has read one record. A field that the error does not
+give reads 0, and its valid bit in ``ERR_INFO`` is clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Merge slot and bag
+     - Descriptor
+     - Destination
+   * - refused descriptor, AXI read error
+     - no
+     - yes
+     - no
+   * - aborted bag, cause from a flagged chunk, a channel port report or a
+       link loss seen by the splitter
+     - yes
+     - yes
+     - yes
+   * - aborted bag, any other cause
+     - yes
+     - yes
+     - no
+   * - completion entry write error
+     - no
+     - no
+     - no
+
+The bag number is the bag's position within its descriptor, and the
+descriptor is named by its submission ring position, as in ``desc_index``
+of the completion entry. The destination is the rank that flagged the chunk,
+whose channel port reported the timeout or link restart, or whose link the
+splitter saw go down under the bag (the lowest such destination when there
+are several).
+
+The descriptor fetch and the merge can each log one error per cycle. When
+both log an error of one tenant in the same cycle, ``ERR_COUNT`` grows by 2,
+both causes are set in ``ERR_CAUSES``, and ``ERR_LAST``, ``ERR_DESC`` and
+``ERR_INFO`` hold the merge's record.
+
+``ERR_CAUSES`` and ``IRQ_STATUS`` bits are cleared by writing 1. A bit that
+an event sets in the cycle its clear is written stays set, so no event is
+lost. ``ERR_COUNT``, ``ERR_LAST``, ``ERR_DESC``, ``ERR_INFO`` and the bag
+counters are cleared only by reset. ``irq`` is a registered OR of
+``IRQ_STATUS`` and ``IRQ_ENABLE``: it rises in the cycle after a bit is set
+in both and falls in the cycle after the last such bit is cleared or masked.
+
+Indirect rank register access
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software reaches a rank register through ``RANK_REG_*``:
+
+#. Write ``RANK_REG_ADDR`` and, for a write, ``RANK_REG_WDATA``.
+#. Write ``RANK_REG_CTRL`` with the destination, the write bit and go.
+#. Poll ``RANK_REG_CTRL`` until busy reads 0. For a read, the data is then
+   in ``RANK_REG_RDATA``.
+
+Busy reads 1 from the cycle after the go write until the access finishes,
+and go always reads 0. While busy is set, writes to ``RANK_REG_CTRL``,
+``RANK_REG_ADDR`` and ``RANK_REG_WDATA`` are ignored, and a go among them is
+dropped, not queued. A write of ``RANK_REG_CTRL`` without go while idle sets
+the destination and the write bit only. A write finishes when its register
+write packet has been sent. A read finishes when a status issued after its
+register read packet shows a new ``reg_rd_seq``, and ``RANK_REG_RDATA``
+takes that status's ``reg_rd_data``. ``RANK_REG_RDATA`` keeps the data of
+the last finished read, and a write leaves it unchanged. An access to a rank
+that is not populated, or to a destination at or past ``2*NUM_CHANNELS``
+(24 to 31), finishes at once, and a read of one returns 0.
 
 Errors
 ------

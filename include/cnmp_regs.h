@@ -16,6 +16,8 @@
 #define CNMP_POLL_INTERVAL        0x0010u
 #define CNMP_TIMEOUT              0x0014u
 #define CNMP_CHANNEL_MASK         0x0018u
+#define CNMP_CHANNEL_MASK_VALUE(populated, second) \
+  (((uint32_t)(populated) & 0xFFFu) | (((uint32_t)(second) & 0xFFFu) << 12))
 #define CNMP_RANK_REG_CTRL        0x001Cu
 #define CNMP_RANK_REG_CTRL_DEST(d) ((uint32_t)(d) & 0x1Fu)
 #define CNMP_RANK_REG_CTRL_WRITE  (1u << 8)
@@ -68,9 +70,18 @@
 #define CNMP_CQ_TAIL(t)           (CNMP_TENANT(t) + 0x50u)
 #define CNMP_ERR_COUNT(t)         (CNMP_TENANT(t) + 0x60u)
 #define CNMP_ERR_LAST(t)          (CNMP_TENANT(t) + 0x64u)
+#define CNMP_ERR_LAST_CAUSE(v)    ((uint32_t)(v) & 0xFu)
+#define CNMP_ERR_LAST_SLOT(v)     (((uint32_t)(v) >> 8) & 0xFFu)
+#define CNMP_ERR_LAST_BAG(v)      (((uint32_t)(v) >> 16) & 0xFFFFu)
 #define CNMP_ERR_CAUSES(t)        (CNMP_TENANT(t) + 0x68u)
+#define CNMP_ERR_DESC(t)          (CNMP_TENANT(t) + 0x6Cu)
 #define CNMP_BAGS_DONE(t)         (CNMP_TENANT(t) + 0x70u)
 #define CNMP_BAGS_ABORTED(t)      (CNMP_TENANT(t) + 0x74u)
+#define CNMP_ERR_INFO(t)          (CNMP_TENANT(t) + 0x78u)
+#define CNMP_ERR_INFO_DEST(v)     ((uint32_t)(v) & 0x1Fu)
+#define CNMP_ERR_INFO_DEST_VALID  (1u << 8)
+#define CNMP_ERR_INFO_DESC_VALID  (1u << 9)
+#define CNMP_ERR_INFO_BAG_VALID   (1u << 10)
 
 /* Doorbell page of tenant t on the doorbell slave */
 #define CNMP_DOORBELL(t)          (0x1000u * (t))

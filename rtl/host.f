@@ -22,7 +22,9 @@ rtl/host/cnmp_host_cp_poll.sv
 rtl/host/cnmp_host_cp_read.sv
 rtl/host/cnmp_host_chan_port.sv
 rtl/host/cnmp_host_top.sv
+rtl/host/cnmp_host_regs_pkg.sv
 rtl/host/cnmp_host_regs_db.sv
+rtl/host/cnmp_host_regs_log.sv
 rtl/host/cnmp_host_regs.sv
 rtl/host/cnmp_host_df_pkg.sv
 rtl/host/cnmp_host_df_rings.sv

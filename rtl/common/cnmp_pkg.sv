@@ -532,6 +532,8 @@ package cnmp_pkg;
     logic empty;
     logic abort_bag;
     cause_e cause;
+    logic dest_valid;
+    logic [DEST_W-1:0] dest;  // rank whose link loss aborted the bag
   } bag_end_t;
 
   typedef struct packed {
@@ -540,6 +542,7 @@ package cnmp_pkg;
     logic [15:0] tag;
     logic [31:0] desc_index;
     logic [31:0] bags;  // bags dispatched, counted at ITEM_END
+    logic [31:0] total;  // bags named by the descriptor
     cpl_status_e status;
     cause_e cause;
   } desc_track_t;
@@ -571,6 +574,12 @@ package cnmp_pkg;
     cause_e cause;
     logic [MSLOT_W-1:0] merge_slot;
     logic [15:0] bag;
+    logic bag_valid;  // merge slot and bag name an aborted bag
+    logic desc_valid;
+    logic desc_slot;  // the merge names the descriptor by its slot
+    logic [31:0] desc_index;  // the descriptor fetch gives the ring position
+    logic dest_valid;
+    logic [DEST_W-1:0] dest;  // rank that reported or flagged the error
   } host_err_t;
 
 endpackage

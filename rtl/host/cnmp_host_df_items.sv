@@ -309,6 +309,12 @@ module cnmp_host_df_items
       df_regs_err.tenant <= sel;
       df_regs_err.merge_slot <= '0;
       df_regs_err.bag <= bag_q[sel][15:0];
+      df_regs_err.bag_valid <= 1'b0;
+      df_regs_err.desc_valid <= 1'b1;
+      df_regs_err.desc_slot <= 1'b0;
+      df_regs_err.desc_index <= sel_desc.desc_index;
+      df_regs_err.dest_valid <= 1'b0;
+      df_regs_err.dest <= '0;
       if (sel_op == OP_DESC && sel_desc.refused) begin
         df_regs_err_valid <= 1'b1;
         df_regs_err.cause <= CAUSE_DESC;

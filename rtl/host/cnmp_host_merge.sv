@@ -407,14 +407,26 @@ module cnmp_host_merge
             tenant: mg_cpl_bag.tenant,
             cause: mg_cpl_bag.cause,
             merge_slot: mg_cpl_bag.slot,
-            bag: mg_cpl_bag.bag
+            bag: mg_cpl_bag.bag,
+            bag_valid: 1'b1,
+            desc_valid: 1'b1,
+            desc_slot: mg_cpl_bag.desc_slot,
+            desc_index: '0,
+            dest_valid: mg_cpl_bag.dest_valid,
+            dest: mg_cpl_bag.dest
         };
       end else if (wr_cpl_done_valid) begin
         mg_regs_err <= '{
             tenant: wr_cpl_done_tenant,
             cause: CAUSE_AXI_WR,
             merge_slot: '0,
-            bag: '0
+            bag: '0,
+            bag_valid: 1'b0,
+            desc_valid: 1'b0,
+            desc_slot: 1'b0,
+            desc_index: '0,
+            dest_valid: 1'b0,
+            dest: '0
         };
       end
       mg_regs_stale_drop  <= slots_stale_drop_s1;

@@ -108,6 +108,8 @@ module cnmp_host_mg_abort
           desc_slot: info_q.info.desc_slot,
           written: 1'b0,
           cause: info_q.cause,
+          dest_valid: info_q.dest_valid,
+          dest: info_q.dest,
           slot: info_q.slot,
           bag: info_q.info.bag
       };

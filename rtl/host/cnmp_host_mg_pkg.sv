@@ -76,6 +76,8 @@ package cnmp_host_mg_pkg;
     logic [GEN_W-1:0] gen;
     logic [NUM_DEST-1:0] unread;
     cause_e cause;
+    logic dest_valid;
+    logic [DEST_W-1:0] dest;  // rank that flagged or reported the cause
     mg_slot_info_t info;
   } mg_abort_info_t;
 
@@ -85,6 +87,8 @@ package cnmp_host_mg_pkg;
     logic desc_slot;
     logic written;  // vector written with OKAY, otherwise aborted
     cause_e cause;
+    logic dest_valid;
+    logic [DEST_W-1:0] dest;
     logic [MSLOT_W-1:0] slot;
     logic [15:0] bag;
   } mg_bag_result_t;

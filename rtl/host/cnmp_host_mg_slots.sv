@@ -87,6 +87,8 @@ module cnmp_host_mg_slots
   logic [NUM_DEST-1:0][CHUNK_W-1:0] next_chunk_q[MERGE_SLOTS];
   logic [ChunksMax-1:0] written_q[MERGE_SLOTS];  // chunk holds a partial
   cause_e cause_q[MERGE_SLOTS];
+  logic [MERGE_SLOTS-1:0] cause_dest_valid_q;  // the cause came from a known rank
+  logic [DEST_W-1:0] cause_dest_q[MERGE_SLOTS];
   logic [MERGE_SLOTS-1:0] free_q;
   logic [MERGE_SLOTS-1:0] stop_q;  // deterministic bag aborted before its end, splitter asked
   logic [MERGE_SLOTS-1:0] stop_send_q;  // stop request still to send
@@ -105,6 +107,7 @@ module cnmp_host_mg_slots
   logic [MERGE_SLOTS-1:0] abort_pick_hit;
   logic [MERGE_SLOTS-1:0] free_hit;
   cause_e flag_cause[MERGE_SLOTS];
+  logic [DEST_W-1:0] flag_dest[MERGE_SLOTS];
   logic [MERGE_SLOTS-1:0] write_req;
   logic [MERGE_SLOTS-1:0] abort_req;
 
@@ -348,6 +351,8 @@ module cnmp_host_mg_slots
           gen: gen_q[abort_slot_q],
           unread: expected_q[abort_slot_q] & ~complete_q[abort_slot_q],
           cause: cause_q[abort_slot_q],
+          dest_valid: cause_dest_valid_q[abort_slot_q],
+          dest: cause_dest_q[abort_slot_q],
           info: info_q[abort_slot_q]
       };
 
@@ -372,10 +377,12 @@ module cnmp_host_mg_slots
           (ab_slots_free_valid && int'(ab_slots_free_slot) == s);
       flag_hit[s] = 1'b0;
       flag_cause[s] = CAUSE_NONE;
+      flag_dest[s] = '0;
       for (int l = MG_LANES - 1; l >= 0; l--) begin
         if (lane_take[l] && in_slots_hdr_s1[l].error && int'(lane_slot[l]) == s) begin
           flag_hit[s]   = 1'b1;
           flag_cause[s] = cause_e'(in_slots_hdr_s1[l].cause);
+          flag_dest[s]  = lane_source[l];
         end
       end
     end
@@ -389,7 +396,9 @@ module cnmp_host_mg_slots
       for (int s = 0; s < MERGE_SLOTS; s++) begin
         phase_q[s] <= PH_IDLE;
         cause_q[s] <= CAUSE_NONE;
-        gen_q[s]   <= '0;
+        cause_dest_valid_q[s] <= 1'b0;
+        cause_dest_q[s] <= '0;
+        gen_q[s] <= '0;
       end
     end else begin
       for (int s = 0; s < MERGE_SLOTS; s++) begin
@@ -398,6 +407,7 @@ module cnmp_host_mg_slots
             if (start_hit[s]) begin
               phase_q[s] <= PH_OPEN;
               cause_q[s] <= CAUSE_NONE;
+              cause_dest_valid_q[s] <= 1'b0;
             end
           end
           PH_OPEN: begin
@@ -405,11 +415,17 @@ module cnmp_host_mg_slots
               phase_q[s] <= (sp_mg_bag_end.abort_bag || stop_q[s]) ? PH_ABORT : PH_WAIT;
               if (!stop_q[s]) begin
                 cause_q[s] <= sp_mg_bag_end.cause;
+                cause_dest_valid_q[s] <= sp_mg_bag_end.dest_valid;
+                cause_dest_q[s] <= sp_mg_bag_end.dest;
               end
             end else if (!stop_q[s] && flag_hit[s]) begin
               cause_q[s] <= flag_cause[s];
+              cause_dest_valid_q[s] <= 1'b1;
+              cause_dest_q[s] <= flag_dest[s];
             end else if (!stop_q[s] && report_hit[s]) begin
               cause_q[s] <= report_q.cause;
+              cause_dest_valid_q[s] <= 1'b1;
+              cause_dest_q[s] <= report_q.source;
             end
           end
           PH_WAIT: begin
@@ -418,12 +434,17 @@ module cnmp_host_mg_slots
             end else if (flag_hit[s]) begin
               phase_q[s] <= PH_ABORT;
               cause_q[s] <= flag_cause[s];
+              cause_dest_valid_q[s] <= 1'b1;
+              cause_dest_q[s] <= flag_dest[s];
             end else if (report_hit[s]) begin
               phase_q[s] <= PH_ABORT;
               cause_q[s] <= report_q.cause;
+              cause_dest_valid_q[s] <= 1'b1;
+              cause_dest_q[s] <= report_q.source;
             end else if (teardown_hit[s]) begin
               phase_q[s] <= PH_ABORT;
               cause_q[s] <= CAUSE_TEARDOWN;
+              cause_dest_valid_q[s] <= 1'b0;
             end
           end
           PH_ABORT: begin

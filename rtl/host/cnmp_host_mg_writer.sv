@@ -404,6 +404,8 @@ module cnmp_host_mg_writer
             desc_slot: b_out.desc_slot,
             written: !(burst_error_q || b_error),
             cause: (burst_error_q || b_error) ? CAUSE_AXI_WR : CAUSE_NONE,
+            dest_valid: 1'b0,
+            dest: '0,
             slot: b_out.slot,
             bag: b_out.bag
         };

@@ -1,6 +1,7 @@
 // Host registers on APB, tenant configuration, error logs and the doorbell slave.
 module cnmp_host_regs
   import cnmp_pkg::*;
+  import cnmp_host_regs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -76,6 +77,10 @@ module cnmp_host_regs
     input logic                     mg_regs_bag_abort_valid,
     input logic      [TENANT_W-1:0] mg_regs_bag_tenant,
     input logic      [         2:0] mg_regs_stale_drop,
+    input logic                     sp_regs_desc_valid,
+    input logic      [TENANT_W-1:0] sp_regs_desc_tenant,
+    input logic                     sp_regs_desc_slot,
+    input logic      [        31:0] sp_regs_desc_index,
 
     // RANK REGISTER ACCESS
     output logic                                           regs_cp_rreg_valid,
@@ -94,79 +99,24 @@ module cnmp_host_regs
     input logic [NUM_CHANNELS-1:0][NUM_TENANTS-1:0] cp_regs_tenant_idle
 );
 
-  // ADDRESS MAP
-  localparam logic [3:0] AreaGlobal = 4'h0;
-  localparam logic [3:0] AreaTenant = 4'h1;
-  localparam logic [1:0] BlockGlobal = 2'd0;
-  localparam logic [1:0] BlockPattern = 2'd1;
-  localparam logic [1:0] BlockTable = 2'd2;
-
-  typedef enum logic [7:0] {
-    G_CTRL           = 8'd0,
-    G_STATUS         = 8'd1,
-    G_IRQ_STATUS     = 8'd2,
-    G_IRQ_ENABLE     = 8'd3,
-    G_POLL_INTERVAL  = 8'd4,
-    G_TIMEOUT        = 8'd5,
-    G_CHANNEL_MASK   = 8'd6,
-    G_RANK_REG_CTRL  = 8'd7,
-    G_RANK_REG_ADDR  = 8'd8,
-    G_RANK_REG_WDATA = 8'd9,
-    G_RANK_REG_RDATA = 8'd10,
-    G_STALE_DROPS    = 8'd11
-  } global_reg_e;
-
-  typedef enum logic [5:0] {
-    T_TCFG         = 6'd0,
-    T_TSTATUS      = 6'd1,
-    T_MERGE_QUOTA  = 6'd2,
-    T_RANK_QUOTA   = 6'd3,
-    T_MBX_CREDITS  = 6'd4,
-    T_PREFETCH     = 6'd5,
-    T_AXI_RD_CAP   = 6'd6,
-    T_SQ_BASE_LO   = 6'd8,
-    T_SQ_BASE_HI   = 6'd9,
-    T_SQ_LOG2      = 6'd10,
-    T_SQ_HEAD      = 6'd11,
-    T_SQ_TAIL      = 6'd12,
-    T_CQ_BASE_LO   = 6'd16,
-    T_CQ_BASE_HI   = 6'd17,
-    T_CQ_LOG2      = 6'd18,
-    T_CQ_HEAD      = 6'd19,
-    T_CQ_TAIL      = 6'd20,
-    T_ERR_COUNT    = 6'd24,
-    T_ERR_LAST     = 6'd25,
-    T_ERR_CAUSES   = 6'd26,
-    T_BAGS_DONE    = 6'd28,
-    T_BAGS_ABORTED = 6'd29
-  } tenant_reg_e;
-
+  localparam int PatternShift = $clog2(HREG_PATTERN_STRIDE);
+  localparam int TableShift = $clog2(HREG_HTABLE_STRIDE);
+  localparam int TenantShift = $clog2(HREG_TENANT_STRIDE);
+  localparam hreg_addr_t TableMapOffset = HREG_HTABLE_MAP - HREG_HTABLE_CFG;
   localparam logic [15:0] PollIntervalReset = 16'd16;
   localparam logic [WEIGHT_W-1:0] WeightReset = WEIGHT_W'(1);
   localparam int SettleCycles = 3;  // idle bits sampled this long after a teardown request
   localparam int SettleW = 2;
-
-  typedef struct packed {
-    logic [31:0] count;
-    logic [31:0] last;
-    logic [15:0] causes;
-    logic [31:0] bags_done;
-    logic [31:0] bags_aborted;
-  } tenant_log_t;
 
   // STATE
   host_cfg_t cfg_q;
   host_tenant_cfg_t [NUM_TENANTS-1:0] tcfg_q;
   pattern_entry_t [PATTERN_ENTRIES-1:0] pattern_q;
   host_table_t [NUM_TABLES-1:0] tables_q;
-  tenant_log_t [NUM_TENANTS-1:0] log_q;
   logic [NUM_TENANTS-1:0] td_done_q;
   logic [NUM_TENANTS-1:0][SettleW-1:0] td_settle_q;
-  logic [31:0] irq_status_q;
   logic [31:0] irq_enable_q;
-  logic [31:0] stale_drops_q;
   logic [31:0] rd_data_q;
-  logic irq_q;
 
   logic rreg_busy_q;
   logic rreg_valid_q;
@@ -177,39 +127,51 @@ module cnmp_host_regs
   logic [REG_DATA_W-1:0] rreg_rdata_q;
 
   logic [NUM_TENANTS-1:0][31:0] db_regs_sq_tail;
+  hreg_log_t [NUM_TENANTS-1:0] log_tenant;
+  logic [31:0] log_irq_status;
+  logic [31:0] log_stale_drops;
 
   // DECODE
-  logic apb_setup;
-  logic apb_write;
-  logic [3:0] area;
-  logic [1:0] block;
-  logic [7:0] global_word;
+  hreg_addr_t apb_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the index and word bits of an offset are used.
+  hreg_addr_t pattern_offset;
+  hreg_addr_t table_offset;
+  hreg_addr_t tenant_offset;
+  // verilator lint_on UNUSEDSIGNAL
+  logic global_hit;
+  logic pattern_hit;
+  logic table_hit;
+  logic tenant_hit;
   logic [PATTERN_W-1:0] pattern_idx;
   logic [TABLE_W-1:0] table_idx;
   logic table_map;
   logic [TENANT_W-1:0] tenant_idx;
-  logic [5:0] tenant_word;
+  hreg_page_t tenant_page;
+  logic apb_setup;
+  logic apb_write;
   logic [31:0] byte_mask;
   logic [31:0] write_value;
   logic [31:0] write_ones;
   logic [31:0] rd_value;
 
-  logic [NUM_TENANTS-1:0] tenant_idle;
-  logic all_idle;
-  logic link_up;
-  logic [3:0] rreg_channel;
-  logic rreg_done;
-
   assign apb_setup = s_apb_psel && !s_apb_penable;
   assign apb_write = s_apb_psel && s_apb_penable && s_apb_pwrite;
-  assign area = s_apb_paddr[15:12];
-  assign block = s_apb_paddr[11:10];
-  assign global_word = s_apb_paddr[9:2];
-  assign pattern_idx = s_apb_paddr[9:2];
-  assign table_idx = s_apb_paddr[8:3];
-  assign table_map = s_apb_paddr[2];
-  assign tenant_idx = s_apb_paddr[11:8];
-  assign tenant_word = s_apb_paddr[7:2];
+  assign apb_addr = {s_apb_paddr[HREG_ADDR_W-1:2], 2'b00};
+
+  assign global_hit = apb_addr < HREG_GLOBAL_END;
+  assign pattern_hit = apb_addr >= HREG_PATTERN && apb_addr < HREG_PATTERN_END;
+  assign table_hit = apb_addr >= HREG_HTABLE_CFG && apb_addr < HREG_HTABLE_END;
+  assign tenant_hit = apb_addr >= HREG_TENANT && apb_addr < HREG_TENANT_END;
+
+  assign pattern_offset = apb_addr - HREG_PATTERN;
+  assign table_offset = apb_addr - HREG_HTABLE_CFG;
+  assign tenant_offset = apb_addr - HREG_TENANT;
+  assign pattern_idx = pattern_offset[PatternShift+:PATTERN_W];
+  assign table_idx = table_offset[TableShift+:TABLE_W];
+  assign table_map = table_offset[TableShift-1:0] == TableMapOffset[TableShift-1:0];
+  assign tenant_idx = tenant_offset[TenantShift+:TENANT_W];
+  assign tenant_page = tenant_offset[HREG_PAGE_W-1:0];
 
   // Writes merge the strobed bytes into the value read in the setup cycle.
   always_comb begin
@@ -222,6 +184,10 @@ module cnmp_host_regs
   assign write_ones  = s_apb_pwdata & byte_mask;
 
   // STATUS
+  logic [NUM_TENANTS-1:0] tenant_idle;
+  logic all_idle;
+  logic link_up;
+
   always_comb begin
     link_up = 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -243,91 +209,147 @@ module cnmp_host_regs
   assign all_idle = &tenant_idle;
 
   // READ DATA
+  function automatic logic [31:0] global_read(
+      input hreg_addr_t addr, input host_cfg_t cfg, input logic idle, input logic up,
+      input logic [31:0] irq_status, input logic [31:0] irq_enable, input logic busy,
+      input logic write, input logic [DEST_W-1:0] dest, input logic [REG_ADDR_W-1:0] raddr,
+      input logic [REG_DATA_W-1:0] wdata, input logic [REG_DATA_W-1:0] rdata,
+      input logic [31:0] stale_drops);
+    global_read = '0;
+    case (addr)
+      HREG_CTRL: global_read[HREG_CTRL_ENABLE_BIT] = cfg.enable;
+      HREG_STATUS: begin
+        global_read[HREG_STATUS_IDLE_BIT] = idle;
+        global_read[HREG_STATUS_LINK_UP_BIT] = up;
+      end
+      HREG_IRQ_STATUS: global_read = irq_status;
+      HREG_IRQ_ENABLE: global_read = irq_enable;
+      HREG_POLL_INTERVAL: global_read[HREG_POLL_INTERVAL_W-1:0] = cfg.poll_interval;
+      HREG_TIMEOUT: global_read = cfg.timeout;
+      HREG_CHANNEL_MASK: begin
+        global_read[HREG_CHANNEL_MASK_LSB+:HREG_CHANNEL_MASK_W] = cfg.channel_mask;
+        global_read[HREG_SECOND_RANK_LSB+:HREG_CHANNEL_MASK_W]  = cfg.second_rank_mask;
+      end
+      HREG_RANK_REG_CTRL: begin
+        global_read[HREG_RANK_REG_DEST_LSB+:HREG_RANK_REG_DEST_W] = dest;
+        global_read[HREG_RANK_REG_WRITE_BIT] = write;
+        global_read[HREG_RANK_REG_BUSY_BIT] = busy;
+      end
+      HREG_RANK_REG_ADDR: global_read[HREG_RANK_REG_ADDR_W-1:0] = raddr;
+      HREG_RANK_REG_WDATA: global_read = wdata;
+      HREG_RANK_REG_RDATA: global_read = rdata;
+      HREG_STALE_DROPS: global_read = stale_drops;
+      default: global_read = '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] pattern_read(input pattern_entry_t entry);
+    pattern_read = '0;
+    pattern_read[HREG_PATTERN_VALID_BIT] = entry.valid;
+    pattern_read[HREG_PATTERN_CHANNEL_LSB+:HREG_PATTERN_CHANNEL_W] = entry.channel;
+    pattern_read[HREG_PATTERN_RANK_BIT] = entry.rank;
+    pattern_read[HREG_PATTERN_ORDINAL_LSB+:HREG_PATTERN_ORDINAL_W] = entry.ordinal;
+    pattern_read[HREG_PATTERN_COUNT_LSB+:HREG_PATTERN_COUNT_W] = entry.count;
+  endfunction
+
+  function automatic logic [31:0] table_read(input host_table_t table_desc, input logic map);
+    table_read = '0;
+    if (map) begin
+      table_read[HREG_HTABLE_BASE_LSB+:HREG_HTABLE_BASE_W] = table_desc.pattern_base;
+      table_read[HREG_HTABLE_LOG2_LSB+:HREG_HTABLE_LOG2_W] = table_desc.pattern_log2;
+    end else begin
+      table_read[HREG_HTABLE_VALID_BIT] = table_desc.valid;
+      table_read[HREG_HTABLE_OWNER_LSB+:HREG_HTABLE_OWNER_W] = table_desc.owner;
+      table_read[HREG_HTABLE_FMT_LSB+:HREG_HTABLE_FMT_W] = table_desc.fmt;
+      table_read[HREG_HTABLE_DIM_LSB+:HREG_HTABLE_DIM_W] = table_desc.dim;
+    end
+  endfunction
+
   function automatic logic [31:0] tenant_read(
-      input host_tenant_cfg_t tcfg, input tenant_log_t log, input logic done, input logic idle,
+      input host_tenant_cfg_t tcfg, input hreg_log_t log, input logic done, input logic idle,
       input logic [31:0] sq_head, input logic [31:0] sq_tail, input logic [31:0] cq_tail,
-      input logic [5:0] word);
+      input hreg_page_t page);
     tenant_read = '0;
-    case (word)
-      T_TCFG: tenant_read = {24'd0, tcfg.weight, 2'd0, tcfg.teardown, tcfg.enable};
-      T_TSTATUS: tenant_read = {30'd0, idle, done};
-      T_MERGE_QUOTA: tenant_read = 32'(tcfg.merge_quota);
-      T_RANK_QUOTA: tenant_read = 32'(tcfg.rank_quota);
-      T_MBX_CREDITS: tenant_read = 32'(tcfg.mbx_credits);
-      T_PREFETCH: tenant_read = {7'd0, tcfg.pf_size, 7'd0, tcfg.pf_base};
-      T_AXI_RD_CAP: tenant_read = 32'(tcfg.axi_rd_cap);
-      T_SQ_BASE_LO: tenant_read = tcfg.sq_base[31:0];
-      T_SQ_BASE_HI: tenant_read = tcfg.sq_base[63:32];
-      T_SQ_LOG2: tenant_read = 32'(tcfg.sq_log2);
-      T_SQ_HEAD: tenant_read = sq_head;
-      T_SQ_TAIL: tenant_read = sq_tail;
-      T_CQ_BASE_LO: tenant_read = tcfg.cq_base[31:0];
-      T_CQ_BASE_HI: tenant_read = tcfg.cq_base[63:32];
-      T_CQ_LOG2: tenant_read = 32'(tcfg.cq_log2);
-      T_CQ_HEAD: tenant_read = tcfg.cq_head;
-      T_CQ_TAIL: tenant_read = cq_tail;
-      T_ERR_COUNT: tenant_read = log.count;
-      T_ERR_LAST: tenant_read = log.last;
-      T_ERR_CAUSES: tenant_read = 32'(log.causes);
-      T_BAGS_DONE: tenant_read = log.bags_done;
-      T_BAGS_ABORTED: tenant_read = log.bags_aborted;
+    case (page)
+      HREG_TCFG: begin
+        tenant_read[HREG_TCFG_ENABLE_BIT] = tcfg.enable;
+        tenant_read[HREG_TCFG_TEARDOWN_BIT] = tcfg.teardown;
+        tenant_read[HREG_TCFG_WEIGHT_LSB+:HREG_TCFG_WEIGHT_W] = tcfg.weight;
+      end
+      HREG_TSTATUS: begin
+        tenant_read[HREG_TSTATUS_DONE_BIT] = done;
+        tenant_read[HREG_TSTATUS_IDLE_BIT] = idle;
+      end
+      HREG_MERGE_QUOTA: tenant_read[HREG_MERGE_QUOTA_W-1:0] = tcfg.merge_quota;
+      HREG_RANK_QUOTA: tenant_read[HREG_RANK_QUOTA_W-1:0] = tcfg.rank_quota;
+      HREG_MBX_CREDITS: tenant_read[HREG_MBX_CREDITS_W-1:0] = tcfg.mbx_credits;
+      HREG_PREFETCH: begin
+        tenant_read[HREG_PREFETCH_BASE_LSB+:HREG_PREFETCH_W] = tcfg.pf_base;
+        tenant_read[HREG_PREFETCH_SIZE_LSB+:HREG_PREFETCH_W] = tcfg.pf_size;
+      end
+      HREG_AXI_RD_CAP: tenant_read[HREG_AXI_RD_CAP_W-1:0] = tcfg.axi_rd_cap;
+      HREG_SQ_BASE_LO: tenant_read = tcfg.sq_base[31:0];
+      HREG_SQ_BASE_HI: tenant_read = tcfg.sq_base[63:32];
+      HREG_SQ_LOG2: tenant_read[HREG_RING_LOG2_W-1:0] = tcfg.sq_log2;
+      HREG_SQ_HEAD: tenant_read = sq_head;
+      HREG_SQ_TAIL: tenant_read = sq_tail;
+      HREG_CQ_BASE_LO: tenant_read = tcfg.cq_base[31:0];
+      HREG_CQ_BASE_HI: tenant_read = tcfg.cq_base[63:32];
+      HREG_CQ_LOG2: tenant_read[HREG_RING_LOG2_W-1:0] = tcfg.cq_log2;
+      HREG_CQ_HEAD: tenant_read = tcfg.cq_head;
+      HREG_CQ_TAIL: tenant_read = cq_tail;
+      HREG_ERR_COUNT: tenant_read = log.count;
+      HREG_ERR_LAST: begin
+        tenant_read[HREG_ERR_LAST_CAUSE_LSB+:HREG_ERR_LAST_CAUSE_W] = log.cause;
+        tenant_read[HREG_ERR_LAST_SLOT_LSB+:HREG_ERR_LAST_SLOT_W] = log.slot;
+        tenant_read[HREG_ERR_LAST_BAG_LSB+:HREG_ERR_LAST_BAG_W] = log.bag;
+      end
+      HREG_ERR_CAUSES: tenant_read[HREG_ERR_CAUSES_W-1:0] = log.causes;
+      HREG_ERR_DESC: tenant_read = log.desc_index;
+      HREG_ERR_INFO: begin
+        tenant_read[HREG_ERR_INFO_DEST_LSB+:HREG_ERR_INFO_DEST_W] = log.dest;
+        tenant_read[HREG_ERR_INFO_DEST_VALID_BIT] = log.dest_valid;
+        tenant_read[HREG_ERR_INFO_DESC_VALID_BIT] = log.desc_valid;
+        tenant_read[HREG_ERR_INFO_BAG_VALID_BIT] = log.bag_valid;
+      end
+      HREG_BAGS_DONE: tenant_read = log.bags_done;
+      HREG_BAGS_ABORTED: tenant_read = log.bags_aborted;
       default: tenant_read = '0;
     endcase
   endfunction
 
   always_comb begin
-    pattern_entry_t entry;
-    host_table_t table_desc;
-    entry = pattern_q[pattern_idx];
-    table_desc = tables_q[table_idx];
     rd_value = '0;
-    if (area == AreaGlobal) begin
-      case (block)
-        BlockGlobal: begin
-          case (global_word)
-            G_CTRL: rd_value = {31'd0, cfg_q.enable};
-            G_STATUS: rd_value = {30'd0, link_up, all_idle};
-            G_IRQ_STATUS: rd_value = irq_status_q;
-            G_IRQ_ENABLE: rd_value = irq_enable_q;
-            G_POLL_INTERVAL: rd_value = {16'd0, cfg_q.poll_interval};
-            G_TIMEOUT: rd_value = cfg_q.timeout;
-            G_CHANNEL_MASK: rd_value = {8'd0, cfg_q.second_rank_mask, cfg_q.channel_mask};
-            G_RANK_REG_CTRL: rd_value = {rreg_busy_q, 22'd0, rreg_write_q, 3'd0, rreg_dest_q};
-            G_RANK_REG_ADDR: rd_value = {16'd0, rreg_addr_q};
-            G_RANK_REG_WDATA: rd_value = rreg_wdata_q;
-            G_RANK_REG_RDATA: rd_value = rreg_rdata_q;
-            G_STALE_DROPS: rd_value = stale_drops_q;
-            default: rd_value = '0;
-          endcase
-        end
-        BlockPattern: begin
-          rd_value = {
-            7'd0, entry.count, entry.ordinal, 2'd0, entry.rank, entry.channel, entry.valid
-          };
-        end
-        BlockTable: begin
-          if (s_apb_paddr[9]) begin
-            rd_value = '0;
-          end else if (table_map) begin
-            rd_value = {20'd0, table_desc.pattern_log2, table_desc.pattern_base};
-          end else begin
-            rd_value = {
-              7'd0, table_desc.dim, 4'd0, table_desc.fmt, table_desc.owner, 3'd0, table_desc.valid
-            };
-          end
-        end
-        default: rd_value = '0;
-      endcase
-    end else if (area == AreaTenant) begin
+    if (global_hit) begin
+      rd_value = global_read(
+        apb_addr,
+        cfg_q,
+        all_idle,
+        link_up,
+        log_irq_status,
+        irq_enable_q,
+        rreg_busy_q,
+        rreg_write_q,
+        rreg_dest_q,
+        rreg_addr_q,
+        rreg_wdata_q,
+        rreg_rdata_q,
+        log_stale_drops
+      );
+    end else if (pattern_hit) begin
+      rd_value = pattern_read(pattern_q[pattern_idx]);
+    end else if (table_hit) begin
+      rd_value = table_read(tables_q[table_idx], table_map);
+    end else if (tenant_hit) begin
       rd_value = tenant_read(
         tcfg_q[tenant_idx],
-        log_q[tenant_idx],
+        log_tenant[tenant_idx],
         td_done_q[tenant_idx],
         tenant_idle[tenant_idx],
         df_regs_sq_head[tenant_idx],
         db_regs_sq_tail[tenant_idx],
         mg_regs_cq_tail[tenant_idx],
-        tenant_word
+        tenant_page
       );
     end
   end
@@ -350,10 +372,10 @@ module cnmp_host_regs
   logic table_write;
   logic tenant_write;
 
-  assign global_write  = apb_write && area == AreaGlobal && block == BlockGlobal;
-  assign pattern_write = apb_write && area == AreaGlobal && block == BlockPattern;
-  assign table_write   = apb_write && area == AreaGlobal && block == BlockTable && !s_apb_paddr[9];
-  assign tenant_write  = apb_write && area == AreaTenant;
+  assign global_write  = apb_write && global_hit;
+  assign pattern_write = apb_write && pattern_hit;
+  assign table_write   = apb_write && table_hit;
+  assign tenant_write  = apb_write && tenant_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,14 +383,14 @@ module cnmp_host_regs
       cfg_q.poll_interval <= PollIntervalReset;
       irq_enable_q <= '0;
     end else if (global_write) begin
-      case (global_word)
-        G_CTRL: cfg_q.enable <= write_value[0];
-        G_IRQ_ENABLE: irq_enable_q <= write_value;
-        G_POLL_INTERVAL: cfg_q.poll_interval <= write_value[15:0];
-        G_TIMEOUT: cfg_q.timeout <= write_value;
-        G_CHANNEL_MASK: begin
-          cfg_q.channel_mask <= write_value[11:0];
-          cfg_q.second_rank_mask <= write_value[23:12];
+      case (apb_addr)
+        HREG_CTRL: cfg_q.enable <= write_value[HREG_CTRL_ENABLE_BIT];
+        HREG_IRQ_ENABLE: irq_enable_q <= write_value;
+        HREG_POLL_INTERVAL: cfg_q.poll_interval <= write_value[HREG_POLL_INTERVAL_W-1:0];
+        HREG_TIMEOUT: cfg_q.timeout <= write_value;
+        HREG_CHANNEL_MASK: begin
+          cfg_q.channel_mask <= write_value[HREG_CHANNEL_MASK_LSB+:HREG_CHANNEL_MASK_W];
+          cfg_q.second_rank_mask <= write_value[HREG_SECOND_RANK_LSB+:HREG_CHANNEL_MASK_W];
         end
         default: begin
         end
@@ -376,51 +398,18 @@ module cnmp_host_regs
     end
   end
 
-  // INTERRUPTS
-  logic [31:0] irq_set;
-
-  always_comb begin
-    irq_set = '0;
-    if (mg_regs_cpl_valid) begin
-      irq_set[{1'b0, mg_regs_cpl_tenant}] = 1'b1;
-    end
-    if (df_regs_err_valid) begin
-      irq_set[{1'b1, df_regs_err.tenant}] = 1'b1;
-    end
-    if (mg_regs_err_valid) begin
-      irq_set[{1'b1, mg_regs_err.tenant}] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      if (global_write && global_word == G_IRQ_STATUS) begin
-        irq_status_q <= (irq_status_q & ~write_ones) | irq_set;
-      end else begin
-        irq_status_q <= irq_status_q | irq_set;
-      end
-      irq_q <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  assign irq = irq_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale_drops_q <= '0;
-    end else if (mg_regs_stale_drop != '0) begin
-      stale_drops_q <= stale_drops_q + 32'(mg_regs_stale_drop);
-    end
-  end
-
   // RANK REGISTER ACCESS
-  // A destination past the last channel finishes at once, so busy never sticks.
+  // A destination past the last channel finishes at once with data 0, as an unpopulated
+  // rank does at its port, so busy never sticks.
+  logic [DEST_W-2:0] rreg_channel;
+  logic rreg_absent;
+  logic rreg_done;
+  logic rreg_go;
+
   assign rreg_channel = rreg_dest_q[DEST_W-1:1];
-  assign rreg_done = rreg_busy_q && !rreg_valid_q &&
-      ((int'(rreg_channel) >= NUM_CHANNELS) || cp_regs_rreg_done[rreg_channel]);
+  assign rreg_absent = int'(rreg_channel) >= NUM_CHANNELS;
+  assign rreg_done = rreg_busy_q && !rreg_valid_q && (rreg_absent || cp_regs_rreg_done[rreg_channel]);
+  assign rreg_go = s_apb_pstrb[HREG_RANK_REG_GO_BIT/8] && s_apb_pwdata[HREG_RANK_REG_GO_BIT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,25 +423,25 @@ module cnmp_host_regs
     end else begin
       rreg_valid_q <= 1'b0;
       if (global_write && !rreg_busy_q) begin
-        case (global_word)
-          G_RANK_REG_CTRL: begin
-            rreg_dest_q  <= write_value[4:0];
-            rreg_write_q <= write_value[8];
-            if (s_apb_pstrb[1] && s_apb_pwdata[9]) begin
+        case (apb_addr)
+          HREG_RANK_REG_CTRL: begin
+            rreg_dest_q  <= write_value[HREG_RANK_REG_DEST_LSB+:HREG_RANK_REG_DEST_W];
+            rreg_write_q <= write_value[HREG_RANK_REG_WRITE_BIT];
+            if (rreg_go) begin
               rreg_busy_q  <= 1'b1;
               rreg_valid_q <= 1'b1;
             end
           end
-          G_RANK_REG_ADDR:  rreg_addr_q <= write_value[15:0];
-          G_RANK_REG_WDATA: rreg_wdata_q <= write_value;
+          HREG_RANK_REG_ADDR:  rreg_addr_q <= write_value[HREG_RANK_REG_ADDR_W-1:0];
+          HREG_RANK_REG_WDATA: rreg_wdata_q <= write_value;
           default: begin
           end
         endcase
       end
       if (rreg_done) begin
         rreg_busy_q <= 1'b0;
-        if (!rreg_write_q && int'(rreg_channel) < NUM_CHANNELS) begin
-          rreg_rdata_q <= cp_regs_rreg_rdata[rreg_channel];
+        if (!rreg_write_q) begin
+          rreg_rdata_q <= rreg_absent ? '0 : cp_regs_rreg_rdata[rreg_channel];
         end
       end
     end
@@ -469,11 +458,11 @@ module cnmp_host_regs
     if (!rst_n) begin
       pattern_q <= '0;
     end else if (pattern_write) begin
-      pattern_q[pattern_idx].valid <= write_value[0];
-      pattern_q[pattern_idx].channel <= write_value[4:1];
-      pattern_q[pattern_idx].rank <= write_value[5];
-      pattern_q[pattern_idx].ordinal <= write_value[15:8];
-      pattern_q[pattern_idx].count <= write_value[24:16];
+      pattern_q[pattern_idx].valid <= write_value[HREG_PATTERN_VALID_BIT];
+      pattern_q[pattern_idx].channel <= write_value[HREG_PATTERN_CHANNEL_LSB+:HREG_PATTERN_CHANNEL_W];
+      pattern_q[pattern_idx].rank <= write_value[HREG_PATTERN_RANK_BIT];
+      pattern_q[pattern_idx].ordinal <= write_value[HREG_PATTERN_ORDINAL_LSB+:HREG_PATTERN_ORDINAL_W];
+      pattern_q[pattern_idx].count <= write_value[HREG_PATTERN_COUNT_LSB+:HREG_PATTERN_COUNT_W];
     end
   end
 
@@ -482,19 +471,25 @@ module cnmp_host_regs
       tables_q <= '0;
     end else if (table_write) begin
       if (table_map) begin
-        tables_q[table_idx].pattern_base <= write_value[7:0];
-        tables_q[table_idx].pattern_log2 <= write_value[11:8];
+        tables_q[table_idx].pattern_base <= write_value[HREG_HTABLE_BASE_LSB+:HREG_HTABLE_BASE_W];
+        tables_q[table_idx].pattern_log2 <= write_value[HREG_HTABLE_LOG2_LSB+:HREG_HTABLE_LOG2_W];
       end else begin
-        tables_q[table_idx].valid <= write_value[0];
-        tables_q[table_idx].owner <= write_value[7:4];
-        tables_q[table_idx].fmt   <= fmt_e'(write_value[11:8]);
-        tables_q[table_idx].dim   <= write_value[24:16];
+        tables_q[table_idx].valid <= write_value[HREG_HTABLE_VALID_BIT];
+        tables_q[table_idx].owner <= write_value[HREG_HTABLE_OWNER_LSB+:HREG_HTABLE_OWNER_W];
+        tables_q[table_idx].fmt   <= fmt_e'(write_value[HREG_HTABLE_FMT_LSB+:HREG_HTABLE_FMT_W]);
+        tables_q[table_idx].dim   <= write_value[HREG_HTABLE_DIM_LSB+:HREG_HTABLE_DIM_W];
       end
     end
   end
 
   // TENANT CONFIGURATION
   // A teardown request is cleared by a TCFG write only once the teardown is done.
+  logic teardown_set;
+  logic teardown_strobe;
+
+  assign teardown_strobe = s_apb_pstrb[HREG_TCFG_TEARDOWN_BIT/8];
+  assign teardown_set = teardown_strobe && s_apb_pwdata[HREG_TCFG_TEARDOWN_BIT];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tcfg_q <= '0;
@@ -502,31 +497,31 @@ module cnmp_host_regs
         tcfg_q[t].weight <= WeightReset;
       end
     end else if (tenant_write) begin
-      case (tenant_word)
-        T_TCFG: begin
-          tcfg_q[tenant_idx].enable <= write_value[0];
-          tcfg_q[tenant_idx].weight <= write_value[7:4];
-          if (s_apb_pstrb[0] && s_apb_pwdata[1]) begin
+      case (tenant_page)
+        HREG_TCFG: begin
+          tcfg_q[tenant_idx].enable <= write_value[HREG_TCFG_ENABLE_BIT];
+          tcfg_q[tenant_idx].weight <= write_value[HREG_TCFG_WEIGHT_LSB+:HREG_TCFG_WEIGHT_W];
+          if (teardown_set) begin
             tcfg_q[tenant_idx].teardown <= 1'b1;
-          end else if (s_apb_pstrb[0] && td_done_q[tenant_idx]) begin
+          end else if (teardown_strobe && td_done_q[tenant_idx]) begin
             tcfg_q[tenant_idx].teardown <= 1'b0;
           end
         end
-        T_MERGE_QUOTA: tcfg_q[tenant_idx].merge_quota <= write_value[8:0];
-        T_RANK_QUOTA: tcfg_q[tenant_idx].rank_quota <= write_value[5:0];
-        T_MBX_CREDITS: tcfg_q[tenant_idx].mbx_credits <= write_value[7:0];
-        T_PREFETCH: begin
-          tcfg_q[tenant_idx].pf_base <= write_value[8:0];
-          tcfg_q[tenant_idx].pf_size <= write_value[24:16];
+        HREG_MERGE_QUOTA: tcfg_q[tenant_idx].merge_quota <= write_value[HREG_MERGE_QUOTA_W-1:0];
+        HREG_RANK_QUOTA: tcfg_q[tenant_idx].rank_quota <= write_value[HREG_RANK_QUOTA_W-1:0];
+        HREG_MBX_CREDITS: tcfg_q[tenant_idx].mbx_credits <= write_value[HREG_MBX_CREDITS_W-1:0];
+        HREG_PREFETCH: begin
+          tcfg_q[tenant_idx].pf_base <= write_value[HREG_PREFETCH_BASE_LSB+:HREG_PREFETCH_W];
+          tcfg_q[tenant_idx].pf_size <= write_value[HREG_PREFETCH_SIZE_LSB+:HREG_PREFETCH_W];
         end
-        T_AXI_RD_CAP: tcfg_q[tenant_idx].axi_rd_cap <= write_value[5:0];
-        T_SQ_BASE_LO: tcfg_q[tenant_idx].sq_base[31:0] <= write_value;
-        T_SQ_BASE_HI: tcfg_q[tenant_idx].sq_base[63:32] <= write_value;
-        T_SQ_LOG2: tcfg_q[tenant_idx].sq_log2 <= write_value[4:0];
-        T_CQ_BASE_LO: tcfg_q[tenant_idx].cq_base[31:0] <= write_value;
-        T_CQ_BASE_HI: tcfg_q[tenant_idx].cq_base[63:32] <= write_value;
-        T_CQ_LOG2: tcfg_q[tenant_idx].cq_log2 <= write_value[4:0];
-        T_CQ_HEAD: tcfg_q[tenant_idx].cq_head <= write_value;
+        HREG_AXI_RD_CAP: tcfg_q[tenant_idx].axi_rd_cap <= write_value[HREG_AXI_RD_CAP_W-1:0];
+        HREG_SQ_BASE_LO: tcfg_q[tenant_idx].sq_base[31:0] <= write_value;
+        HREG_SQ_BASE_HI: tcfg_q[tenant_idx].sq_base[63:32] <= write_value;
+        HREG_SQ_LOG2: tcfg_q[tenant_idx].sq_log2 <= write_value[HREG_RING_LOG2_W-1:0];
+        HREG_CQ_BASE_LO: tcfg_q[tenant_idx].cq_base[31:0] <= write_value;
+        HREG_CQ_BASE_HI: tcfg_q[tenant_idx].cq_base[63:32] <= write_value;
+        HREG_CQ_LOG2: tcfg_q[tenant_idx].cq_log2 <= write_value[HREG_RING_LOG2_W-1:0];
+        HREG_CQ_HEAD: tcfg_q[tenant_idx].cq_head <= write_value;
         default: begin
         end
       endcase
@@ -555,48 +550,40 @@ module cnmp_host_regs
   end
 
   // ERROR LOG AND COUNTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        logic df_hit;
-        logic mg_hit;
-        logic done_hit;
-        logic abort_hit;
-        logic [15:0] causes;
-        df_hit = df_regs_err_valid && int'(df_regs_err.tenant) == t;
-        mg_hit = mg_regs_err_valid && int'(mg_regs_err.tenant) == t;
-        done_hit = mg_regs_bag_done_valid && int'(mg_regs_bag_tenant) == t;
-        abort_hit = mg_regs_bag_abort_valid && int'(mg_regs_bag_tenant) == t;
-        if (df_hit || mg_hit) begin
-          log_q[t].count <= log_q[t].count + 32'(df_hit) + 32'(mg_hit);
-        end
-        if (mg_hit) begin
-          log_q[t].last <= {mg_regs_err.bag, mg_regs_err.merge_slot, 4'd0, mg_regs_err.cause};
-        end else if (df_hit) begin
-          log_q[t].last <= {df_regs_err.bag, df_regs_err.merge_slot, 4'd0, df_regs_err.cause};
-        end
-        causes = log_q[t].causes;
-        if (tenant_write && int'(tenant_idx) == t && tenant_word == T_ERR_CAUSES) begin
-          causes = causes & ~write_ones[15:0];
-        end
-        if (df_hit) begin
-          causes[df_regs_err.cause] = 1'b1;
-        end
-        if (mg_hit) begin
-          causes[mg_regs_err.cause] = 1'b1;
-        end
-        log_q[t].causes <= causes;
-        if (done_hit) begin
-          log_q[t].bags_done <= log_q[t].bags_done + 1'b1;
-        end
-        if (abort_hit) begin
-          log_q[t].bags_aborted <= log_q[t].bags_aborted + 1'b1;
-        end
-      end
-    end
-  end
+  logic log_irq_clear_valid;
+  logic log_causes_clear_valid;
+
+  assign log_irq_clear_valid = global_write && apb_addr == HREG_IRQ_STATUS;
+  assign log_causes_clear_valid = tenant_write && tenant_page == HREG_ERR_CAUSES;
+
+  cnmp_host_regs_log u_log (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .log_irq_clear_valid    (log_irq_clear_valid),
+      .log_irq_clear          (write_ones),
+      .log_irq_enable         (irq_enable_q),
+      .log_causes_clear_valid (log_causes_clear_valid),
+      .log_causes_clear_tenant(tenant_idx),
+      .log_causes_clear       (write_ones[HREG_ERR_CAUSES_W-1:0]),
+      .df_regs_err_valid      (df_regs_err_valid),
+      .df_regs_err            (df_regs_err),
+      .mg_regs_err_valid      (mg_regs_err_valid),
+      .mg_regs_err            (mg_regs_err),
+      .sp_regs_desc_valid     (sp_regs_desc_valid),
+      .sp_regs_desc_tenant    (sp_regs_desc_tenant),
+      .sp_regs_desc_slot      (sp_regs_desc_slot),
+      .sp_regs_desc_index     (sp_regs_desc_index),
+      .mg_regs_cpl_valid      (mg_regs_cpl_valid),
+      .mg_regs_cpl_tenant     (mg_regs_cpl_tenant),
+      .mg_regs_bag_done_valid (mg_regs_bag_done_valid),
+      .mg_regs_bag_abort_valid(mg_regs_bag_abort_valid),
+      .mg_regs_bag_tenant     (mg_regs_bag_tenant),
+      .mg_regs_stale_drop     (mg_regs_stale_drop),
+      .log_tenant             (log_tenant),
+      .log_irq_status         (log_irq_status),
+      .log_stale_drops        (log_stale_drops),
+      .irq                    (irq)
+  );
 
   // OUTPUTS
   assign regs_cfg = cfg_q;

@@ -56,6 +56,12 @@ module cnmp_host_sp_pack
     input  logic        [TENANT_W-1:0] mg_sp_stop_tenant,
     input  logic        [ MSLOT_W-1:0] mg_sp_stop_slot,
 
+    // ERROR LOG
+    output logic                sp_regs_desc_valid,
+    output logic [TENANT_W-1:0] sp_regs_desc_tenant,
+    output logic                sp_regs_desc_slot,
+    output logic [        31:0] sp_regs_desc_index,
+
     // ORDER TRACE
     output logic [SP_LANES-1:0]               sp_mg_trace_valid,
     output logic [SP_LANES-1:0][TENANT_W-1:0] sp_mg_trace_tenant,
@@ -92,6 +98,8 @@ module cnmp_host_sp_pack
   logic end_abort_q;
   logic end_empty_q;
   cause_e end_cause_q;
+  logic end_dest_valid_q;
+  logic [DEST_W-1:0] end_dest_q;
   logic [NUM_DEST-1:0] end_done_q;  // bag_last already carried by a row entry
 
   // COMMIT ITEM
@@ -122,6 +130,7 @@ module cnmp_host_sp_pack
   logic [CountWidth-1:0] capacity;
   logic bad_entry;
   logic bad_link;
+  logic [DEST_W-1:0] link_dest;  // first lane whose rank is down
 
   // PHASES
   logic end_phase;
@@ -136,6 +145,8 @@ module cnmp_host_sp_pack
   logic start_abort;
   logic start_empty;
   cause_e start_cause;
+  logic start_dest_valid;
+  logic [DEST_W-1:0] start_dest;
   logic close_now;  // push close markers this cycle
 
   // PUSHES
@@ -148,6 +159,8 @@ module cnmp_host_sp_pack
   logic [TENANT_W-1:0] marker_tenant;
   logic end_abort;
   cause_e end_cause;
+  logic end_dest_valid;
+  logic [DEST_W-1:0] end_dest;
 
   assign item = map_pack_item_s4;
   assign tenant = item.ctrl.tenant;
@@ -186,9 +199,11 @@ module cnmp_host_sp_pack
 
     bad_entry = |(lane_valid & ~lane_entry_ok);
     bad_link  = 1'b0;
-    for (int l = 0; l < SP_LANES; l++) begin
+    link_dest = '0;
+    for (int l = SP_LANES - 1; l >= 0; l--) begin
       if (lane_valid[l] && lane_entry_ok[l] && !slots_link_up[lane_dest[l]]) begin
-        bad_link = 1'b1;
+        bad_link  = 1'b1;
+        link_dest = lane_dest[l];
       end
     end
 
@@ -280,6 +295,15 @@ module cnmp_host_sp_pack
     end
   end
 
+  function automatic logic [DEST_W-1:0] lowest_dest(input logic [NUM_DEST-1:0] mask);
+    lowest_dest = '0;
+    for (int d = NUM_DEST - 1; d >= 0; d--) begin
+      if (mask[d]) begin
+        lowest_dest = DEST_W'(d);
+      end
+    end
+  endfunction
+
   // MARKERS
   // Bag ends put an end marker on every touched destination whose last packet did not end
   // on a row. Close markers go to every open packet of the tenant that holds them.
@@ -288,6 +312,8 @@ module cnmp_host_sp_pack
   // A bag whose rank went down after it took a slot there cannot complete.
   assign end_abort = end_abort_q || lost_q[end_tenant_q] != '0;
   assign end_cause = end_abort_q ? end_cause_q : (end_abort ? CAUSE_LINK : CAUSE_NONE);
+  assign end_dest_valid = end_abort_q ? end_dest_valid_q : end_abort;
+  assign end_dest = end_abort_q ? end_dest_q : lowest_dest(lost_q[end_tenant_q]);
 
   always_comb begin
     for (int d = 0; d < NUM_DEST; d++) begin
@@ -349,6 +375,8 @@ module cnmp_host_sp_pack
     start_abort = 1'b0;
     start_empty = 1'b0;
     start_cause = CAUSE_NONE;
+    start_dest_valid = 1'b0;
+    start_dest = '0;
     item_go = 1'b1;
     close_now = 1'b0;
     case (item.ctrl.op)
@@ -382,6 +410,8 @@ module cnmp_host_sp_pack
             start_cause = item.ctrl.cause;
           end else if (lost_q[tenant] != '0 || (!bad_entry && bad_link)) begin
             start_cause = CAUSE_LINK;
+            start_dest_valid = 1'b1;
+            start_dest = (lost_q[tenant] != '0) ? lowest_dest(lost_q[tenant]) : link_dest;
           end else if (bad_entry) begin
             start_cause = CAUSE_BOUNDS;
           end else begin
@@ -498,6 +528,8 @@ module cnmp_host_sp_pack
     sp_mg_bag_end.empty = end_empty_q;
     sp_mg_bag_end.abort_bag = end_abort;
     sp_mg_bag_end.cause = end_cause;
+    sp_mg_bag_end.dest_valid = end_dest_valid;
+    sp_mg_bag_end.dest = end_dest;
   end
 
   always_comb begin
@@ -513,17 +545,25 @@ module cnmp_host_sp_pack
       sp_mg_desc_valid  = 1'b1;
       sp_mg_desc.status = CPL_DESC;
       sp_mg_desc.cause  = item.ctrl.cause;
+      sp_mg_desc.total  = desc_info.bags;
     end else if (item_done && item.ctrl.op == SP_OP_END) begin
       sp_mg_desc_valid = 1'b1;
       sp_mg_desc.tag = desc.tag;
       sp_mg_desc.desc_index = desc.desc_index;
       sp_mg_desc.bags = bags_q[tenant];
+      sp_mg_desc.total = desc.total;
       if (item.ctrl.error) begin
         sp_mg_desc.status = CPL_AXI;
         sp_mg_desc.cause  = item.ctrl.cause;
       end
     end
   end
+
+  // DESCRIPTOR SLOT FOR THE ERROR LOG
+  assign sp_regs_desc_valid  = item_done && item.ctrl.op == SP_OP_DESC && !item.ctrl.error;
+  assign sp_regs_desc_tenant = tenant;
+  assign sp_regs_desc_slot   = desc_slot_q[tenant];
+  assign sp_regs_desc_index  = desc_info.desc_index;
 
   // ORDER TRACE
   // Every row of a deterministic bag names its destination and rank slot, in index order.
@@ -554,6 +594,7 @@ module cnmp_host_sp_pack
         desc_q[tenant].out_ptr <= desc_info.out_ptr;
         desc_q[tenant].desc_index <= desc_info.desc_index;
         desc_q[tenant].tag <= desc_info.tag;
+        desc_q[tenant].total <= desc_info.bags;
         desc_q[tenant].mask <= item.ctrl.error ? '0 : item.table_mask;
         bags_q[tenant] <= '0;
         if (item.ctrl.error) begin
@@ -665,21 +706,25 @@ module cnmp_host_sp_pack
   // BAG END STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_valid_q  <= 1'b0;
+      end_valid_q <= 1'b0;
       end_tenant_q <= '0;
-      end_abort_q  <= 1'b0;
-      end_empty_q  <= 1'b0;
-      end_cause_q  <= CAUSE_NONE;
-      end_done_q   <= '0;
+      end_abort_q <= 1'b0;
+      end_empty_q <= 1'b0;
+      end_cause_q <= CAUSE_NONE;
+      end_dest_valid_q <= 1'b0;
+      end_dest_q <= '0;
+      end_done_q <= '0;
     end else if (end_go) begin
       end_valid_q <= 1'b0;
     end else if (item_done && start_end) begin
-      end_valid_q  <= 1'b1;
+      end_valid_q <= 1'b1;
       end_tenant_q <= tenant;
-      end_abort_q  <= start_abort;
-      end_empty_q  <= start_empty;
-      end_cause_q  <= start_cause;
-      end_done_q   <= '0;
+      end_abort_q <= start_abort;
+      end_empty_q <= start_empty;
+      end_cause_q <= start_cause;
+      end_dest_valid_q <= start_dest_valid;
+      end_dest_q <= start_dest;
+      end_done_q <= '0;
       if (rows_ok) begin
         for (int l = 0; l < SP_LANES; l++) begin
           if (lane_valid[l] && lane_bag_last[l]) begin

@@ -59,7 +59,13 @@ module cnmp_host_splitter
     output logic        [ TraceLanes-1:0][TENANT_W-1:0] sp_mg_trace_tenant,
     output logic        [ TraceLanes-1:0][  DEST_W-1:0] sp_mg_trace_dest,
     output logic        [ TraceLanes-1:0][ RSLOT_W-1:0] sp_mg_trace_slot,
-    input  logic        [NUM_TENANTS-1:0]               mg_sp_trace_full
+    input  logic        [NUM_TENANTS-1:0]               mg_sp_trace_full,
+
+    // ERROR LOG
+    output logic                sp_regs_desc_valid,
+    output logic [TENANT_W-1:0] sp_regs_desc_tenant,
+    output logic                sp_regs_desc_slot,
+    output logic [        31:0] sp_regs_desc_index
 );
 
   localparam int QueuedWidth = $clog2(NUM_CHANNELS * SP_QUEUE_DEPTH + 1);
@@ -227,6 +233,10 @@ module cnmp_host_splitter
       .mg_sp_stop_valid         (mg_sp_stop_valid),
       .mg_sp_stop_tenant        (mg_sp_stop_tenant),
       .mg_sp_stop_slot          (mg_sp_stop_slot),
+      .sp_regs_desc_valid       (sp_regs_desc_valid),
+      .sp_regs_desc_tenant      (sp_regs_desc_tenant),
+      .sp_regs_desc_slot        (sp_regs_desc_slot),
+      .sp_regs_desc_index       (sp_regs_desc_index),
       .sp_mg_trace_valid        (sp_mg_trace_valid),
       .sp_mg_trace_tenant       (sp_mg_trace_tenant),
       .sp_mg_trace_dest         (sp_mg_trace_dest),

@@ -126,6 +126,10 @@ module cnmp_host_top
   logic mg_regs_bag_abort_valid;
   logic [TENANT_W-1:0] mg_regs_bag_tenant;
   logic [2:0] mg_regs_stale_drop;
+  logic sp_regs_desc_valid;
+  logic [TENANT_W-1:0] sp_regs_desc_tenant;
+  logic sp_regs_desc_slot;
+  logic [31:0] sp_regs_desc_index;
   logic regs_cp_rreg_valid;
   logic [DEST_W-1:0] regs_cp_rreg_dest;
   logic regs_cp_rreg_write;
@@ -273,6 +277,10 @@ module cnmp_host_top
       .mg_regs_bag_abort_valid(mg_regs_bag_abort_valid),
       .mg_regs_bag_tenant     (mg_regs_bag_tenant),
       .mg_regs_stale_drop     (mg_regs_stale_drop),
+      .sp_regs_desc_valid     (sp_regs_desc_valid),
+      .sp_regs_desc_tenant    (sp_regs_desc_tenant),
+      .sp_regs_desc_slot      (sp_regs_desc_slot),
+      .sp_regs_desc_index     (sp_regs_desc_index),
       .regs_cp_rreg_valid     (regs_cp_rreg_valid),
       .regs_cp_rreg_dest      (regs_cp_rreg_dest),
       .regs_cp_rreg_write     (regs_cp_rreg_write),
@@ -364,7 +372,11 @@ module cnmp_host_top
       .sp_mg_trace_tenant    (sp_mg_trace_tenant),
       .sp_mg_trace_dest      (sp_mg_trace_dest),
       .sp_mg_trace_slot      (sp_mg_trace_slot),
-      .mg_sp_trace_full      (mg_sp_trace_full)
+      .mg_sp_trace_full      (mg_sp_trace_full),
+      .sp_regs_desc_valid    (sp_regs_desc_valid),
+      .sp_regs_desc_tenant   (sp_regs_desc_tenant),
+      .sp_regs_desc_slot     (sp_regs_desc_slot),
+      .sp_regs_desc_index    (sp_regs_desc_index)
   );
 
   // CHANNEL PORTS
@@ -423,8 +435,9 @@ module cnmp_host_top
           .ctl_host_rsp          (ctl_host_rsp[c])
       );
     end else begin : g_absent
-      // A channel that is not built never links up and reports every tenant idle.
-      assign cp_regs_rreg_done[c] = 1'b0;
+      // A channel that is not built never links up and reports every tenant idle. A rank
+      // register access to it finishes at once with data 0, as one to an unpopulated rank does.
+      assign cp_regs_rreg_done[c] = 1'b1;
       assign cp_regs_rreg_rdata[c] = '0;
       assign cp_regs_link_up[c] = '0;
       assign cp_regs_tenant_idle[c] = '1;

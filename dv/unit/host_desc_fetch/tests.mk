@@ -22,15 +22,24 @@ host_desc_fetch_$(1)_CMD := $(call host_df_run,$(1),1 7)
 endef
 $(foreach s,$(HOST_DF_SCENARIOS),$(eval $(call host_df_test,$(s))))
 
-# The host registers alone, with their checker.
+# The host registers alone, with their checker. The C file reports the register header, so
+# that the header test compares it with the register package.
 HOST_REGS_BIN := $(BUILD_DIR)/sim/tb_host_regs/Vtb_host_regs
-HOST_REGS_RTL := rtl/host/cnmp_host_regs_db.sv rtl/host/cnmp_host_regs.sv
+HOST_REGS_RTL := rtl/host/cnmp_host_regs_pkg.sv rtl/host/cnmp_host_regs_db.sv \
+	rtl/host/cnmp_host_regs_log.sv rtl/host/cnmp_host_regs.sv
 HOST_REGS_CHK := rtl/host/chk/cnmp_host_regs_chk.sv
+HOST_REGS_TESTS := directed errlog irq rank_access header
 
-$(HOST_REGS_BIN): $(COMMON_SRCS) $(HOST_REGS_RTL) $(HOST_REGS_CHK) $(HOST_DF_TB)/tb_host_regs.sv
+$(HOST_REGS_BIN): $(COMMON_SRCS) $(HOST_REGS_RTL) $(HOST_REGS_CHK) $(HOST_DF_TB)/tb_host_regs.sv \
+		$(HOST_DF_TB)/tb_host_regs_hdr.c include/cnmp_regs.h
 	$(call verilate,tb_host_regs,-f $(COMMON_F) $(HOST_REGS_RTL) $(HOST_REGS_CHK) \
-		rtl/host/chk/cnmp_host_df_bind.sv $(HOST_DF_TB)/tb_host_regs.sv)
+		rtl/host/chk/cnmp_host_df_bind.sv $(HOST_DF_TB)/tb_host_regs.sv \
+		$(abspath $(HOST_DF_TB)/tb_host_regs_hdr.c) -CFLAGS -I$(abspath include))
 
-TESTS += host_regs_directed
-host_regs_directed_DEPS := $(HOST_REGS_BIN)
-host_regs_directed_CMD := $(foreach s,1 7,$(HOST_REGS_BIN) +verilator+seed+$(s) +verilator+rand+reset+2 &&) true
+define host_regs_test
+TESTS += host_regs_$(1)
+host_regs_$(1)_DEPS := $(HOST_REGS_BIN)
+host_regs_$(1)_CMD := $(foreach s,1 7,$(HOST_REGS_BIN) +test=$(1) +header=include/cnmp_regs.h \
+	+verilator+seed+$(s) +verilator+rand+reset+2 &&) true
+endef
+$(foreach t,$(HOST_REGS_TESTS),$(eval $(call host_regs_test,$(t))))

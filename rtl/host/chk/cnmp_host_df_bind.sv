@@ -48,8 +48,15 @@ bind cnmp_host_regs cnmp_host_regs_chk u_regs_chk (
     .s_axi_db_rvalid   (s_axi_db_rvalid),
     .s_axi_db_rready   (s_axi_db_rready),
     .irq               (irq),
-    .irq_status_q      (irq_status_q),
+    .irq_status_q      (log_irq_status),
     .irq_enable_q      (irq_enable_q),
     .regs_cp_rreg_valid(regs_cp_rreg_valid),
-    .rreg_busy_q       (rreg_busy_q)
+    .rreg_busy_q       (rreg_busy_q),
+    .rreg_done         (rreg_done),
+    .df_regs_err_valid (df_regs_err_valid),
+    .df_regs_err_tenant(df_regs_err.tenant),
+    .mg_regs_err_valid (mg_regs_err_valid),
+    .mg_regs_err_tenant(mg_regs_err.tenant),
+    .mg_regs_cpl_valid (mg_regs_cpl_valid),
+    .mg_regs_cpl_tenant(mg_regs_cpl_tenant)
 );

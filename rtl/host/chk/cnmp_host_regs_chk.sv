@@ -31,8 +31,19 @@ module cnmp_host_regs_chk
     input logic [31:0] irq_status_q,
     input logic [31:0] irq_enable_q,
     input logic        regs_cp_rreg_valid,
-    input logic        rreg_busy_q
+    input logic        rreg_busy_q,
+    input logic        rreg_done,
+
+    // EVENTS
+    input logic                df_regs_err_valid,
+    input logic [TENANT_W-1:0] df_regs_err_tenant,
+    input logic                mg_regs_err_valid,
+    input logic [TENANT_W-1:0] mg_regs_err_tenant,
+    input logic                mg_regs_cpl_valid,
+    input logic [TENANT_W-1:0] mg_regs_cpl_tenant
 );
+
+  localparam int IrqErrLsb = 16;
 
   // APB
   a_apb_access_follows_setup :
@@ -81,9 +92,37 @@ module cnmp_host_regs_chk
       |(irq_status_q & irq_enable_q)
   ));
 
+  // An event sets its interrupt bit, whatever a clear of the same cycle asks.
+  a_irq_df_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      df_regs_err_valid |=> irq_status_q[IrqErrLsb+int'($past(
+      df_regs_err_tenant
+  ))]);
+
+  a_irq_mg_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mg_regs_err_valid |=> irq_status_q[IrqErrLsb+int'($past(
+      mg_regs_err_tenant
+  ))]);
+
+  a_irq_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mg_regs_cpl_valid |=> irq_status_q[int'($past(
+      mg_regs_cpl_tenant
+  ))]);
+
   // RANK REGISTER ACCESS
   a_rreg_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_cp_rreg_valid |-> rreg_busy_q ##1 !regs_cp_rreg_valid);
+
+  a_rreg_from_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_cp_rreg_valid |-> $past(!rreg_busy_q));
+
+  a_rreg_busy_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rreg_busy_q && !rreg_done |=> rreg_busy_q);
+
+  a_rreg_done_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) rreg_done |=> !rreg_busy_q);
 
 endmodule

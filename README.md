@@ -61,6 +61,11 @@ This list names only what runs in the tests listed under Testing.
   teardown, and the merge with the deterministic index-order chain. The
   descriptor fetch, splitter and channel port unit tests pass
   (`host_desc_fetch_`, `host_splitter_`, `host_chan_` tests).
+- Host registers with a per-tenant error log (cause, merge slot, bag,
+  descriptor ring position and rank), interrupts, counters and indirect rank
+  register access, and `include/cnmp_regs.h` compiled through DPI-C and
+  checked against the register package the RTL decodes with (`host_regs_`
+  tests).
 - End to end from doorbell to completion entry, with two real rank engines on
   one channel, checked against the reference model: the example call of the
   requirements (WSUM, BF16, dim 128, table 7, 1,024 bags, `sys_example`),
