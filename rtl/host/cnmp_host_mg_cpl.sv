@@ -199,6 +199,7 @@ module cnmp_host_mg_cpl
   logic [4:0] pick_cq_log2;
   logic [31:0] pick_tail;
   logic [31:0] pick_index;
+  logic [31:0] pick_aborted;
 
   assign pick_desc = desc_q[pick_tenant_q][head[pick_tenant_q]];
   assign pick_count = count_q[pick_tenant_q][head[pick_tenant_q]];
@@ -207,6 +208,11 @@ module cnmp_host_mg_cpl
   assign pick_tail = tail_q[pick_tenant_q];
   assign pick_index = pick_tail & ((32'h1 << pick_cq_log2) - 1'b1);
 
+  // Bags of a refused descriptor, or after an AXI read error, are never dispatched and count
+  // as aborted.
+  assign pick_aborted = (pick_desc.status != CPL_OK) ? pick_desc.total - pick_count.written
+      : pick_count.aborted;
+
   always_ff @(posedge clk) begin
     if (build) begin
       cpl_wr_req.tenant <= pick_tenant_q;
@@ -214,7 +220,7 @@ module cnmp_host_mg_cpl
       cpl_wr_req.entry <= '{
           phase: !pick_tail[pick_cq_log2],
           reserved_hi: '0,
-          bags_aborted: pick_count.aborted,
+          bags_aborted: pick_aborted,
           bags_written: pick_count.written,
           desc_index: pick_desc.desc_index,
           reserved_lo: '0,

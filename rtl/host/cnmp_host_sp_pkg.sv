@@ -74,6 +74,7 @@ package cnmp_host_sp_pkg;
     logic [AXI_ADDR_W-1:0] out_ptr;
     logic [31:0] desc_index;
     logic [15:0] tag;
+    logic [31:0] total;  // bags named by the descriptor
     logic [NUM_DEST-1:0] mask;  // destinations named by the table's region
   } sp_desc_t;
 
