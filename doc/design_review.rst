@@ -70,11 +70,20 @@ that none exists yet.
        next in the round, and the scheduler picks only a tenant whose head row
        fits now in the read queues and the return buffer, with one queue entry
        reserved for every backlogged tenant holding none.
-     - ``rank_first_burst`` (BF16), ``rank_first_burst_int4`` and
-       ``rank_first_burst_one_bank`` pass. ``rank_first_burst_all_one_bank``
-       (every tenant's rows on one bank) misses the target and is on the
-       known-issues list. The scheduler unit tests ``rank_sched_first_pick``
-       and ``rank_sched_first_pick_int4`` check the pick latency alone.
+     - ``rank_first_burst`` (BF16), ``rank_first_burst_int4``,
+       ``rank_first_burst_one_bank``, ``rank_first_burst_all_one_bank``
+       (every tenant's rows on one bank) and ``rank_first_burst_large_rows``
+       pass. The first of these to run with every row on one bank missed the
+       target at 2,253 cycles, because the holder's turn drained at one burst
+       per row cycle and other new tenants each took a whole quantum first.
+       The fix, not reviewed by a second team: a new tenant takes one row on
+       credit, new tenants go oldest first, the holder of an ordinary turn
+       leaves room for the new tenant's row and is passed by it when its own
+       row does not fit, and the new tenant's first burst is picked ahead of
+       older misses in its read queue (bound in the control unit notes). The
+       scheduler unit tests ``rank_sched_first_pick``,
+       ``rank_sched_first_pick_int4``, ``rank_sched_first_pick_slow`` and
+       ``rank_sched_first_pick_refill`` check the pick latency alone.
    * - R5
      - Twenty-four ranks at 70% on 256-byte rows deliver 4.2 rows per cycle
        against a four-index splitter, and small bags over 24 ranks return up

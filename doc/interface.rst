@@ -530,6 +530,12 @@ The status field ``epoch`` holds the link tag. The host chooses a nonzero tag
 and writes it with reset rank, and a rank reset clears it to 0, so a rank
 reset is always seen, whatever tags were used before.
 
+While the tag is 0 the rank drops every instruction packet and ignores abort
+slot and abort tenant. A dropped instruction counts in ``credits`` and in its
+tenant's ``ERR_PROTOCOL``. Register packets, reset rank and reads are handled
+as usual, and since no slot is in use, every chunk read returns an empty
+response.
+
 When the host leaves reset, or sees the tag of a rank differ from the one it
 assigned, it aborts every bag with state at that rank, sends reset rank with
 a new tag, and polls until a status shows that tag, every slot free and every
@@ -619,7 +625,8 @@ unmapped address returns 0, and a write to one is ignored.
      - rows refused by the bounds or owner check, read-only
    * - 0x020C + 16t
      - ``ERR_PROTOCOL[t]``
-     - packets dropped, read-only
+     - instruction packets dropped on arrival (including those dropped while
+       the link tag is 0), read-only
    * - 0x1000 + 16n
      - ``TABLE_CFG[n]``
      - [0] valid, [7:4] owner, [11:8] format, [20:12] dim, [28:24] row

@@ -181,17 +181,35 @@ and a turn can end and the next one pick in the same cycle. After a turn
 change the next turn holder is recomputed, so two turn changes are at least
 two cycles apart.
 
-A tenant without debt whose head row becomes ready is marked new and takes
-the next turn ahead of the round order, without moving the round position.
-Its early turn may take the first row on credit, even when the quantum is
-below the row cost, and the deficit then goes negative. Only the first early
-turn until the round position has passed the tenant again adds a quantum.
-The debt is kept while the tenant is idle and is repaid from later quanta,
-and a tenant in debt waits for its place in the round. A tenant that empties
-and refills often can therefore take at most one row ahead of the others
-before it has paid for it in round order, so it cannot hold back a tenant
-that stays backlogged. A weight-1 tenant with 4-burst rows is therefore
-picked after one turn of the current holder, not after a whole round.
+A tenant whose head row becomes ready with at most one row of debt (a deficit
+of -16 or more) is marked new. New tenants are served ahead of the round
+order, oldest first, from a 16 x 16 age matrix of flops. Each takes exactly
+one row on credit and adds no quantum, either in an early turn, which does not
+move the round position, or out of turn (see below). The debt is repaid from
+later quanta, in the tenant's own turns, or while it is idle by one quantum
+(up to zero) each time an ordinary turn change passes over it. A tenant deeper
+in debt waits for its place in the round. A tenant that empties and refills
+often is therefore never more than two rows ahead of its share, and it cannot
+hold back a tenant that stays backlogged. A weight-1 tenant with 8-burst rows
+is picked as soon as it is new, not after four rounds.
+
+While the next turn holder is a new tenant and the current turn is an
+ordinary one, the holder's row must also leave room for the new tenant's row
+in both read queues and the return buffer. In a cycle in which the holder's
+row does not fit and the new tenant's row does, the new tenant's row is picked
+instead, as candidate 1 and without a turn change. When the queues are the
+bottleneck the newcomer therefore waits for its own row of entries to drain,
+not for the rest of the holder's turn, which at one burst per row cycle
+(every row on one bank) would be 45 x 27 = 1,215 cycles. An early turn is
+never overtaken this way, because new tenants arriving one after another could
+otherwise hold back a large row for good.
+
+A tenant whose head is an end-only or abort marker is new as well, unless it
+holds the turn, and its marker is not charged. A marker goes out of turn at
+once, even ahead of a holder whose row fits and ahead of an early turn. A
+deterministic slot is free only once its end-only marker is through, and the
+host may reuse the slot as soon as it has read the last term, so the marker
+must not wait for a turn.
 
 A pick also needs credit. The scheduler counts free entries of both read
 queues (48 each) and the return buffer (128). A row fits when each read queue
@@ -209,7 +227,44 @@ left it (``ds_rr_rd_*`` or ``ds_rr_discard_*``). The reserve counts are
 registered, so they lag the holdings by a cycle.
 
 The turn holder keeps its turn while its row does not fit, so that shares
-follow the weights when the queues are the bottleneck.
+follow the weights when the queues are the bottleneck. Only the out-of-turn
+row of a new tenant can be picked meanwhile.
+
+First-burst bound
+~~~~~~~~~~~~~~~~~
+
+A tenant that becomes new while the others stay backlogged (none of them new)
+is bounded as follows, in cycles at the default timing set. Its first burst is
+also marked in its read queue (see the DRAM scheduler notes), so it does not
+wait behind the older misses of its bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Worst case
+     - Cycles
+   * - packet to next candidate
+     - input register, FIFO push, new mark, next turn holder from flops
+     - 4
+   * - room for the row
+     - ``rq_cost + 14`` entries of one read queue drain, one per row cycle
+       when every queued burst misses on one bank ((16 + 14) x 27)
+     - 810
+   * - pick to read queue
+     - decoder, four address generator stages, splitter
+     - 8
+   * - marked burst to RD
+     - hits to the open row that arrived before it (47 x 3), PRE, tRP,
+       ACT within tFAW, tRCD, select and issue (141 + 9 + 10 + 9 + 2)
+     - 171
+   * - total
+     -
+     - 993
+
+The return buffer drains at least one entry every four cycles (INT4), so its
+``rb_cost + 14`` entries take at most 120 cycles and never set the bound.
+Every tenant that became new before it adds one row ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -222,8 +277,11 @@ follow the weights when the queues are the bottleneck.
      - 2 cycles
    * - Longest turn
      - 45 bursts (quantum 30, carried deficit 15)
+   * - Deficit range
+     - -32 (one row of debt and one row on credit) to 45
    * - Bursts of others before a new tenant's first pick
-     - at most one turn plus the row picked while its arrival is seen
+     - at most one turn plus the row picked while its arrival is seen, plus
+       one row of every tenant that became new before it
 
 Slot table
 ~~~~~~~~~~
@@ -244,8 +302,9 @@ Checkers
 
 The bound checkers assert that no FIFO overflows or underflows, that the
 count steps by pushes and pops, that a head pointer stays in its region,
-that every pick is of a ready tenant with room and fits its credit, that the
-credit counts never pass capacity, that deficits stay bounded, that the open
+that every pick is of a ready tenant with room and fits its credit, that at
+most one of the three picks (holder, next holder, out of turn) is made, that
+the credit counts never pass capacity, that deficits stay bounded, that the open
 count of each tenant equals its active slots and never passes its quota,
 that an active slot or one being opened never shows free to a status read,
 and that the row stream holds while valid and not ready.
@@ -274,6 +333,12 @@ reduction, and computes its expected figures from the rules above.
        the row cost bursts of the others
    * - ``rank_sched_first_pick_int4``
      - the same with the return buffer freed once every four cycles
+   * - ``rank_sched_first_pick_slow``
+     - 15 tenants of one-burst rows and a newcomer of 4-burst rows, every
+       burst in one read queue that drains one burst every 27 cycles
+   * - ``rank_sched_first_pick_refill``
+     - the same with the other tenants emptying for 2 to 40 cycles now and
+       then, so that they come back new
    * - ``rank_sched_rate``
      - one tenant of one-burst rows is picked in at least 95% of cycles
    * - ``rank_sched_rate_turns``

@@ -89,7 +89,8 @@ Read queue
 ~~~~~~~~~~
 
 The queue is 48 entries of flops. An entry holds bank (bank group and bank),
-row, column, return buffer index and slot, plus a valid bit and a hit bit that is set
+row, column, return buffer index, slot and tenant (from ``slots_state``), a
+first mark (below), plus a valid bit and a hit bit that is set
 while the entry's row is open in its bank. The hit bit is kept up to date by
 the commands, so no comparator sits on the select path. An ACT sets it for
 every entry of that bank and row, PRE and PREA clear it, and a new entry
@@ -120,6 +121,15 @@ now" for the select and "legal now" for the issue. With tCCD_S of 2 this
 lets an RD issue every other cycle, with ACT and PRE in the cycles between.
 
 PREA takes priority over everything while the window controller requests it.
+
+A burst whose tenant holds no other entry in the queue when it arrives is
+marked first. It is nearly always the first burst of a tenant that has just
+become active. Both picks take the oldest marked request if there is one, and
+the oldest request otherwise. The age matrix and the row-hit cap keep arrival
+order, so a marked burst still waits for the hits to the open row that arrived
+before it, but not for the older misses of its bank. Without the mark, a new
+tenant whose row falls on a bank holding 47 misses would wait 47 x 27 = 1,269
+cycles for them.
 
 Abort discard
 ~~~~~~~~~~~~~
@@ -215,7 +225,8 @@ Bound checkers (``rtl/rank/chk``, bound by ``cnmp_rank_mem_bind.sv``) assert:
 * address generator: row stream stable while valid and not ready, every data
   burst allocated before it is queued and queued once, at most one queue
   request per cycle, refused rows send a poisoned marker;
-* DRAM scheduler: no request to a full queue, every RD or discard reported as
+* DRAM scheduler: of two valid entries exactly one is the older in the age
+  matrix, no request to a full queue, every RD or discard reported as
   a free entry and no discard with an RD, one command per cycle, no
   command outside the window, no ACT without the ACT enable, no RD to a closed
   bank or another row, every bank closed while the subchannel may not issue

@@ -414,9 +414,22 @@ Rank level
      - reset rank and ``rst_n`` under traffic, epoch, credit counters that
        keep counting, clean status before new work, random initial state
      - exists, known issue
+   * - ``rank_link_tag``
+     - instruction, abort slot and abort tenant packets before the first
+       reset rank; no slot opens and no burst is read, each instruction is
+       credited and counted in ``ERR_PROTOCOL``, and the same traffic runs
+       after link start
+     - passes
+   * - ``rank_registers``
+     - every register at its reset value, every writable one written twice
+       with random data (reserved bits included) and read back, writes to
+       read-only and unmapped addresses change nothing, unmapped addresses
+       read 0, then traffic with out-of-range rows and every counter read
+     - passes
    * - ``rank_bus_busy``, ``rank_fairness``, ``rank_fairness_sliding``, ``rank_first_burst``
      - the targets below
-     - pass, ``rank_first_burst_one_bank`` is a known issue
+     - pass, and so do ``rank_first_burst_one_bank``,
+       ``rank_first_burst_all_one_bank`` and ``rank_first_burst_large_rows``
    * - ``rank_large_row_share``
      - a tenant of 64-byte rows and one of 1 KiB rows at equal weight, both
        backlogged; the large-row tenant's burst share within 3 points of 0.5
@@ -706,9 +719,14 @@ Targets
        (every window on a 1,024-cycle step over four windows' length);
        ``rank_sched_fair`` at unit level
    * - First burst of a new tenant within 1,500 cycles with 15 others
-       backlogged, for BF16, INT4 and the one-bank case
-     - ``rank_first_burst``; ``rank_sched_first_pick`` and
-       ``rank_sched_first_pick_int4`` at unit level
+       backlogged, for BF16, INT4, the new tenant's rows on one bank, every
+       tenant's rows on one bank, and 1 KiB rows for the others with the new
+       tenant's rows past its quantum
+     - ``rank_first_burst``, ``rank_first_burst_int4``,
+       ``rank_first_burst_one_bank``, ``rank_first_burst_all_one_bank``,
+       ``rank_first_burst_large_rows``; ``rank_sched_first_pick``,
+       ``rank_sched_first_pick_int4``, ``rank_sched_first_pick_slow`` and
+       ``rank_sched_first_pick_refill`` at unit level
    * - Last command within 48 cycles of a close request with the default
        timing set, every bank closed
      - ``rank_window_close`` (every close under full 1 KiB traffic, device

@@ -613,6 +613,14 @@ package cnmp_model_pkg;
     // PACKETS
     // Applies one packet in arrival order. no_room states that the testbench forced a full FIFO.
     function void write_packet(pkt_hdr_t hdr, line_t payload, bit no_room = 1'b0);
+      // Until a reset rank sets a link tag, instructions are dropped and aborts ignored.
+      if (epoch == 0 && hdr.pkt_type inside {PKT_INSTR, PKT_ABORT_SLOT, PKT_ABORT_TENANT}) begin
+        if (hdr.pkt_type == PKT_INSTR) begin
+          credits[hdr.tenant]++;
+          protocol_drop(hdr, "link tag 0");
+        end
+        return;
+      end
       case (hdr.pkt_type)
         PKT_INSTR: instruction(hdr, payload, no_room);
         PKT_REG_WR: reg_write(hdr.reg_addr, hdr.reg_data);

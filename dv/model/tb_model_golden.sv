@@ -73,6 +73,14 @@ module tb_model_golden;
     dest_used.delete();
     sys = new;
 
+    // Link start at every rank, as the host does before it sends any instruction
+    foreach (sys.ranks[d]) begin
+      pkt_hdr_t reset_hdr = '0;
+      reset_hdr.pkt_type = PKT_RESET_RANK;
+      reset_hdr.epoch = 8'h01;
+      sys.ranks[d].write_packet(reset_hdr, '0);
+    end
+
     while ($fgets(line, fd) > 0) begin
       int unsigned a, b, c, d;
       logic [31:0] w0, w1, w2;

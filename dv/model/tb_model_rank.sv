@@ -137,6 +137,21 @@ module tb_model_rank;
     setup_table();
     expect_equal("TABLE_CFG[1]", rank.reg_read(16'h1010), 32'h0202_0021);
 
+    // LINK TAG 0
+    // Instructions are dropped, credited and counted, and aborts change nothing.
+    rank.write_packet(instr(11, 12, 1, 1, 2), rows(0, 2));
+    rank.write_packet(control(PKT_ABORT_TENANT, 11), '0);
+    st = rank.status();
+    expect_equal("link tag 0 drop", st.slot_free[12], 1);
+    expect_equal("link tag 0 credit", st.credits[11], 1);
+    expect_equal("link tag 0 error", rank.reg_read(16'h02BC), 1);
+    begin
+      pkt_hdr_t start_hdr = control(PKT_RESET_RANK);
+      start_hdr.epoch = 8'h33;
+      rank.write_packet(start_hdr, '0);
+    end
+    expect_equal("link start", rank.status().epoch, 8'h33);
+
     // ONE BAG, FOUR ROWS
     rank.write_packet(instr(2, 0, 1, 1, 4), rows(0, 4));
     st = rank.status();

@@ -230,6 +230,9 @@ module cnmp_tb_rank;
   task automatic rank_reset_pulse(int unsigned cycles);
     @(posedge clk);
     rst_n <= 1'b0;
+    // The monitors take the command and responses of this edge first, as they left the rank
+    // before its reset.
+    @(negedge clk);
     u_ctl.rank_reset_seen();
     g_dram[0].u_dram.controller_precharge();
     g_dram[1].u_dram.controller_precharge();
@@ -241,7 +244,14 @@ module cnmp_tb_rank;
     u_ctl.rank_held = 0;
   endtask
 
-  task automatic start_rank();
+  // Link start with a new nonzero tag, as the host does before it sends any instruction.
+  task automatic link_start();
+    logic [EPOCH_W-1:0] tag;
+    do tag = EPOCH_W'($urandom_range(1, 255)); while (tag == model.epoch);
+    u_ctl.reset_rank(tag);
+  endtask
+
+  task automatic start_rank(bit link = 1);
     init();
     foreach (tenant_used[t]) tenant_used[t] = 0;
     repeat (8) @(posedge clk);
@@ -250,6 +260,7 @@ module cnmp_tb_rank;
     u_ctl.rank_held = 0;
     u_ctl.poll_enable = 1;
     u_ctl.reg_write(16'h0000, 32'($urandom_range(1, 31)));
+    if (link) link_start();
   endtask
 
   task automatic set_tenant(int unsigned tenant, int unsigned weight, int unsigned quota,

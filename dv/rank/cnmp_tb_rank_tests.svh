@@ -682,6 +682,7 @@
     u_ctl.status_read(st);
     require(st.epoch == 0, $sformatf("epoch %0d after rst_n", st.epoch));
     u_ctl.reg_write(16'h0000, 32'($urandom_range(1, 31)));
+    link_start();
     setup_reset_traffic();
     u_ctl.settle(2000, "after rst_n");
     plan_reset_traffic(15);
@@ -1191,7 +1192,8 @@
     FIRST_BF16,
     FIRST_INT4,
     FIRST_ONE_BANK,  // tenant 0's rows all in one bank, the others random
-    FIRST_ALL_ONE_BANK  // every backlogged tenant's rows in that one bank
+    FIRST_ALL_ONE_BANK,  // every backlogged tenant's rows in that one bank
+    FIRST_LARGE_ROWS  // 1 KiB rows for the others, and the new tenant's rows past its quantum
   } first_case_e;
 
   task automatic test_first_burst(first_case_e kind);
@@ -1205,6 +1207,7 @@
     for (int t = 0; t < 15; t++) begin
       case (kind)
         FIRST_INT4: add_table_auto(t + 1, t, FMT_INT4, 256, 3, 4096);
+        FIRST_LARGE_ROWS: add_table_auto(t + 1, t, FMT_FP32, 256, 16, 1024);
         FIRST_ALL_ONE_BANK: add_table(t + 1, t, FMT_BF16, 32, 1, 2048 * 64, 2048 * 64 * t);
         FIRST_ONE_BANK:
         if (t == 0) add_table(t + 1, t, FMT_BF16, 32, 1, 2048 * 64, 0);
@@ -1215,7 +1218,9 @@
     end
     if (kind == FIRST_ALL_ONE_BANK) next_base = 2048 * 64 * 15;
     if (kind == FIRST_ONE_BANK) next_base = 2048 * 64 + 4096 * 4 * 16;
-    add_table_auto(16, 15, FMT_BF16, 128, 4, 4096);
+    // Eight-burst rows at weight 1 need four quanta, so four rounds without the early row.
+    if (kind == FIRST_LARGE_ROWS) add_table_auto(16, 15, FMT_BF16, 256, 8, 2048);
+    else add_table_auto(16, 15, FMT_BF16, 128, 4, 4096);
     u_ctl.wait_writes_done();
     u_ctl.poll_interval = 8;
     u_ctl.window_open();
@@ -1247,10 +1252,136 @@
       FIRST_INT4: label = "int4";
       FIRST_ONE_BANK: label = "one_bank";
       FIRST_ALL_ONE_BANK: label = "all_one_bank";
+      FIRST_LARGE_ROWS: label = "large_rows";
       default: label = "bf16";
     endcase
     tb_measure_int({"rank_first_burst_", label, "_max"}, latency_max);
     require(latency_max <= 1500, $sformatf("first burst %0d cycles after the first packet, target 1500", latency_max));
+  endtask
+
+  // LINK TAG
+  // Before the first reset rank the link tag is 0, and the rank drops instructions (credited
+  // and counted as protocol errors) and ignores aborts. After link start the same traffic runs.
+  task automatic test_link_tag();
+    cnmp_tb_bag bag;
+    cnmp_tb_packet packets[$];
+    status_t st;
+    int unsigned sent[2];
+    logic [31:0] errors;
+    watchdog_cycles = 40000;
+    start_rank(0);
+    plain_tenants(2, 2, 8);
+    add_table_auto(1, 0, FMT_BF16, 64, 2, 100);
+    add_table_auto(2, 1, FMT_FP32, 32, 2, 100);
+    u_ctl.wait_writes_done();
+    u_ctl.window_open();
+
+    for (int i = 0; i < 6; i++) begin
+      bag = new_bag(i % 2, i % 2 + 1, $urandom_range(1, 40), i >= 3);
+      bag.slot = slot_pool[bag.tenant][i/2%2];
+      packets_of(bag, packets);
+      foreach (packets[k]) u_ctl.send_instr(packets[k]);
+      sent[i%2] += packets.size();
+    end
+    u_ctl.abort_slot(0, slot_pool[0][0]);
+    u_ctl.abort_tenant(1);
+    u_ctl.wait_writes_done();
+    repeat (300) @(posedge clk);
+    u_ctl.status_read(st);
+    require(st.epoch == 0, $sformatf("epoch %0d before link start", st.epoch));
+    require(st.slot_free == '1, $sformatf("slots in use before link start: %08h", ~st.slot_free));
+    require(reads_seen.size() == 0, $sformatf("%0d bursts read before link start", reads_seen.size()));
+    u_ctl.settle(2000, "packets at link tag 0");
+    for (int t = 0; t < 2; t++) begin
+      u_ctl.reg_read(16'(16'h020C + 16 * t), errors);
+      require(errors == sent[t], $sformatf("ERR_PROTOCOL[%0d] %0d after %0d packets at link tag 0", t,
+                                           errors, sent[t]));
+      require(st.credits[t] == CREDIT_W'(sent[t]), $sformatf("tenant %0d credits %0d after %0d packets",
+                                                             t, st.credits[t], sent[t]));
+    end
+
+    link_start();
+    u_ctl.settle(2000, "after link start");
+    for (int i = 0; i < 12; i++) plan_bag(random_bag(i % 2, i % 2 + 1, 20));
+    run_plan();
+    final_checks();
+  endtask
+
+  // REGISTERS
+  // Every register is read at its reset value, every writable one is written with random
+  // data (reserved bits included) and read back, and writes to read-only and unmapped
+  // addresses must change nothing. Expected values come from the model.
+  function automatic void register_map(ref logic [15:0] writable[$], ref logic [15:0] read_only[$]);
+    writable = {16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0010};
+    read_only.delete();
+    for (int t = 0; t < NUM_TENANTS; t++) writable.push_back(16'(16'h0100 + 4 * t));
+    for (int n = 0; n < NUM_TABLES; n++)
+      for (int f = 0; f < 3; f++) writable.push_back(16'(16'h1000 + 16 * n + 4 * f));
+    for (int t = 0; t < NUM_TENANTS; t++)
+      for (int k = 0; k < 4; k++) read_only.push_back(16'(16'h0200 + 16 * t + 4 * k));
+  endfunction
+
+  task automatic check_registers(logic [15:0] addrs[$], string what);
+    foreach (addrs[i]) u_ctl.reg_check(addrs[i], $sformatf("%s %04h", what, addrs[i]));
+  endtask
+
+  task automatic test_registers();
+    logic [15:0] writable[$];
+    logic [15:0] read_only[$];
+    logic [15:0] unmapped[$];
+    logic [31:0] value;
+    watchdog_cycles = 200000;
+    start_rank();
+    register_map(writable, read_only);
+    unmapped = {16'h0001, 16'h0002, 16'h0014, 16'h00FC, 16'h0140, 16'h01FC, 16'h0102, 16'h0300,
+                16'h0FFC, 16'h100C, 16'h13FC, 16'h1400, 16'h8000, 16'hFFFC};
+
+    // Status polls stop, so that no response is in flight when RANK_ID changes.
+    u_ctl.poll_enable = 0;
+    repeat (64) @(posedge clk);
+
+    // Reset values, apart from RANK_ID which start_rank has set
+    check_registers(writable, "reset value of");
+    check_registers(read_only, "reset value of");
+
+    // Two rounds of random data, read back after each
+    for (int round = 0; round < 2; round++) begin
+      foreach (writable[i]) u_ctl.reg_write(writable[i], $urandom);
+      u_ctl.wait_writes_done();
+      check_registers(writable, "read back of");
+    end
+
+    // Read-only and unmapped addresses
+    foreach (read_only[i]) u_ctl.reg_write(read_only[i], $urandom);
+    foreach (unmapped[i]) u_ctl.reg_write(unmapped[i], $urandom);
+    u_ctl.wait_writes_done();
+    check_registers(writable, "after writes elsewhere,");
+    check_registers(read_only, "after a write to");
+    foreach (unmapped[i]) begin
+      u_ctl.reg_read(unmapped[i], value);
+      require(value == 0, $sformatf("unmapped address %04h reads %08h", unmapped[i], value));
+    end
+
+    // Working settings again, then traffic with out-of-range rows so that counters move
+    u_ctl.reg_write(16'h0004, {8'd27, 8'd18, 8'd9, 8'd9});
+    u_ctl.reg_write(16'h0008, {8'd3, 8'd2, 8'd3, 8'd2});
+    u_ctl.reg_write(16'h000C, 32'd10);
+    u_ctl.reg_write(16'h0010, 32'd5);
+    for (int n = 0; n < NUM_TABLES; n++) u_ctl.reg_write(16'(16'h1000 + 16 * n), 32'h0);
+    plain_tenants(4, 2, 8);
+    for (int t = 4; t < NUM_TENANTS; t++) set_tenant(t, 1, 0, 32 + 4 * t, 0, 0, 0);
+    for (int t = 0; t < 4; t++) add_table_auto(t + 1, t, FMT_FP16, 32, 1, 50);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_enable = 1;
+    for (int i = 0; i < 24; i++) begin
+      cnmp_tb_bag bag = new_bag(i % 4, i % 4 + 1, 0);
+      int unsigned count = $urandom_range(1, 10);
+      for (int k = 0; k < count; k++) add_row(bag, LROW_W'($urandom_range(0, 59)));
+      plan_bag(bag);
+    end
+    open_and_run();
+    final_checks();
+    check_registers(read_only, "counter");
   endtask
 
   // PROBE
@@ -1349,7 +1480,10 @@
       "rank_first_burst",
       "rank_first_burst_int4",
       "rank_first_burst_one_bank",
-      "rank_first_burst_all_one_bank": return 1;
+      "rank_first_burst_all_one_bank",
+      "rank_first_burst_large_rows",
+      "rank_link_tag",
+      "rank_registers": return 1;
       default: return 0;
     endcase
   endfunction
@@ -1543,5 +1677,23 @@
   initial
     if (test_selected("rank_first_burst_all_one_bank")) begin
       test_first_burst(FIRST_ALL_ONE_BANK);
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_first_burst_large_rows")) begin
+      test_first_burst(FIRST_LARGE_ROWS);
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_link_tag")) begin
+      test_link_tag();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_registers")) begin
+      test_registers();
       end_test();
     end

@@ -17,7 +17,7 @@ module cnmp_rank_dram_sched
     output logic    ds_sched_rq_free,
 
     // SLOTS
-    // Only the abort flags are used here.
+    // Only the abort flags and the tenants are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_state_t [RANK_SLOTS-1:0] slots_state,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -102,6 +102,8 @@ module cnmp_rank_dram_sched
   logic [Entries-1:0] entry_hit_q;  // row open in the entry's bank
   entry_t [Entries-1:0] entry_q;
   logic [Entries-1:0][RSLOT_W-1:0] entry_slot_q;
+  logic [Entries-1:0][TENANT_W-1:0] entry_tenant_q;
+  logic [Entries-1:0] entry_first_q;  // selected ahead of the other entries
 
   // ISSUE STAGE
   logic issue_rd;
@@ -124,6 +126,9 @@ module cnmp_rank_dram_sched
   logic [BankIdxW-1:0] insert_bank;
   logic insert_hit;
   logic [Entries-1:0] insert_same_bank;
+  logic [TENANT_W-1:0] insert_tenant;
+  logic [Entries-1:0] insert_same_tenant;
+  logic insert_first;
 
   cnmp_prio_enc #(
       .N(Entries)
@@ -133,12 +138,20 @@ module cnmp_rank_dram_sched
       .out_valid(free_valid)
   );
 
-  assign insert_bank = {ag_ds_req.bg, ag_ds_req.bank};
+  assign insert_bank   = {ag_ds_req.bg, ag_ds_req.bank};
+  assign insert_tenant = slots_state[ag_ds_req.rank_slot].tenant;
 
   for (genvar i = 0; i < Entries; i++) begin : g_insert
     assign insert[i] = ag_ds_req_valid && free_valid && (free_idx == EntryIdxW'(i));
     assign insert_same_bank[i] = entry_q[i].bank == insert_bank;
+    assign insert_same_tenant[i] = entry_valid_q[i] && (entry_tenant_q[i] == insert_tenant);
   end
+
+  // A burst of a tenant that holds no other entry here is usually the first burst of a
+  // tenant that has just become active. It is marked, and the selects take marked entries
+  // first, so that it does not wait for every older miss of its bank. The age order and
+  // the row-hit cap stay in arrival order.
+  assign insert_first = !(|insert_same_tenant);
 
   // AGE AND SAME-BANK MATRICES
   // An insert rewrites the row and the column of its entry, so the bits of two valid
@@ -215,11 +228,20 @@ module cnmp_rank_dram_sched
   logic rd_sel_valid;
   logic [Entries-1:0] ap_sel;
   logic ap_sel_valid;
+  logic [Entries-1:0] rd_req_first;
+  logic [Entries-1:0] ap_req_first;
+  logic [Entries-1:0] rd_req_pick;
+  logic [Entries-1:0] ap_req_pick;
+
+  assign rd_req_first = rd_req & entry_first_q;
+  assign ap_req_first = ap_req & entry_first_q;
+  assign rd_req_pick  = (|rd_req_first) ? rd_req_first : rd_req;
+  assign ap_req_pick  = (|ap_req_first) ? ap_req_first : ap_req;
 
   cnmp_rank_ds_oldest #(
       .N(Entries)
   ) u_rd_oldest (
-      .in_req   (rd_req),
+      .in_req   (rd_req_pick),
       .in_older (older_q),
       .out_sel  (rd_sel),
       .out_valid(rd_sel_valid)
@@ -228,7 +250,7 @@ module cnmp_rank_dram_sched
   cnmp_rank_ds_oldest #(
       .N(Entries)
   ) u_ap_oldest (
-      .in_req   (ap_req),
+      .in_req   (ap_req_pick),
       .in_older (older_q),
       .out_sel  (ap_sel),
       .out_valid(ap_sel_valid)
@@ -445,6 +467,8 @@ module cnmp_rank_dram_sched
             rb_idx: ag_ds_req.rb_idx
         };
         entry_slot_q[i] <= ag_ds_req.rank_slot;
+        entry_tenant_q[i] <= insert_tenant;
+        entry_first_q[i] <= insert_first;
       end
     end
   end

@@ -91,14 +91,15 @@ module cnmp_rank_mailbox
   logic is_abort_slot;
   logic is_abort_tenant;
   logic is_reset;
+  logic link_up;  // a reset rank has set a nonzero link tag
 
   assign wr_tenant = wr_hdr_q.tenant;
   assign wr_slot = wr_hdr_q.rank_slot;
   assign is_instr = wr_valid_q && (wr_hdr_q.pkt_type == PKT_INSTR);
   assign is_reg_wr = wr_valid_q && (wr_hdr_q.pkt_type == PKT_REG_WR);
   assign is_reg_rd = wr_valid_q && (wr_hdr_q.pkt_type == PKT_REG_RD);
-  assign is_abort_slot = wr_valid_q && (wr_hdr_q.pkt_type == PKT_ABORT_SLOT);
-  assign is_abort_tenant = wr_valid_q && (wr_hdr_q.pkt_type == PKT_ABORT_TENANT);
+  assign is_abort_slot = wr_valid_q && (wr_hdr_q.pkt_type == PKT_ABORT_SLOT) && link_up;
+  assign is_abort_tenant = wr_valid_q && (wr_hdr_q.pkt_type == PKT_ABORT_TENANT) && link_up;
   assign is_reset = wr_valid_q && (wr_hdr_q.pkt_type == PKT_RESET_RANK);
 
   // FIFO STATE
@@ -173,9 +174,9 @@ module cnmp_rank_mailbox
   assign wr_room = (wr_count < wr_depth);
 
   // Packets of an aborted bag are still counted into credits, and only its last closes it.
-  assign wr_discard = is_instr && wr_form_ok && !wr_hdr_q.first && wr_open_for_tenant &&
-      wr_slot_aborted;
-  assign wr_accept = is_instr && wr_form_ok && wr_slot_ok && !wr_discard && wr_room;
+  assign wr_discard = is_instr && link_up && wr_form_ok && !wr_hdr_q.first &&
+      wr_open_for_tenant && wr_slot_aborted;
+  assign wr_accept = is_instr && link_up && wr_form_ok && wr_slot_ok && !wr_discard && wr_room;
   assign wr_drop = is_instr && !wr_accept;
   assign wr_proto_err = wr_drop && !wr_discard;
 
@@ -393,6 +394,9 @@ module cnmp_rank_mailbox
       epoch_q <= wr_hdr_q.epoch;
     end
   end
+
+  // Instructions and aborts are dropped until the host has started the link.
+  assign link_up = (epoch_q != '0);
 
   // PROTOCOL ERRORS
   logic proto_err_valid_q;

@@ -39,6 +39,8 @@ module cnmp_rank_sched
   localparam int QuantumWidth = WEIGHT_W + 1;
   // Signed, from -16 after a first row taken on credit up to a carry of 15 plus a quantum of 30
   localparam int DeficitWidth = 7;
+  // A tenant may come back as new with up to one row of debt.
+  localparam int NewFloor = -16;
   localparam int RqFreeWidth = $clog2(RQ_ENTRIES + 1);
   localparam int RbFreeWidth = $clog2(RB_ENTRIES + 1);
   localparam int ReserveWidth = TENANT_W + 1;
@@ -78,19 +80,22 @@ module cnmp_rank_sched
   logic [ReserveWidth-1:0] rb_reserve_q;
 
   // Each read queue keeps one entry for every other backlogged tenant that holds none there,
-  // and the return buffer one for every other backlogged tenant.
+  // and the return buffer one for every other backlogged tenant. The turn holder also leaves
+  // room for the first row of a new tenant that waits next in line (ahead).
   function automatic logic fits(row_cost_t cost, logic [NUM_SUBCH-1:0][RqFreeWidth-1:0] rq_free,
                                 logic [RbFreeWidth-1:0] rb_free,
                                 logic [NUM_SUBCH-1:0][ReserveWidth-1:0] rq_reserve,
-                                logic [ReserveWidth-1:0] rb_reserve);
+                                logic [ReserveWidth-1:0] rb_reserve, row_cost_t ahead);
     logic [RqFreeWidth:0] rq_need;
     logic [RbFreeWidth:0] rb_need;
     logic ok;
 
-    rb_need = (RbFreeWidth + 1)'(cost.rb_cost) + (RbFreeWidth + 1)'(rb_reserve);
+    rb_need = (RbFreeWidth + 1)'(cost.rb_cost) + (RbFreeWidth + 1)'(rb_reserve) +
+        (RbFreeWidth + 1)'(ahead.rb_cost);
     ok = ({1'b0, rb_free} >= rb_need);
     for (int q = 0; q < NUM_SUBCH; q++) begin
-      rq_need = (RqFreeWidth + 1)'(cost.rq_cost) + (RqFreeWidth + 1)'(rq_reserve[q]);
+      rq_need = (RqFreeWidth + 1)'(cost.rq_cost) + (RqFreeWidth + 1)'(rq_reserve[q]) +
+          (RqFreeWidth + 1)'(ahead.rq_cost);
       ok = ok && ({1'b0, rq_free[q]} >= rq_need);
     end
     return ok;
@@ -104,9 +109,10 @@ module cnmp_rank_sched
   logic nxt_new_q;
   logic [TENANT_W-1:0] nxt_q;
   logic [NUM_TENANTS-1:0] new_q;
-  logic [NUM_TENANTS-1:0] new_used_q;
+  logic [NUM_TENANTS-1:0][NUM_TENANTS-1:0] new_older_q;  // [i][j]: j became new before i
   logic [NUM_TENANTS-1:0] ready_prev_q;
-  logic cur_credit_q;  // early turn that has not yet taken its first row
+  logic cur_early_q;  // the turn is an early turn, which takes one row
+  logic cur_credit_q;  // early turn that has not yet taken its row
   deficit_t [NUM_TENANTS-1:0] deficit_q;
 
   // RESERVES OF THE TWO CANDIDATES
@@ -121,9 +127,12 @@ module cnmp_rank_sched
   end
 
   // PICK
-  // An early turn adds the quantum only once between two passes of the round position, and
-  // it may take its first row on credit, so a tenant whose quantum is below its row cost is
-  // not sent round the whole ring before its first burst. The debt is kept until repaid.
+  // An early turn takes one row on credit and adds no quantum. The debt is repaid from later
+  // quanta, in the tenant's own turns or as the round position passes it while it is idle.
+  // An end-only or abort marker taken early is not charged, as it reads nothing.
+  function automatic deficit_t early_charge(row_cost_t cost);
+    return (cost.rq_cost == '0) ? '0 : as_deficit(cost.rb_cost);
+  endfunction
   row_cost_t cost_cur;
   row_cost_t cost_nxt;
   logic [QuantumWidth-1:0] nxt_gain;
@@ -133,44 +142,66 @@ module cnmp_rank_sched
   logic switch_turn;
   logic pick_cur;
   logic pick_nxt;
+  logic nxt_marker;
+  logic nxt_fits;
+  logic first_wait;
+  row_cost_t first_ahead;
+  logic cur_fits;
+  logic marker_first;
+  logic pick_first;
   logic pick_valid;
   row_cost_t pick_cost;
 
   assign cost_cur = mbx_sched_cost[cur_q];
   assign cost_nxt = mbx_sched_cost[nxt_q];
-  assign nxt_gain = (nxt_new_q && new_used_q[nxt_q]) ? '0 : quantum_q[nxt_q];
+  assign nxt_gain = nxt_new_q ? '0 : quantum_q[nxt_q];
   assign nxt_deficit = deficit_q[nxt_q] + deficit_t'({2'b00, nxt_gain});
-  assign nxt_covered = nxt_new_q ? (nxt_deficit >= 0) : (nxt_deficit >= as_deficit(
-      cost_nxt.rb_cost
-  ));
+  assign nxt_covered = nxt_new_q || (nxt_deficit >= as_deficit(cost_nxt.rb_cost));
 
   // The turn holder keeps its turn while its head row waits for room, so the burst shares
   // follow the weights when the queues are the bottleneck.
   assign cur_go = turn_valid_q && mbx_sched_ready[cur_q] &&
-      (cur_credit_q ? (deficit_q[cur_q] >= 0) : (deficit_q[cur_q] >= as_deficit(
-      cost_cur.rb_cost
-  )));
+      (cur_credit_q || (!cur_early_q && (deficit_q[cur_q] >= as_deficit(cost_cur.rb_cost))));
   assign switch_turn = !cur_go && nxt_valid_q && mbx_sched_ready[nxt_q];
-  assign pick_cur = cur_go && mbx_sched_room &&
-      fits(cost_cur, rq_free_q, rb_free_q, cur_rq_reserve, rb_reserve_q);
-  assign pick_nxt = switch_turn && mbx_sched_room && nxt_covered &&
-      fits(cost_nxt, rq_free_q, rb_free_q, nxt_rq_reserve, rb_reserve_q);
-  assign pick_valid = pick_cur || pick_nxt;
-  assign pick_cost = pick_nxt ? cost_nxt : cost_cur;
+
+  // A new tenant next in line may take its row out of an ordinary turn while the holder's row
+  // waits for room, and until then the holder leaves room for that row as well. When the
+  // queues drain slowly the newcomer therefore waits for one row of entries to drain, not
+  // for the rest of the holder's turn. An early turn is never overtaken by a row, because
+  // new tenants arriving one after another could otherwise hold back a large row for good.
+  // A marker goes out of turn at once, even ahead of a holder whose row fits, because a
+  // deterministic slot is free only once its end-only marker is through, and the host may
+  // reuse the slot as soon as it has read the last term.
+  assign nxt_marker = (cost_nxt.rq_cost == '0);
+  // A marker needs its own return entry only, so that no reserve of others can hold it back.
+  assign nxt_fits = nxt_marker ? (rb_free_q != '0) :
+      fits(cost_nxt, rq_free_q, rb_free_q, nxt_rq_reserve, rb_reserve_q, '0);
+  assign first_wait = nxt_valid_q && nxt_new_q && (nxt_q != cur_q) && mbx_sched_ready[nxt_q] &&
+      (!cur_early_q || nxt_marker);
+  assign first_ahead = first_wait ? cost_nxt : '0;
+  assign cur_fits = fits(cost_cur, rq_free_q, rb_free_q, cur_rq_reserve, rb_reserve_q, first_ahead);
+  assign marker_first = first_wait && nxt_marker && nxt_fits;
+
+  assign pick_cur = cur_go && mbx_sched_room && cur_fits && !marker_first;
+  assign pick_nxt = switch_turn && mbx_sched_room && nxt_covered && nxt_fits;
+  assign pick_first = first_wait && cur_go && mbx_sched_room && nxt_fits &&
+      (nxt_marker || !cur_fits);
+  assign pick_valid = pick_cur || pick_nxt || pick_first;
+  assign pick_cost = (pick_nxt || pick_first) ? cost_nxt : cost_cur;
 
   assign sched_mbx_pick_valid = pick_valid;
-  assign sched_mbx_pick_tenant = pick_nxt ? nxt_q : cur_q;
+  assign sched_mbx_pick_tenant = (pick_nxt || pick_first) ? nxt_q : cur_q;
   assign sched_mbx_cand_tenant[0] = cur_q;
   assign sched_mbx_cand_tenant[1] = nxt_q;
-  assign sched_mbx_pick_cand = pick_nxt;
+  assign sched_mbx_pick_cand = pick_nxt || pick_first;
 
   // NEXT TURN
-  // The next turn holder is found a cycle ahead from flops. A newly backlogged tenant goes
-  // first, and the round position moves only on ordinary turns.
+  // The next turn holder is found a cycle ahead from flops. New tenants go first, in the
+  // order in which they became new, and the round position moves only on ordinary turns.
   logic [NUM_TENANTS-1:0] new_req;
-  logic [NUM_TENANTS-1:0] new_rotated;
+  logic [NUM_TENANTS-1:0] new_oldest;
   logic [NUM_TENANTS-1:0] ready_rotated;
-  logic [TENANT_W-1:0] new_offset;
+  logic [TENANT_W-1:0] new_idx;
   logic [TENANT_W-1:0] ready_offset;
   logic new_found;
   logic ready_found;
@@ -181,7 +212,7 @@ module cnmp_rank_sched
 
   always_comb begin
     for (int i = 0; i < NUM_TENANTS; i++) begin
-      new_rotated[i]   = new_req[search_start+TENANT_W'(i)];
+      new_oldest[i] = new_req[i] && !(|(new_req & new_older_q[i]));
       ready_rotated[i] = mbx_sched_ready[search_start+TENANT_W'(i)];
     end
   end
@@ -189,8 +220,8 @@ module cnmp_rank_sched
   cnmp_prio_enc #(
       .N(NUM_TENANTS)
   ) u_new_enc (
-      .in_req   (new_rotated),
-      .out_idx  (new_offset),
+      .in_req   (new_oldest),
+      .out_idx  (new_idx),
       .out_valid(new_found)
   );
 
@@ -208,9 +239,9 @@ module cnmp_rank_sched
       nxt_new_q <= 1'b0;
       nxt_q <= '0;
     end else begin
-      nxt_valid_q <= (new_found || ready_found) && !switch_turn;
+      nxt_valid_q <= (new_found || ready_found) && !switch_turn && !pick_first;
       nxt_new_q <= new_found;
-      nxt_q <= search_start + (new_found ? new_offset : ready_offset);
+      nxt_q <= new_found ? new_idx : search_start + ready_offset;
     end
   end
 
@@ -242,43 +273,84 @@ module cnmp_rank_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cur_early_q  <= 1'b0;
       cur_credit_q <= 1'b0;
     end else if (switch_turn) begin
+      cur_early_q  <= nxt_new_q;
       cur_credit_q <= nxt_new_q && !pick_nxt;
     end else if (pick_cur) begin
       cur_credit_q <= 1'b0;
     end
   end
 
-  // A tenant without debt that becomes backlogged takes an early turn. Only the first early
-  // turn between two passes of the round position brings a quantum, and a tenant in debt
-  // waits for its place in the round, so tenants that empty and refill often cannot keep
-  // going ahead of the others.
+  // A tenant with at most one row of debt that becomes backlogged takes one row early, in an
+  // early turn or out of turn. A tenant deeper in debt waits for its place in the round, so
+  // tenants that empty and refill often cannot keep going ahead of the others. A tenant whose
+  // head is a marker is new as well, unless it holds the turn.
+  logic [NUM_TENANTS-1:0] new_set;
+  logic [NUM_TENANTS-1:0] head_marker;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      head_marker[t] = mbx_sched_ready[t] && (mbx_sched_cost[t].rq_cost == '0);
+      new_set[t] = mbx_sched_ready[t] && !new_q[t] &&
+          ((!ready_prev_q[t] && (deficit_q[t] >= deficit_t'(NewFloor))) ||
+           (head_marker[t] && !(turn_valid_q && (cur_q == TENANT_W'(t))))) &&
+          !((switch_turn || pick_first) && (nxt_q == TENANT_W'(t)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_q <= '0;
-      new_used_q <= '0;
       ready_prev_q <= '0;
     end else begin
       ready_prev_q <= mbx_sched_ready;
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (!mbx_sched_ready[t] || (switch_turn && (nxt_q == TENANT_W'(t)))) begin
+        if (!mbx_sched_ready[t] || ((switch_turn || pick_first) && (nxt_q == TENANT_W'(t)))) begin
           new_q[t] <= 1'b0;
-        end else if (!ready_prev_q[t] && (deficit_q[t] >= 0)) begin
+        end else if (new_set[t]) begin
           new_q[t] <= 1'b1;
         end
+      end
+    end
+  end
 
-        if (switch_turn && nxt_new_q && (nxt_q == TENANT_W'(t))) begin
-          new_used_q[t] <= 1'b1;
-        end else if (switch_turn && !nxt_new_q && passed[t]) begin
-          new_used_q[t] <= 1'b0;
+  // A tenant that becomes new is younger than every tenant already new, and of two that
+  // become new together the lower number goes first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_older_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_TENANTS; i++) begin
+        for (int j = 0; j < NUM_TENANTS; j++) begin
+          if (new_set[i]) begin
+            new_older_q[i][j] <= (new_q[j] && mbx_sched_ready[j]) || (new_set[j] && (j < i));
+          end else if (new_set[j]) begin
+            new_older_q[i][j] <= 1'b0;
+          end
         end
       end
     end
   end
 
   // DEFICITS
-  // A tenant without a head row loses what it has saved but keeps its debt.
+  // A tenant without a head row loses what it has saved but keeps its debt. The debt is
+  // repaid by one quantum, up to zero, each time an ordinary turn change passes over it.
+  logic [NUM_TENANTS-1:0] repay;
+  deficit_t [NUM_TENANTS-1:0] repaid;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      repay[t] = switch_turn && !nxt_new_q && passed[t] && (nxt_q != TENANT_W'(t)) &&
+          (deficit_q[t] < 0);
+      repaid[t] = deficit_q[t] + deficit_t'({2'b00, quantum_q[t]});
+      if (repaid[t] > 0) begin
+        repaid[t] = '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deficit_q <= '0;
@@ -287,11 +359,25 @@ module cnmp_rank_sched
         if (!mbx_sched_ready[t]) begin
           if (deficit_q[t] > 0) begin
             deficit_q[t] <= '0;
+          end else if (repay[t]) begin
+            deficit_q[t] <= repaid[t];
           end
         end else if (switch_turn && (nxt_q == TENANT_W'(t))) begin
-          deficit_q[t] <= pick_nxt ? nxt_deficit - as_deficit(cost_nxt.rb_cost) : nxt_deficit;
+          if (!pick_nxt) begin
+            deficit_q[t] <= nxt_deficit;
+          end else if (nxt_new_q) begin
+            deficit_q[t] <= nxt_deficit - early_charge(cost_nxt);
+          end else begin
+            deficit_q[t] <= nxt_deficit - as_deficit(cost_nxt.rb_cost);
+          end
         end else if (pick_cur && (cur_q == TENANT_W'(t))) begin
-          deficit_q[t] <= deficit_q[t] - as_deficit(cost_cur.rb_cost);
+          if (cur_early_q) begin
+            deficit_q[t] <= deficit_q[t] - early_charge(cost_cur);
+          end else begin
+            deficit_q[t] <= deficit_q[t] - as_deficit(cost_cur.rb_cost);
+          end
+        end else if (pick_first && (nxt_q == TENANT_W'(t))) begin
+          deficit_q[t] <= deficit_q[t] - early_charge(cost_nxt);
         end
       end
     end

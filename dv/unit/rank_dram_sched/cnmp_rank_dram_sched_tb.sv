@@ -509,6 +509,7 @@ module cnmp_rank_dram_sched_tb;
       slots_state[slot] = '0;
       slots_state[slot].active = 1'b1;
       slots_state[slot].aborted = slot == abort_slot;
+      slots_state[slot].tenant = TENANT_W'(slot);  // so that some bursts are placed first
     end
 
     cfg = '0;

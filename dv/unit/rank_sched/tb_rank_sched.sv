@@ -63,6 +63,8 @@ module tb_rank_sched;
   // once every rd_period cycles, RbLatency cycles after the read.
   int drain_period;
   int rd_period;
+  bit one_queue;  // every burst goes to read queue 0, as when every row is on one bank
+  int refill_pct;  // chance per cycle that a backlogged tenant other than the newcomer empties
   int ag_rows[$];
   int ag_bursts_left;
   int ag_split0;
@@ -187,7 +189,7 @@ module tb_rank_sched;
       int row_cost;
 
       row_cost = ag_rows.pop_front();
-      ag_split0 = $urandom_range(row_cost, 0);
+      ag_split0 = one_queue ? row_cost : $urandom_range(row_cost, 0);
       ag_split1 = row_cost - ag_split0;
       ag_bursts_left = row_cost;
       ag_ret_next.rq0 = ROW_BURSTS_W'(row_cost - ag_split0);
@@ -297,6 +299,24 @@ module tb_rank_sched;
              prefix.size() - Window / Stride);
   endtask
 
+  // Other tenants empty for a few cycles now and then, so that they come back as new.
+  bit refill_member[NUM_TENANTS];
+  int refill_timer[NUM_TENANTS];
+
+  task automatic refill_others(int newcomer);
+    if (refill_pct == 0) return;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (t == newcomer || !refill_member[t]) continue;
+      if (refill_timer[t] > 0) begin
+        refill_timer[t]--;
+        backlogged[t] = (refill_timer[t] == 0);
+      end else if ($urandom_range(0, 999) < refill_pct) begin
+        backlogged[t] = 1'b0;
+        refill_timer[t] = $urandom_range(2, 40);
+      end
+    end
+  endtask
+
   // FIRST PICK LATENCY
   // The newcomer is placed next in the round, so before its first pick the others take at
   // most the rest of one turn (quantum and carried deficit) and the row picked while its
@@ -324,6 +344,7 @@ module tb_rank_sched;
       int waited;
 
       repeat ($urandom_range(3000, 6000)) step();
+      refill_others(newcomer);
       others_start = 0;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (t != newcomer) begin
@@ -335,6 +356,7 @@ module tb_rank_sched;
       waited = 0;
       do begin
         step();
+        refill_others(newcomer);
         waited++;
       end while ((last_pick != newcomer) && (waited < 4 * FirstBurstCycles));
 
@@ -410,6 +432,8 @@ module tb_rank_sched;
     end
     drain_period = 1;
     rd_period = 1;
+    one_queue = 0;
+    refill_pct = 0;
     do_reset();
 
     case (scenario)
@@ -463,6 +487,35 @@ module tb_rank_sched;
         end
         drive_config();
         run_first_pick("first_pick_int4", 0, 40);
+      end
+
+      // One-burst rows all in one read queue that drains one burst per row cycle, and a
+      // newcomer of 4-burst rows.
+      "first_pick_slow": begin
+        drain_period = 27;
+        one_queue = 1;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          weight[t] = 15;
+          cost[t] = (t == 15) ? 4 : 1;
+          backlogged[t] = (t != 15);
+        end
+        drive_config();
+        run_first_pick("first_pick_slow", 15, 20);
+      end
+
+      // The same with the other tenants emptying and refilling, so that they come back new.
+      "first_pick_refill": begin
+        drain_period = 27;
+        one_queue = 1;
+        refill_pct = 5;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          weight[t] = 15;
+          cost[t] = (t == 15) ? 4 : 1;
+          backlogged[t] = (t != 15);
+          refill_member[t] = 1'b1;
+        end
+        drive_config();
+        run_first_pick("first_pick_refill", 15, 20);
       end
 
       "rate": begin

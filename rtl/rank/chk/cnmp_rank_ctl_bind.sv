@@ -31,6 +31,7 @@ bind cnmp_rank_sched cnmp_rank_sched_chk u_sched_chk (
     .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
     .pick_cur             (pick_cur),
     .pick_nxt             (pick_nxt),
+    .pick_first           (pick_first),
     .pick_cost            (pick_cost),
     .rq_free_q            (rq_free_q),
     .rb_free_q            (rb_free_q),

@@ -15,6 +15,7 @@ module cnmp_rank_dram_sched_chk
 
     input logic                       ag_ds_req_valid,
     input logic      [RQ_ENTRIES-1:0] entry_valid_q,
+    input logic      [RQ_ENTRIES-1:0][RQ_ENTRIES-1:0] older_q,
     input logic                       ds_sched_rq_free,
     input logic                       ds_rr_rd_valid,
     input logic                       ds_rr_discard_valid,
@@ -123,6 +124,24 @@ module cnmp_rank_dram_sched_chk
       if (open_q[b] && (since_act_q[b] < timing.t_ras)) prea_ras_met = 1'b0;
     end
   end
+
+  // AGE ORDER
+  // Of two valid entries exactly one is the older, also after an entry is placed first.
+  logic age_order_ok;
+
+  always_comb begin
+    age_order_ok = 1'b1;
+    for (int i = 0; i < RQ_ENTRIES; i++) begin
+      for (int j = i + 1; j < RQ_ENTRIES; j++) begin
+        if (entry_valid_q[i] && entry_valid_q[j] && (older_q[i][j] == older_q[j][i])) begin
+          age_order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) age_order_ok);
 
   // QUEUE
   a_no_overflow :

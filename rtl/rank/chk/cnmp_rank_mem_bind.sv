@@ -22,6 +22,7 @@ bind cnmp_rank_dram_sched cnmp_rank_dram_sched_chk u_dram_sched_chk (
     .regs_cfg           (regs_cfg),
     .ag_ds_req_valid    (ag_ds_req_valid),
     .entry_valid_q      (entry_valid_q),
+    .older_q            (older_q),
     .ds_sched_rq_free   (ds_sched_rq_free),
     .ds_rr_rd_valid     (ds_rr_rd_valid),
     .ds_rr_discard_valid(ds_rr_discard_valid),

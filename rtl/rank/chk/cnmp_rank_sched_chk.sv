@@ -14,20 +14,21 @@ module cnmp_rank_sched_chk
     input logic      [   TENANT_W-1:0]                   sched_mbx_pick_tenant,
     input logic                                          pick_cur,
     input logic                                          pick_nxt,
+    input logic                                          pick_first,
     input row_cost_t                                     pick_cost,
     input logic      [  NUM_SUBCH-1:0][ RqFreeWidth-1:0] rq_free_q,
     input logic      [RbFreeWidth-1:0]                   rb_free_q,
     input logic      [NUM_TENANTS-1:0][DeficitWidth-1:0] deficit_q
 );
 
-  // A carry below the largest row cost plus the largest quantum, and a debt of one row.
+  // A carry below the largest row cost plus the largest quantum, and a debt of two rows.
   localparam int MaxRowCost = 16;
   localparam int DeficitHigh = (MaxRowCost - 1) + 2 * (2 ** WEIGHT_W - 1);
-  localparam int DeficitLow = -MaxRowCost;
+  localparam int DeficitLow = -2 * MaxRowCost;
 
   // ONE PICK PER CYCLE
   a_one_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pick_cur && pick_nxt));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({pick_cur, pick_nxt, pick_first}));
 
   a_pick_backlogged :
   assert property (@(posedge clk) disable iff (!rst_n)
