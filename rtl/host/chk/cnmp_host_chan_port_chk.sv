@@ -154,7 +154,10 @@ module cnmp_host_chan_port_chk
   logic [Ranks-1:0][RANK_SLOTS-1:0] held_q;
   logic [Ranks-1:0][RANK_SLOTS-1:0][CountWidth-1:0] skip_q;
   logic [Ranks-1:0][RANK_SLOTS-1:0][TABLE_W-1:0] held_table_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the free bitmap of a status is checked here.
   status_t rsp_status;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign rsp_status = status_t'(ctl_host_rsp.payload);
 
