@@ -562,7 +562,7 @@ package cnmp_tb_rank_pkg;
       return;
     end
     if (rec.last_of_term) bag.terms_popped++;
-    if ((!bag.det && rec.last_of_bag) || (bag.det && bag.terms_popped == bag.rows.size())) finish_bag(bag);
+    if (!bag.det && rec.last_of_bag) finish_bag(bag);
   endfunction
 
   // A slot that shows complete, or its last term ready, must have had every burst of its rows read
@@ -598,7 +598,9 @@ package cnmp_tb_rank_pkg;
       if (bag.det) begin
         int unsigned avail = st.term_avail[s];
         int unsigned left = bag.rows.size() - bag.terms_popped;
-        if (bag.rows.size() == 0) begin
+        // A deterministic slot is given out again only once a status after its last packet and
+        // its last pop shows it free, because the rank frees it only when both have been handled.
+        if (bag.terms_popped == bag.rows.size()) begin
           if (bag.sent_all && st.slot_free[s] && rec.issue_cycle > bag.sent_cycle) finish_bag(bag);
           continue;
         end

@@ -79,8 +79,6 @@ rank_errors_DEPS := $(RANK_TB)
 rank_errors_CMD := $(call rank_run,rank_errors,26)
 
 # Sixteen tenants of mixed row shapes whose bags often end with an end-only packet, window open
-# Known issue: a slot reused right after its last term is popped drops the next first packet.
-KNOWN_FAIL += rank_end_packets
 TESTS += rank_end_packets
 rank_end_packets_DEPS := $(RANK_TB)
 rank_end_packets_CMD := $(call rank_run,rank_probe,3,+tenants=16 +mixed=1 +bags=10 +len_min=1 +len_max=12 \
@@ -107,8 +105,6 @@ rank_det_random_7_CMD := $(call rank_run,rank_random,7,+det_pct=100)
 TESTS += rank_mixed_8 rank_mixed_9 rank_mixed_10
 rank_mixed_8_DEPS := $(RANK_TB)
 rank_mixed_8_CMD := $(call rank_run,rank_random,8,+det_pct=50)
-# Known issue: a slot reused right after its last term is popped drops the next first packet.
-KNOWN_FAIL += rank_mixed_9
 rank_mixed_9_DEPS := $(RANK_TB)
 rank_mixed_9_CMD := $(call rank_run,rank_random,9,+det_pct=50)
 rank_mixed_10_DEPS := $(RANK_TB)
