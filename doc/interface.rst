@@ -543,6 +543,14 @@ FIFO empty. It takes that status's credit counters as its baseline before it
 sends any instruction. A status read issued after reset rank that shows
 another tag means the rank was reset again, and reset rank is sent anew.
 
+A rank in reset answers no read. Reads that the rank has not answered when
+its ``rst_n`` falls, and reads issued while it is in reset or in the 4 cycles
+after, get no response from the controller. A rank reset also clears every
+rank register (``RANK_ID``, tenant configuration, table descriptors, timing
+and address map), and the host does not restore them. Software writes them
+again through indirect access after the link is up, and bags that reach the
+rank before that are aborted with the owner cause or the link start cause.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -775,6 +783,13 @@ Completion entry (``cpl_t``, 64 bytes)
    * - 511
      - ``phase``
      - 1 on the first pass of the completion ring, flipping on each wrap
+
+A descriptor whose own ring line returns an AXI read error completes with
+status 3, first cause 5 and ``bags_written`` 0. Its ``tag`` and
+``bags_aborted`` fields are undefined, because the descriptor was never read.
+A completion entry whose write gets an error response is not written again.
+``CQ_TAIL`` still counts it, the error is logged with cause 6, and later
+entries post as usual.
 
 Rings and doorbells
 ~~~~~~~~~~~~~~~~~~~

@@ -469,6 +469,17 @@ reachable value or the float64 bound, and by the testbench against the
 float64 bound alone, which reports the worst error as a fraction of the
 bound per format (``sys_worst_error_over_bound_<format>``).
 
+The testbench can reset the host, together with its AXI memory, and each
+rank on its own. When a rank is reset, the controller model closes the
+rank's banks itself, ends its window and drops the reads the rank had not
+answered. The reset, teardown and quota tests also run a port monitor at the
+host's channel ports. It checks link start (reset rank with a nonzero tag,
+and no instruction until a status read issued after it shows that tag with
+every slot free and every FIFO empty), counts each tenant's instruction
+packets against the credits returned in status reads, and follows every
+rank slot from its bag's first packet until the read of its last chunk or
+last term or, after an abort, until a later status shows it free.
+
 .. list-table::
    :header-rows: 1
 
@@ -563,32 +574,121 @@ bound per format (``sys_worst_error_over_bound_<format>``).
        24 ranks, bit-exact; needs the all-channel build and runs by name only
      - not yet run
    * - ``sys_mid_bag_switch``
-     - a tenant's index read held back mid-bag with a second tenant active on
-       the same channel (R7)
-     - not written
+     - the AXI memory holds every index read burst of tenant 1 past its 24th
+       line, so its 900-index first bag stops in the middle of the split,
+       while tenant 2 runs 72 bags on the same channel (R7). Tenant 2 must
+       finish exact while the reads are held, and by then tenant 1 must have
+       sent in packets exactly the entries of the indices it could read, so
+       its open packets were closed. Tenant 1 then finishes exact
+     - STATUS_MID
    * - ``sys_axi_read_error``
      - AXI read error in the middle of a 20,000-index bag; every slot and
        credit returned, completion status 3 (R8)
      - written as ``sys_err_axi_read`` with a 3,000-index bag
    * - ``sys_teardown``
-     - tenant torn down with bags in flight on every channel; only that
-       tenant's bags abort, teardown completes (R8)
-     - not written
+     - tenant 0 is torn down once it holds a rank slot at every rank, next to
+       two tenants that run on (R8). ``TSTATUS`` must show teardown done and
+       idle, every rank must get abort tenant and no instruction of the
+       tenant after it, every fetched descriptor must have its completion
+       entry by then (unfinished bags aborted, cause 9), written bags exact,
+       unfetched descriptors never completed, ``CQ_TAIL``, ``BAGS_DONE`` and
+       ``BAGS_ABORTED`` exact, every slot free and every credit back, and the
+       other tenants exact with no error logged
+     - STATUS_TD
+   * - ``sys_teardown_all``
+     - ``sys_teardown`` on the all-channel build with six tenants over 24
+       ranks; runs by name only
+     - STATUS_TDALL
    * - ``sys_stale_partial``
      - merge quota 1, an out-of-range index in a bag whose other rank has its
        window held closed, then 20 more bags; a partial from a timed-out
        generation arriving after its slot is reused is dropped (R9)
      - written as ``sys_err_gen_wrap`` and ``sys_err_stale_reuse``
-   * - ``sys_link_start``
-     - host reset under traffic and one rank reset under traffic, each
-       followed by correct new descriptors (R10)
-     - not written
+   * - ``sys_rst_host``
+     - host ``rst_n`` alone for 3 to 30 cycles while three tenants run, the
+       ranks keeping their slots, FIFOs and credit counters (R10). Software
+       then writes the host registers again. Every rank must get reset rank
+       with a nonzero tag and no instruction until a status read issued after
+       it shows that tag, every slot free and every FIFO empty. From that
+       baseline no tenant may have more instruction packets outstanding than
+       its credits. New descriptors must be exact, no rank may count a
+       protocol error, and at the end every credit is back and every slot
+       free
+     - STATUS_RH
+   * - ``sys_rst_rank``
+     - rank 0's ``rst_n`` alone under traffic of three tenants, tenant 1's
+       table on rank 1 only (R10, S3). Bags that touch rank 0 may end aborted
+       (cause 12, or 2 once the reset has cleared its table descriptors),
+       every other vector must be exact, and tenant 1 logs no error. Rank 0
+       alone gets reset rank, with the link start checks of
+       ``sys_rst_host``. After software writes rank 0's registers again, new
+       descriptors must be exact with no new protocol error
+     - STATUS_RR
+   * - ``sys_rst_both``
+     - host and rank 0 reset together under traffic, then the host and rank
+       registers written again and new descriptors exact, with the link start
+       checks of ``sys_rst_host``
+     - STATUS_RB
+   * - ``sys_window_mid_row``
+     - the controller model opens each window for 40 to 440 cycles with
+       gaps of 40 while two tenants stream 1 KiB FP32 rows in both modes;
+       every vector exact, the device models' timing and window checks clean,
+       and at least 10 closes must fall while a row has been read only in
+       part (``sys_window_closes_mid_row``)
+     - STATUS_WM
+   * - ``sys_rank_quota``
+     - four tenants with rank slot quotas 1, 1, 2, 4 and merge quotas 1, 2,
+       3, 16 and 80 bags each. The port monitor checks at every bag's first
+       packet that the tenant holds fewer slots at that rank than its quota
+       and that no slot is given while in use, and counts a tenant's bags
+       between their first packet and their vector write against its merge
+       quota. Every tenant finishes exact, the three small quotas are reached,
+       and no rank counts a protocol error
+     - STATUS_RQ
    * - ``sys_errors``
      - malformed descriptors, decreasing offsets, a bag over 65,535 indices,
        invalid pattern entries, timeouts, AXI write errors, full completion
        ring; completion entries and error logs
      - not written as one test. Timeouts, AXI read and write errors are in
        the ``sys_err_`` tests below
+   * - ``sys_reg_map``
+     - every host register at its reset value from random initial state,
+       every field written with random values (reserved bits included, which
+       must read 0) and read back twice, byte strobes, writes to read-only
+       registers, every unmapped word below 0x2000 and 64 above read 0 and
+       ignore writes, ``pslverr`` low throughout, the write-1-to-clear bits of
+       ``IRQ_STATUS`` and ``ERR_CAUSES`` after two completions and one error,
+       a second reset, and the testbench register package against
+       ``include/cnmp_regs.h`` through DPI-C
+     - passes (26,167 cycles)
+   * - ``sys_reg_rank_indirect``
+     - every rank register of both ranks through ``RANK_REG_*`` while tenant 0
+       runs: ``RANK_ID``, timing and address map (set slower than the
+       defaults and to random column bits before traffic), ``TENANT_CFG`` of
+       the idle tenants, every table descriptor but the one in use, the 64
+       counters read-only, unmapped rank addresses, writes of ``RANK_REG_*``
+       while busy ignored, and absent destinations (2, 3, 24, 31) finishing
+       with 0
+     - passes (37,485 cycles, 12 descriptors under the accesses)
+   * - ``sys_reg_error_log``
+     - one cause at a time in its own tenant: bounds at the rank and at the
+       host, owner, uncorrectable ECC in a deterministic bag's last row,
+       timeouts with both windows held closed, AXI read and write errors,
+       decreasing offsets, a bag over 65,535 indices, a malformed descriptor
+       and a teardown; ``ERR_COUNT``, ``ERR_CAUSES``, ``ERR_LAST``,
+       ``ERR_DESC``, ``ERR_INFO``, ``IRQ_STATUS``, the bag counters of every
+       tenant and ``irq`` under every single enable bit
+     - known issue: the teardown completion and log leave out bags not yet
+       dispatched, and ``BAGS_ABORTED`` differs from the completion after an
+       AXI read error (every other check passes)
+   * - ``sys_reg_counters``
+     - three tenants mixing formats, ops and modes with corrected and
+       uncorrectable ECC rows and a bounds error, then ``BAGS_DONE``,
+       ``BAGS_ABORTED``, ``STALE_DROPS`` (within the chunks of aborted bags),
+       ring counters and every rank counter of every tenant against the
+       model; then a completion ring of two entries holding one tenant back
+       until ``CQ_HEAD`` moves while another tenant finishes
+     - see below
    * - ``sys_err_isolation``
      - 16 tenants at once over both ranks. Tenant 3 reads past its table,
        tenant 7 reads a row with an uncorrectable beat, and tenant 11 has a
@@ -672,7 +772,7 @@ Corner cases and design review rows
    * - Case
      - Covered by
    * - Window closing in the middle of a 1 KiB row
-     - ``rank_window_mid_row``, ``rank_window``
+     - ``rank_window_mid_row``, ``rank_window``, ``sys_window_mid_row``
    * - Empty bags, bags that repeat an index
      - golden cases (``model_golden``), ``rank_formats``, ``sys_empty_repeat``, ``sys_det_repeat_empty``
    * - Uncorrectable error in a bag's last burst in deterministic mode
@@ -680,7 +780,7 @@ Corner cases and design review rows
    * - Partial of a timed-out generation arriving after its slot is reused
      - ``sys_err_stale_reuse`` (known issue, the case is not reached)
    * - Tenant torn down with bags in flight on every channel
-     - ``sys_teardown``
+     - ``sys_teardown`` (both ranks of one channel), ``sys_teardown_all``
    * - R1
      - golden R1 cases (``model_golden``, passing), ``rank_det_order``, ``sys_det_r1``, ``sys_all_channels``
    * - R2
@@ -700,7 +800,7 @@ Corner cases and design review rows
    * - R9
      - ``sys_err_gen_wrap`` (known issue, no wrap reached), protocol model
    * - R10
-     - ``sys_link_start``, ``rank_reset``, protocol model
+     - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``, ``rank_reset``, protocol model
 
 Targets
 -------
@@ -858,11 +958,12 @@ row has not been run. The copies were taken at commits f361f3c, ac07994 and
    * - ``rank_bounds``
      - A row equal to the table's row count passes the bounds check
      - ``rank_bounds``
-     - Not run
+     - Caught by the read check of the rank testbench (an RD outside every
+       table)
    * - ``rank_read_twice``
      - Burst address does not advance inside a row
      - ``rank_row_sizes``
-     - Not run
+     - Caught by the read check of the rank testbench (a burst read twice)
    * - ``mg_lost_update``
      - Merge address hazard check always reports free
      - ``sys_example``
@@ -887,6 +988,6 @@ Notes on the results:
   repeats a chunk in the system tests, and the merge's own chunk order check
   drops a repeat before the checker would count it, so by reasoning a
   one-line fault in the merge alone does not reach it.
-* ``rank_bounds``, ``rank_read_twice`` and ``mg_lost_update`` have not been
-  run, so the table-bounds and read-once checks of the rank testbench and
-  ``a_no_lost_update`` of the merge checker have no planted result yet.
+* ``mg_lost_update`` has not been run, so ``a_no_lost_update`` of the merge
+  checker has no planted result yet. ``rank_bounds`` and ``rank_read_twice``
+  were run at a later commit than the others, as the table records.

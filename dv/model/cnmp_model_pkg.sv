@@ -1096,6 +1096,14 @@ package cnmp_model_pkg;
       return mask;
     endfunction
 
+    // Error log entries: one for a refusal, one per aborted bag, and for an AXI read error one for
+    // the descriptor and one for the bag whose offsets or indices it stopped.
+    function int unsigned errors_logged();
+      if (refused) return 1;
+      if (axi_read_error) return desc_unread ? 1 : 2;
+      return bags_aborted();
+    endfunction
+
     function cpl_t completion();
       cpl_t cpl = '0;
       cpl.tag = desc.tag;
@@ -1129,6 +1137,9 @@ package cnmp_model_pkg;
     logic [31:0] cq_tail = '0;
     logic [31:0] bags_done = '0;
     logic [31:0] bags_aborted = '0;
+    logic [31:0] err_count = '0;
+    logic [15:0] err_causes = '0;
+    int unsigned settled = 0;  // expected descriptors already counted in the registers above
   endclass
 
   class cnmp_system_model;
@@ -1140,7 +1151,10 @@ package cnmp_model_pkg;
     cnmp_desc_expect expected[NUM_TENANTS][$];  // fetched, in completion order
     string notes[$];  // stimulus that the specification leaves undefined
     logic [31:0] ctrl;
+    logic [31:0] irq_status;
     logic [31:0] irq_enable;
+    logic [31:0] stale_drops;
+    logic [31:0] stale_max;  // chunks of aborted bags that can still reach the tag check
     logic [15:0] poll_interval;
     logic [31:0] timeout;
     logic [23:0] channel_mask;
@@ -1160,7 +1174,10 @@ package cnmp_model_pkg;
     // Host rst_n. Rank engines keep their state, as they do in the system.
     function void reset();
       ctrl = '0;
+      irq_status = '0;
       irq_enable = '0;
+      stale_drops = '0;
+      stale_max = '0;
       poll_interval = 16'd16;
       timeout = '0;
       channel_mask = '0;
@@ -1180,6 +1197,7 @@ package cnmp_model_pkg;
     function void apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
       int unsigned a = addr;
       if (a == 'h0000) ctrl = {31'd0, data[0]};
+      else if (a == 'h0008) irq_status &= ~data;
       else if (a == 'h000C) irq_enable = data;
       else if (a == 'h0010) poll_interval = data[15:0];
       else if (a == 'h0014) timeout = data;
@@ -1226,6 +1244,7 @@ package cnmp_model_pkg;
           'h44: tc.cq_base[63:32] = data;
           'h48: tc.cq_log2 = data[4:0];
           'h4C: tc.cq_head = data;
+          'h68: tc.err_causes &= ~data[15:0];
           default: ;
         endcase
       end
@@ -1234,6 +1253,7 @@ package cnmp_model_pkg;
     function logic [APB_DATA_W-1:0] apb_read(logic [APB_ADDR_W-1:0] addr);
       int unsigned a = addr;
       if (a == 'h0000) return ctrl;
+      if (a == 'h0008) return irq_status;
       if (a == 'h000C) return irq_enable;
       if (a == 'h0010) return 32'(poll_interval);
       if (a == 'h0014) return timeout;
@@ -1242,6 +1262,7 @@ package cnmp_model_pkg;
       if (a == 'h0020) return 32'(rank_reg_addr);
       if (a == 'h0024) return rank_reg_wdata;
       if (a == 'h0028) return rank_reg_rdata;
+      if (a == 'h002C) return stale_drops;
       if (a >= 'h0400 && a < 'h0800 && a % 4 == 0) begin
         pattern_entry_t p = pattern[(a-'h0400)/4];
         return {7'd0, p.count, p.ordinal, 2'd0, p.rank, p.channel, p.valid};
@@ -1270,6 +1291,8 @@ package cnmp_model_pkg;
           'h48: return 32'(tc.cq_log2);
           'h4C: return tc.cq_head;
           'h50: return tc.cq_tail;
+          'h60: return tc.err_count;
+          'h68: return 32'(tc.err_causes);
           'h70: return tc.bags_done;
           'h74: return tc.bags_aborted;
           default: return 32'h0;
@@ -1278,9 +1301,17 @@ package cnmp_model_pkg;
       return 32'h0;
     endfunction
 
+    function bit rank_populated(int unsigned dest);
+      return dest < NUM_DEST && channel_mask[dest/2] && (dest % 2 == 0 || channel_mask[12+dest/2]);
+    endfunction
+
+    // An access to a rank that CHANNEL_MASK does not populate reaches nothing and reads 0.
     function void rank_register_access();
       int unsigned dest = rank_reg_ctrl[4:0];
-      if (dest >= NUM_DEST) return;
+      if (!rank_populated(dest)) begin
+        if (!rank_reg_ctrl[8]) rank_reg_rdata = '0;
+        return;
+      end
       if (rank_reg_ctrl[8]) ranks[dest].reg_write(rank_reg_addr, rank_reg_wdata);
       else rank_reg_rdata = ranks[dest].reg_read(rank_reg_addr);
     endfunction
@@ -1466,6 +1497,43 @@ package cnmp_model_pkg;
         end
       end
       return packets;
+    endfunction
+
+    // Counters, error log and interrupt bits once every completion expected so far is posted.
+    function void settle(int unsigned tenant);
+      cnmp_host_tenant tc = tenants[tenant];
+      for (int i = tc.settled; i < expected[tenant].size(); i++) begin
+        cnmp_desc_expect e = expected[tenant][i];
+        cpl_t cpl = e.completion();
+        tc.bags_done += cpl.bags_written;
+        tc.bags_aborted += cpl.bags_aborted;
+        irq_status[tenant] = 1'b1;
+        foreach (e.bags[b])
+          if (e.bags[b].aborted) stale_max += (2 * e.bags[b].terms.size() + 1) * (e.desc.dim / CHUNK_FP32);
+        if (e.errors_logged() != 0) begin
+          tc.err_count += e.errors_logged();
+          tc.err_causes |= e.cause_mask();
+          irq_status[16+tenant] = 1'b1;
+        end
+      end
+      tc.settled = expected[tenant].size();
+    endfunction
+
+    // Rank error counters moved by the rows of a descriptor. Rows of a bag that aborts may never
+    // be checked or read, so they raise only the upper end of each counter's range.
+    function void count_rank_rows(cnmp_desc_expect e);
+      foreach (e.bags[b])
+        foreach (e.bags[b].terms[j]) begin
+          cnmp_term term = e.bags[b].terms[j];
+          if (term.dest < NUM_DEST) begin
+            cnmp_rank_model rank = ranks[term.dest];
+            cnmp_rank_slot scratch = new;
+            scratch.tenant = TENANT_W'(e.tenant);
+            void'(rank.make_term(TENANT_W'(e.tenant), e.desc.table_id, term.local_row, term.weighted,
+                                 term.weight, e.desc.dim, 1, scratch));
+            if (e.bags[b].aborted) rank.release_slot(scratch);
+          end
+        end
     endfunction
 
     // EVENTS THE TESTBENCH CAUSES

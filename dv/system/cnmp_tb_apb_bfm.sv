@@ -19,7 +19,10 @@ module cnmp_tb_apb_bfm
 
   bit busy;
   bit last_error;  // pslverr of the last transfer
+  bit random_pprot;  // drive a random pprot, which the slave must ignore
   int unsigned transfers;
+  int unsigned errors;  // transfers answered with pslverr
+  int unsigned wait_states;
 
   initial begin
     s_apb_psel = 1'b0;
@@ -32,7 +35,8 @@ module cnmp_tb_apb_bfm
   end
 
   task automatic transfer(input bit write_access, input logic [APB_ADDR_W-1:0] addr,
-                          input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata);
+                          input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                          input logic [APB_DATA_W/8-1:0] strobe = '1);
     int unsigned waited = 0;
     while (busy) @(posedge clk);
     busy = 1;
@@ -44,8 +48,8 @@ module cnmp_tb_apb_bfm
     s_apb_pwrite <= write_access;
     s_apb_paddr <= addr;
     s_apb_pwdata <= write_access ? wdata : '0;
-    s_apb_pstrb <= write_access ? '1 : '0;
-    s_apb_pprot <= 3'b000;
+    s_apb_pstrb <= write_access ? strobe : '0;
+    s_apb_pprot <= random_pprot ? 3'($urandom) : 3'b000;
 
     // Access phase, held until pready
     @(posedge clk);
@@ -61,6 +65,8 @@ module cnmp_tb_apb_bfm
     end while (!s_apb_pready);
     rdata = s_apb_prdata;
     last_error = s_apb_pslverr;
+    if (s_apb_pslverr) errors++;
+    if (waited > 1) wait_states += waited - 1;
     s_apb_psel <= 1'b0;
     s_apb_penable <= 1'b0;
     s_apb_pwrite <= 1'b0;
@@ -71,6 +77,13 @@ module cnmp_tb_apb_bfm
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data);
     logic [APB_DATA_W-1:0] unused;
     transfer(1'b1, addr, data, unused);
+  endtask
+
+  // Writes only the bytes whose strobe is set.
+  task automatic write_strobed(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                               input logic [APB_DATA_W/8-1:0] strobe);
+    logic [APB_DATA_W-1:0] unused;
+    transfer(1'b1, addr, data, unused, strobe);
   endtask
 
   task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);

@@ -80,6 +80,9 @@ module cnmp_tb_axi_mem
   int unsigned r_valid_percent = 75;
   int unsigned b_valid_percent = 60;
   bit interleave = 0;  // R beats of different IDs may interleave
+  bit hold_reads = 0;  // read bursts that touch [hold_lo, hold_hi) wait while set
+  longint unsigned hold_lo;
+  longint unsigned hold_hi;
   bit error_lines[longint unsigned];  // 64-byte lines answered with SLVERR on read and write
   logic [1:0] read_error_lines[longint unsigned];  // response code by line, reads only
   logic [1:0] write_error_lines[longint unsigned];  // response code by line, writes only
@@ -162,7 +165,10 @@ module cnmp_tb_axi_mem
   function automatic int pick_read_id();
     int ready_ids[$];
     if (r_lock_id >= 0) return r_lock_id;
-    for (int id = 0; id < IDS; id++) if (reads[id].size() != 0 && reads[id][0].due <= cycle) ready_ids.push_back(id);
+    for (int id = 0; id < IDS; id++)
+      if (reads[id].size() != 0 && reads[id][0].due <= cycle &&
+          !(hold_reads && reads[id][0].addr < hold_hi && reads[id][0].addr + 64 * (reads[id][0].len + 1) > hold_lo))
+        ready_ids.push_back(id);
     if (ready_ids.size() == 0) return -1;
     return ready_ids[$urandom_range(ready_ids.size()-1, 0)];
   endfunction

@@ -38,6 +38,7 @@ module cnmp_tb_chan_ctl
   int unsigned ready_percent = 80;
   int unsigned window_open_cycles = 0;  // 0 keeps every window open
   int unsigned window_gap_cycles = 200;
+  int unsigned window_open_jitter = 0;  // each window stays open up to this many cycles longer
   int unsigned hold_tenant = NUM_TENANTS;  // tenant whose chunk reads are held, none by default
   int unsigned hold_cycles = 0;  // cycles a chunk 0 read of that tenant waits before it is taken
   bit hold_closed[RANKS_PER_CHANNEL] = '{default: 1'b0};  // closes the rank's window and keeps it closed while set
@@ -47,6 +48,8 @@ module cnmp_tb_chan_ctl
   longint unsigned read_issued[RANKS_PER_CHANNEL][$];
   win_state_e win_state[RANKS_PER_CHANNEL];
   longint unsigned win_timer[RANKS_PER_CHANNEL];
+  bit rank_held[RANKS_PER_CHANNEL];  // the rank is in reset and answers nothing
+  int unsigned win_extra[RANKS_PER_CHANNEL];  // random part of the open window
 
   // COUNTS
   int unsigned writes_done[RANKS_PER_CHANNEL];
@@ -95,6 +98,19 @@ module cnmp_tb_chan_ctl
     return $urandom_range(99, 0) < percent;
   endfunction
 
+  // RANK RESET
+  // Reads in flight to a rank that is reset get no response, and its window ends at once.
+  function automatic int unsigned hold_rank(int r);
+    int unsigned lost = read_issued[r].size();
+    rank_held[r] = 1;
+    read_issued[r].delete();
+    return lost;
+  endfunction
+
+  function automatic void release_rank(int r);
+    rank_held[r] = 0;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_queue.delete();
@@ -121,7 +137,7 @@ module cnmp_tb_chan_ctl
                      cycle, CHANNEL, r, host_ctl_req.hdr.pkt_type, host_ctl_req.hdr.tenant, host_ctl_req.hdr.rank_slot,
                      host_ctl_req.hdr.merge_slot, host_ctl_req.hdr.gen, host_ctl_req.hdr.det, host_ctl_req.hdr.first,
                      host_ctl_req.hdr.last, host_ctl_req.hdr.abort_bag, host_ctl_req.hdr.count);
-        end else begin
+        end else if (!rank_held[r]) begin
           read_issued[r].push_back(cycle);
           if (read_issued[r].size() > PKT_RD_OUTSTANDING)
             tb_fail($sformatf("chan %0d rank %0d: %0d reads in flight, limit %0d", CHANNEL, r,
@@ -197,15 +213,22 @@ module cnmp_tb_chan_ctl
     end else begin
       for (int r = 0; r < RANKS; r++) begin
         win_timer[r]++;
+        if (rank_held[r]) begin
+          ctl_rank_win_grant[r] <= 1'b0;
+          ctl_rank_win_close[r] <= 1'b0;
+          win_state[r] = WIN_GAP;
+          win_timer[r] = 0;
+        end else
         case (win_state[r])
           WIN_IDLE:
           if (win_timer[r] >= 8 && !hold_closed[r]) begin
             ctl_rank_win_grant[r] <= 1'b1;
             win_state[r] = WIN_OPEN;
             win_timer[r] = 0;
+            win_extra[r] = $urandom_range(window_open_jitter, 0);
           end
           WIN_OPEN:
-          if ((window_open_cycles != 0 && win_timer[r] >= window_open_cycles) || hold_closed[r]) begin
+          if ((window_open_cycles != 0 && win_timer[r] >= window_open_cycles + win_extra[r]) || hold_closed[r]) begin
             ctl_rank_win_close[r] <= 1'b1;
             win_state[r] = WIN_CLOSING;
             win_timer[r] = 0;
@@ -223,6 +246,7 @@ module cnmp_tb_chan_ctl
             ctl_rank_win_grant[r] <= 1'b1;
             win_state[r] = WIN_OPEN;
             win_timer[r] = 0;
+            win_extra[r] = $urandom_range(window_open_jitter, 0);
           end
         endcase
       end

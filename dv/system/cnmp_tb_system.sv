@@ -11,7 +11,15 @@ module cnmp_tb_system
   localparam int FAIL_LIMIT = 20;
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n;  // testbench reset, of the controllers and of everything else with them
+  logic host_reset;  // resets the host and its AXI memory alone
+  logic [NUM_DEST-1:0] rank_reset;  // resets one rank engine alone
+  logic host_rst_n;
+  logic [NUM_DEST-1:0] rank_rst_n;
+  bit rank_held[NUM_DEST];  // rank in reset, so its controller drops reads to it
+
+  assign host_rst_n = rst_n && !host_reset;
+  assign rank_rst_n = {NUM_DEST{rst_n}} & ~rank_reset;
 
   // HOST PORTS
   logic [AXI_ID_W-1:0] m_axi_awid;
@@ -95,6 +103,8 @@ module cnmp_tb_system
   // RUN STATE
   cnmp_system_model model;
   string test_name;
+  bit tests_armed = 1'b0;  // plusargs read, the model built
+  bit test_claimed = 1'b0;  // a test process took the name
   int unsigned seed;
   longint unsigned watchdog_cycles = 400000;  // each test sets its own
   longint unsigned stall_cycles = 20000;  // cycles without progress at any port
@@ -121,6 +131,8 @@ module cnmp_tb_system
   // The falling edge before the first clock edge lets every asynchronous reset act at once.
   initial begin
     rst_n = 1'b1;
+    host_reset = 1'b0;
+    rank_reset = '0;
     #1 rst_n = 1'b0;
   end
 
@@ -197,7 +209,7 @@ module cnmp_tb_system
     end
     for (int d = 0; d < CHANNELS * RANKS_PER_CHANNEL; d++)
       for (int s = 0; s < NUM_SUBCH; s++) if (rank_rd_issued[NUM_SUBCH*d+s]) rank_bursts[d]++;
-    if (moved || !rst_n) last_progress = cycle;
+    if (moved || !host_rst_n || rank_reset != '0) last_progress = cycle;
   end
 
   // HOST AND ITS MODELS
@@ -205,7 +217,7 @@ module cnmp_tb_system
       .NUM_CHANNELS(CHANNELS)
   ) u_host (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(host_rst_n),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),
@@ -284,7 +296,7 @@ module cnmp_tb_system
 
   cnmp_tb_axi_mem u_mem (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(host_rst_n),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),
@@ -416,9 +428,26 @@ module cnmp_tb_system
         logic [NUM_SUBCH-1:0] dram_rank_rd_valid;
         logic [NUM_SUBCH-1:0][DRAM_DATA_W-1:0] dram_rank_rd_data;
 
+        // The controller closes every bank itself and drops the reads in flight when one rank is
+        // reset, and forwards reads again only once the rank's reset synchronizer has let go.
+        always @(negedge rank_rst_n[2*c+r])
+          if (rst_n) begin
+            rank_held[2*c+r] = 1;
+            link_reads_lost(2 * c + r, u_ctl.hold_rank(r));
+            g_dram[0].u_dram.controller_precharge();
+            g_dram[1].u_dram.controller_precharge();
+          end
+
+        always @(posedge rank_rst_n[2*c+r])
+          if (rank_held[2*c+r]) begin
+            repeat (4) @(posedge clk);
+            u_ctl.release_rank(r);
+            rank_held[2*c+r] = 0;
+          end
+
         cnmp_rank_top u_rank (
             .clk(clk),
-            .rst_n(rst_n),
+            .rst_n(rank_rst_n[2*c+r]),
             .ctl_rank_pkt_wr_valid(ctl_rank_pkt_wr_valid[r]),
             .ctl_rank_pkt_wr_hdr(ctl_rank_pkt_wr_hdr[r]),
             .ctl_rank_pkt_wr_payload(ctl_rank_pkt_wr_payload[r]),
@@ -445,7 +474,7 @@ module cnmp_tb_system
               .READ_LATENCY(READ_LATENCY)
           ) u_dram (
               .clk(clk),
-              .rank_rst_n(rst_n),
+              .rank_rst_n(rank_rst_n[2*c+r]),
               .ctl_rank_win_grant(ctl_rank_win_grant[r]),
               .rank_ctl_win_released(rank_ctl_win_released[r]),
               .timing(rank_timing[c][r]),
@@ -490,8 +519,9 @@ module cnmp_tb_system
     void'($urandom(seed));
     model = new;
     u_mem.image = model.mem;
-    run_test(test_name);
-    end_test();
+    tests_armed = 1'b1;
+    @(posedge clk);
+    if (!test_claimed) tb_fail($sformatf("unknown test %s", test_name));
   end
 
 endmodule

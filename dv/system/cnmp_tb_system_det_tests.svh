@@ -450,17 +450,12 @@
     report_traffic();
   endtask
 
-  task automatic run_det_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "sys_det_r1": test_sys_det_r1();
-      "sys_det_long_spread": test_sys_det_long_spread();
-      "sys_det_one_tenant_2000": test_sys_det_one_tenant_2000();
-      "sys_det_repeat_empty": test_sys_det_repeat_empty();
-      "sys_det_ecc_last": test_sys_det_ecc_last();
-      "sys_det_ecc_first_split": test_sys_det_ecc_first_split();
-      "sys_det_slow_reader": test_sys_det_slow_reader();
-      "sys_det_formats_all": test_sys_det_formats_all();
-      default: found = 1'b0;
-    endcase
-  endtask
+  // TEST PROCESSES
+  `CNMP_SYS_TEST("sys_det_r1", test_sys_det_r1())
+  `CNMP_SYS_TEST("sys_det_long_spread", test_sys_det_long_spread())
+  `CNMP_SYS_TEST("sys_det_one_tenant_2000", test_sys_det_one_tenant_2000())
+  `CNMP_SYS_TEST("sys_det_repeat_empty", test_sys_det_repeat_empty())
+  `CNMP_SYS_TEST("sys_det_ecc_last", test_sys_det_ecc_last())
+  `CNMP_SYS_TEST("sys_det_ecc_first_split", test_sys_det_ecc_first_split())
+  `CNMP_SYS_TEST("sys_det_slow_reader", test_sys_det_slow_reader())
+  `CNMP_SYS_TEST("sys_det_formats_all", test_sys_det_formats_all())

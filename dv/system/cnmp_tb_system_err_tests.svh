@@ -884,18 +884,12 @@
     err_fresh_round(tenants, 16'h6880);
   endtask
 
-  task automatic run_err_test(string name, output bit found);
-    found = 1'b1;
-    err_reset();
-    case (name)
-      "sys_err_isolation": test_sys_err_isolation();
-      "sys_err_ecc_single": test_sys_err_ecc_single();
-      "sys_err_axi_read": test_sys_err_axi_read();
-      "sys_err_axi_write": test_sys_err_axi_write();
-      "sys_err_stale_reuse": test_sys_err_stale_reuse();
-      "sys_err_gen_wrap": test_sys_err_gen_wrap();
-      "sys_err_poison_splitting": test_sys_err_poison_splitting();
-      "sys_err_r2": test_sys_err_r2();
-      default: found = 1'b0;
-    endcase
-  endtask
+  // TEST PROCESSES
+  `CNMP_SYS_TEST("sys_err_isolation", begin err_reset(); test_sys_err_isolation(); end)
+  `CNMP_SYS_TEST("sys_err_ecc_single", begin err_reset(); test_sys_err_ecc_single(); end)
+  `CNMP_SYS_TEST("sys_err_axi_read", begin err_reset(); test_sys_err_axi_read(); end)
+  `CNMP_SYS_TEST("sys_err_axi_write", begin err_reset(); test_sys_err_axi_write(); end)
+  `CNMP_SYS_TEST("sys_err_stale_reuse", begin err_reset(); test_sys_err_stale_reuse(); end)
+  `CNMP_SYS_TEST("sys_err_gen_wrap", begin err_reset(); test_sys_err_gen_wrap(); end)
+  `CNMP_SYS_TEST("sys_err_poison_splitting", begin err_reset(); test_sys_err_poison_splitting(); end)
+  `CNMP_SYS_TEST("sys_err_r2", begin err_reset(); test_sys_err_r2(); end)

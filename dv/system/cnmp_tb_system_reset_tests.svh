@@ -1,6 +1,842 @@
-  task automatic run_reset_test(string name, output bit found);
-    found = 1'b1;
-    case (name)
-      default: found = 1'b0;
+  // LINK AND SLOT MONITOR
+  // Follows every request and response at the host's channel ports and checks the link start,
+  // credit and slot rules that the host must keep. Only the tests that set link_check use it.
+  typedef enum int {
+    LINK_DOWN,  // host reset, nothing may be sent before reset rank and a clean status
+    LINK_LOST,  // rank reset that the host has not yet found
+    LINK_STARTING,  // reset rank sent, no clean status seen yet
+    LINK_UP
+  } link_state_e;
+
+  typedef enum int {
+    MON_IDLE,
+    MON_OPEN,
+    MON_FENCED  // aborted, in use until a later status shows it free
+  } mon_slot_e;
+
+  typedef struct {
+    int unsigned resets;  // reset rank packets sent to the rank before this read
+    longint unsigned seq;  // requests to the rank before this read
+  } link_read_t;
+
+  typedef struct {
+    mon_slot_e state;
+    logic [TENANT_W-1:0] tenant;
+    bit det;
+    bit last;
+    int unsigned rows;
+    int unsigned chunks;
+    longint unsigned fence_seq;
+  } mon_slot_t;
+
+  typedef struct {
+    int unsigned tenant;
+    longint unsigned out_ptr;
+    longint unsigned stride;
+    int unsigned bags;
+  } mon_output_t;
+
+  bit link_check;
+  link_state_e link_state[NUM_DEST];
+  logic [EPOCH_W-1:0] link_tag[NUM_DEST];
+  int unsigned link_resets[NUM_DEST];  // reset rank packets sent
+  int unsigned link_ups[NUM_DEST];  // clean statuses that followed a reset rank
+  longint unsigned link_requests[NUM_DEST];
+  link_read_t link_reads[NUM_DEST][$];
+  logic [CREDIT_W-1:0] link_credits[NUM_DEST][NUM_TENANTS];  // counters of the last status
+  int link_outstanding[NUM_DEST][NUM_TENANTS];  // instruction packets not yet counted back
+  int link_outstanding_max;
+  bit link_tenant_aborted[NUM_DEST][NUM_TENANTS];  // abort tenant sent
+
+  mon_slot_t mon_slots[NUM_DEST][RANK_SLOTS];
+  int unsigned mon_rank_open_max[NUM_TENANTS];  // most slots of a tenant open at one rank
+  longint unsigned mon_entries[NUM_TENANTS];  // instruction entries sent
+  logic [GEN_W:0] mon_merge_gen[MERGE_SLOTS];  // {seen, generation} of the last bag in the slot
+  int mon_merge_started[NUM_TENANTS];
+  int mon_merge_written[NUM_TENANTS];
+  int mon_merge_max[NUM_TENANTS];  // most bags between their first packet and their vector write
+  mon_output_t mon_outputs[$];  // vectors counted for the merge quota check, which runs only when set
+
+  function automatic void mon_clear_slots(int unsigned d);
+    for (int s = 0; s < RANK_SLOTS; s++) mon_slots[d][s].state = MON_IDLE;
+  endfunction
+
+  function automatic void link_host_reset();
+    for (int d = 0; d < NUM_DEST; d++) begin
+      link_state[d] = LINK_DOWN;
+      mon_clear_slots(d);
+      for (int t = 0; t < NUM_TENANTS; t++) link_tenant_aborted[d][t] = 0;
+    end
+    foreach (mon_merge_gen[m]) mon_merge_gen[m] = '0;
+    foreach (mon_merge_started[t]) begin
+      mon_merge_started[t] = 0;
+      mon_merge_written[t] = 0;
+    end
+    mon_outputs.delete();
+  endfunction
+
+  // Called by the controller hook when a rank is reset: its unanswered reads are lost.
+  function automatic void link_reads_lost(int unsigned d, int unsigned lost);
+    for (int i = 0; i < lost && link_reads[d].size() != 0; i++) void'(link_reads[d].pop_back());
+    if (link_state[d] != LINK_DOWN) link_state[d] = LINK_LOST;
+    mon_clear_slots(d);
+  endfunction
+
+  function automatic void link_fail(string msg);
+    if (link_check) tb_fail(msg);
+  endfunction
+
+  function automatic void mon_instruction(int unsigned d, pkt_hdr_t hdr);
+    int unsigned t = hdr.tenant;
+    int unsigned s = hdr.rank_slot;
+    case (link_state[d])
+      LINK_DOWN, LINK_STARTING: begin
+        link_fail($sformatf("rank %0d: instruction of tenant %0d before a clean status after reset rank", d, t));
+        return;
+      end
+      LINK_LOST: return;
+      default: ;
     endcase
+    if (link_tenant_aborted[d][t])
+      link_fail($sformatf("rank %0d: instruction of tenant %0d after abort tenant", d, t));
+    mon_entries[t] += hdr.count;
+    link_outstanding[d][t]++;
+    if (link_outstanding[d][t] > link_outstanding_max) link_outstanding_max = link_outstanding[d][t];
+    if (link_outstanding[d][t] > int'(model.tenants[t].mbx_credits))
+      link_fail($sformatf("rank %0d tenant %0d: %0d instruction packets outstanding, %0d credits", d, t,
+                          link_outstanding[d][t], model.tenants[t].mbx_credits));
+
+    if (hdr.first) begin
+      int unsigned open = 0;
+      for (int k = 0; k < RANK_SLOTS; k++) if (mon_slots[d][k].state != MON_IDLE && mon_slots[d][k].tenant == t) open++;
+      if (mon_slots[d][s].state != MON_IDLE)
+        link_fail($sformatf("rank %0d slot %0d: given to tenant %0d while tenant %0d still holds it", d, s, t,
+                            mon_slots[d][s].tenant));
+      else if (open >= model.tenants[t].rank_quota)
+        link_fail($sformatf("rank %0d: tenant %0d opens a slot with %0d open, quota %0d", d, t, open,
+                            model.tenants[t].rank_quota));
+      if (open + 1 > mon_rank_open_max[t]) mon_rank_open_max[t] = open + 1;
+      mon_slots[d][s].state = MON_OPEN;
+      mon_slots[d][s].tenant = hdr.tenant;
+      mon_slots[d][s].det = hdr.det;
+      mon_slots[d][s].last = 0;
+      mon_slots[d][s].rows = 0;
+      mon_slots[d][s].chunks = model.htables[hdr.table_id].dim / 16 == 0 ? 1 : model.htables[hdr.table_id].dim / 16;
+      if (mon_merge_gen[hdr.merge_slot] != {1'b1, hdr.gen}) begin
+        mon_merge_gen[hdr.merge_slot] = {1'b1, hdr.gen};
+        mon_merge_started[t]++;
+        if (mon_merge_started[t] - mon_merge_written[t] > mon_merge_max[t])
+          mon_merge_max[t] = mon_merge_started[t] - mon_merge_written[t];
+        if (mon_outputs.size() != 0 && mon_merge_started[t] - mon_merge_written[t] > int'(model.tenants[t].merge_quota))
+          link_fail($sformatf("tenant %0d: %0d bags started and not written, merge quota %0d", t,
+                              mon_merge_started[t] - mon_merge_written[t], model.tenants[t].merge_quota));
+      end
+    end
+    if (mon_slots[d][s].state != MON_IDLE && mon_slots[d][s].tenant == t) begin
+      mon_slots[d][s].rows += hdr.count;
+      if (hdr.last) mon_slots[d][s].last = 1;
+      if (hdr.last && mon_slots[d][s].det && mon_slots[d][s].rows == 0 && mon_slots[d][s].state == MON_OPEN)
+        mon_slots[d][s].state = MON_IDLE;
+    end
+  endfunction
+
+  function automatic void link_request(int unsigned c, chan_req_t req);
+    int unsigned d = 2 * c + req.rank;
+    link_requests[d]++;
+    if (rank_held[d]) return;
+    if (!req.write) begin
+      link_read_t rd;
+      rd.resets = link_resets[d];
+      rd.seq = link_requests[d];
+      link_reads[d].push_back(rd);
+      return;
+    end
+    case (req.hdr.pkt_type)
+      PKT_RESET_RANK: begin
+        if (req.hdr.epoch == '0) link_fail($sformatf("rank %0d: reset rank with link tag 0", d));
+        link_tag[d] = req.hdr.epoch;
+        link_resets[d]++;
+        link_state[d] = LINK_STARTING;
+        mon_clear_slots(d);
+        for (int t = 0; t < NUM_TENANTS; t++) link_tenant_aborted[d][t] = 0;
+      end
+      PKT_INSTR: mon_instruction(d, req.hdr);
+      PKT_ABORT_SLOT: begin
+        int unsigned s = req.hdr.rank_slot;
+        if (mon_slots[d][s].state == MON_OPEN && mon_slots[d][s].tenant == req.hdr.tenant) begin
+          mon_slots[d][s].state = MON_FENCED;
+          mon_slots[d][s].fence_seq = link_requests[d];
+        end
+      end
+      PKT_ABORT_TENANT: begin
+        link_tenant_aborted[d][req.hdr.tenant] = 1;
+        for (int s = 0; s < RANK_SLOTS; s++)
+          if (mon_slots[d][s].state == MON_OPEN && mon_slots[d][s].tenant == req.hdr.tenant) begin
+            mon_slots[d][s].state = MON_FENCED;
+            mon_slots[d][s].fence_seq = link_requests[d];
+          end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void link_response(int unsigned c, chan_rsp_t rsp);
+    int unsigned d = 2 * c + rsp.rank;
+    link_read_t rd;
+    if (link_reads[d].size() == 0) begin
+      link_fail($sformatf("rank %0d: response with no read in flight", d));
+      return;
+    end
+    rd = link_reads[d].pop_front();
+    if (rsp.hdr.rsp_type == RSP_STATUS) begin
+      status_t st = status_t'(rsp.payload);
+      if (link_state[d] == LINK_STARTING && rd.resets == link_resets[d] && st.epoch == link_tag[d] &&
+          &st.slot_free && &st.fifo_empty) begin
+        link_state[d] = LINK_UP;
+        link_ups[d]++;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          link_credits[d][t] = st.credits[t];
+          link_outstanding[d][t] = 0;
+        end
+      end else if (link_state[d] == LINK_UP && st.epoch == link_tag[d]) begin
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          link_outstanding[d][t] -= int'(CREDIT_W'(st.credits[t] - link_credits[d][t]));
+          link_credits[d][t] = st.credits[t];
+          if (link_outstanding[d][t] < 0)
+            link_fail($sformatf("rank %0d tenant %0d: %0d more credits returned than packets sent", d, t,
+                                -link_outstanding[d][t]));
+        end
+        for (int s = 0; s < RANK_SLOTS; s++)
+          if (mon_slots[d][s].state == MON_FENCED && st.slot_free[s] && rd.seq > mon_slots[d][s].fence_seq)
+            mon_slots[d][s].state = MON_IDLE;
+      end
+    end else if (rsp.hdr.rsp_type == RSP_CHUNK && link_state[d] == LINK_UP) begin
+      int unsigned s = rsp.hdr.rank_slot;
+      if (mon_slots[d][s].state == MON_OPEN && int'(rsp.hdr.chunk) == mon_slots[d][s].chunks - 1) begin
+        if (!mon_slots[d][s].det) mon_slots[d][s].state = MON_IDLE;
+        else if (rsp.hdr.term && mon_slots[d][s].last && int'(rsp.hdr.term_seq) + 1 == mon_slots[d][s].rows)
+          mon_slots[d][s].state = MON_IDLE;
+      end
+    end
+  endfunction
+
+  // Vector writes, counted at the write address of the bag's first byte.
+  function automatic void mon_vector_write(longint unsigned addr, int unsigned beats);
+    foreach (mon_outputs[i]) begin
+      longint unsigned lo = mon_outputs[i].out_ptr;
+      longint unsigned hi = lo + mon_outputs[i].stride * mon_outputs[i].bags;
+      for (longint unsigned a = addr; a < addr + 64 * beats; a += 64)
+        if (a >= lo && a < hi && (a - lo) % mon_outputs[i].stride == 0) mon_merge_written[mon_outputs[i].tenant]++;
+    end
+  endfunction
+
+  always @(posedge clk)
+    if (link_check) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (host_ctl_req_valid[c] && ctl_host_req_ready[c]) link_request(c, host_ctl_req[c]);
+        if (ctl_host_rsp_valid[c]) link_response(c, ctl_host_rsp[c]);
+      end
+      if (m_axi_awvalid && m_axi_awready && mon_outputs.size() != 0)
+        mon_vector_write(m_axi_awaddr & ~64'h3F, int'(m_axi_awlen) + 1);
+    end
+
+  // Registers every descriptor of the tenant for the merge slot count.
+  function automatic void mon_watch_outputs(int unsigned tenant);
+    for (int i = 0; i < model.expected[tenant].size(); i++) begin
+      mon_output_t o;
+      o.tenant = tenant;
+      o.out_ptr = model.expected[tenant][i].desc.out_ptr;
+      o.stride = 4 * longint'(model.expected[tenant][i].desc.dim);
+      o.bags = model.expected[tenant][i].desc.bags;
+      mon_outputs.push_back(o);
+    end
+  endfunction
+
+  function automatic int unsigned mon_open_slots(int unsigned d, int unsigned tenant);
+    int unsigned open = 0;
+    for (int s = 0; s < RANK_SLOTS; s++) if (mon_slots[d][s].state != MON_IDLE && mon_slots[d][s].tenant == tenant) open++;
+    return open;
+  endfunction
+
+  // WINDOW CLOSES IN THE MIDDLE OF A ROW
+  // A close counts as mid-row when some 16-burst row of the rank has been read only in part.
+  int unsigned mid_row_closes[NUM_DEST];
+  int unsigned window_closes[NUM_DEST];
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_mid_row
+    for (genvar r = 0; r < RANKS_PER_CHANNEL; r++) begin : g_rank
+      if (r == 0 || SECOND_RANK[c]) begin : g_fitted
+        logic [DRAM_ROW_W-1:0] open_row[NUM_SUBCH][BANKS_PER_SUBCH];
+        int unsigned row_reads[int unsigned];
+        bit close_q;
+
+        always @(posedge clk) begin
+          for (int s = 0; s < NUM_SUBCH; s++)
+            if (g_chan[c].g_rank[r].g_fitted.rank_dram_cmd_valid[s]) begin
+              dram_cmd_t cmd = g_chan[c].g_rank[r].g_fitted.rank_dram_cmd[s];
+              int unsigned bank = 4 * int'(cmd.bg) + int'(cmd.bank);
+              if (cmd.op == DRAM_ACT) open_row[s][bank] = cmd.row;
+              if (cmd.op == DRAM_RD) begin
+                int unsigned key = {open_row[s][bank], cmd.bank, cmd.bg, 1'(s), cmd.col[4]};
+                if (!row_reads.exists(key)) row_reads[key] = 0;
+                row_reads[key]++;
+              end
+            end
+          if (g_chan[c].ctl_rank_win_close[r] && !close_q) begin
+            bit partial = 0;
+            foreach (row_reads[key]) if (row_reads[key] % 16 != 0) partial = 1;
+            window_closes[2*c+r]++;
+            if (partial) mid_row_closes[2*c+r]++;
+          end
+          close_q = g_chan[c].ctl_rank_win_close[r];
+        end
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic rank_reg_value(int unsigned dest, logic [15:0] addr, output logic [31:0] value);
+    reg_write(16'h0020, 32'(addr));
+    reg_write(16'h001C, 32'(dest) | 32'h0000_0200);
+    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register read %h", dest, addr));
+    reg_read(16'h0028, value);
   endtask
+
+  // Protocol error counters of every tenant at a rank, read through the host.
+  task automatic rank_protocol_errors(int unsigned dest, int unsigned tenants, output int unsigned total);
+    total = 0;
+    for (int t = 0; t < tenants; t++) begin
+      logic [31:0] value;
+      rank_reg_value(dest, 16'(16'h020C + 16 * t), value);
+      total += value;
+    end
+  endtask
+
+  task automatic expect_no_protocol_errors(int unsigned tenants);
+    foreach (populated[i]) begin
+      int unsigned total;
+      rank_protocol_errors(populated[i], tenants, total);
+      if (total != 0) tb_fail($sformatf("rank %0d: %0d packets dropped as protocol errors", populated[i], total));
+    end
+  endtask
+
+  // Once every rank has answered a status read issued after the last traffic, every credit
+  // must be back and every slot free.
+  task automatic link_final_check();
+    logic [31:0] value;
+    phase = "final credit and slot check";
+    foreach (populated[i]) rank_reg_value(populated[i], 16'h0000, value);
+    foreach (populated[i]) begin
+      int unsigned d = populated[i];
+      if (link_state[d] != LINK_UP) tb_fail($sformatf("rank %0d: link not up at the end (state %0d)", d, link_state[d]));
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (link_outstanding[d][t] != 0)
+          tb_fail($sformatf("rank %0d tenant %0d: %0d credits not returned at the end", d, t, link_outstanding[d][t]));
+        if (mon_open_slots(d, t) != 0)
+          tb_fail($sformatf("rank %0d tenant %0d: %0d slots still in use at the end", d, t, mon_open_slots(d, t)));
+      end
+    end
+    tb_measure_int("sys_link_outstanding_max", link_outstanding_max);
+  endtask
+
+  // Waits until instructions of the tenant flow and it holds a slot at the rank, then a
+  // random number of cycles more.
+  task automatic wait_traffic(int unsigned tenant, int unsigned dest, int unsigned limit, int unsigned extra);
+    longint unsigned start = cycle;
+    phase = $sformatf("wait for traffic of tenant %0d at rank %0d", tenant, dest);
+    while (mon_open_slots(dest, tenant) == 0 && cycle - start < limit) @(posedge clk);
+    if (mon_open_slots(dest, tenant) == 0)
+      tb_fail($sformatf("tenant %0d holds no slot at rank %0d after %0d cycles", tenant, dest, limit));
+    repeat ($urandom_range(extra, 0)) @(posedge clk);
+  endtask
+
+  // Host configuration that a host reset clears and software writes again.
+  pattern_entry_t saved_pattern[PATTERN_ENTRIES];
+  host_table_t saved_htables[NUM_TABLES];
+  logic [23:0] saved_channel_mask;
+
+  function automatic void save_host_config();
+    saved_pattern = model.pattern;
+    saved_htables = model.htables;
+    saved_channel_mask = model.channel_mask;
+  endfunction
+
+  task automatic restore_host_config();
+    phase = "host configuration after reset";
+    reg_write(16'h0018, 32'(saved_channel_mask));
+    reg_write(16'h0000, 32'h1);
+    reg_poll(16'h0004, 32'h2, 32'h2, 20000, "link up on every populated rank after reset");
+    foreach (saved_pattern[e]) begin
+      pattern_entry_t p = saved_pattern[e];
+      if (p.valid) reg_write(16'(16'h0400 + 4 * e), {7'd0, p.count, p.ordinal, 2'd0, p.rank, p.channel, p.valid});
+    end
+    foreach (saved_htables[n]) begin
+      host_table_t h = saved_htables[n];
+      if (h.valid) begin
+        reg_write(16'(16'h0800 + 8 * n), {7'd0, h.dim, 4'd0, h.fmt, h.owner, 3'd0, h.valid});
+        reg_write(16'(16'h0804 + 8 * n), {20'd0, h.pattern_log2, h.pattern_base});
+      end
+    end
+    foreach (sq_tail[t]) sq_tail[t] = 0;
+  endtask
+
+  // Rank registers that a rank reset clears, kept from the model.
+  logic [15:0] saved_rank_addr[NUM_DEST][$];
+  logic [31:0] saved_rank_data[NUM_DEST][$];
+
+  function automatic void save_rank_config(int unsigned d);
+    saved_rank_addr[d].delete();
+    saved_rank_data[d].delete();
+    for (int a = 'h0000; a <= 'h0010; a += 4) begin
+      saved_rank_addr[d].push_back(16'(a));
+      saved_rank_data[d].push_back(model.ranks[d].reg_read(16'(a)));
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      saved_rank_addr[d].push_back(16'(16'h0100 + 4 * t));
+      saved_rank_data[d].push_back(model.ranks[d].reg_read(16'(16'h0100 + 4 * t)));
+    end
+    for (int n = 0; n < NUM_TABLES; n++)
+      if (model.ranks[d].tables[n].valid)
+        for (int k = 0; k < 3; k++) begin
+          saved_rank_addr[d].push_back(16'(16'h1000 + 16 * n + 4 * k));
+          saved_rank_data[d].push_back(model.ranks[d].reg_read(16'(16'h1000 + 16 * n + 4 * k)));
+        end
+  endfunction
+
+  task automatic restore_rank_config(int unsigned d);
+    phase = $sformatf("rank %0d configuration after reset", d);
+    for (int i = 0; i < saved_rank_addr[d].size(); i++) rank_reg_write(d, saved_rank_addr[d][i], saved_rank_data[d][i]);
+  endtask
+
+  // Asserts the resets at a falling edge, so every process sees them between two clock edges.
+  task automatic reset_pulse(bit host, int unsigned rank_dest, int unsigned host_cycles, int unsigned rank_cycles);
+    bit rank = rank_dest < NUM_DEST;
+    phase = "reset pulse";
+    @(negedge clk);
+    if (host) begin
+      host_reset = 1'b1;
+      model.reset();
+      link_host_reset();
+    end
+    if (rank) begin
+      rank_reset[rank_dest] = 1'b1;
+      model.ranks[rank_dest].reset();
+    end
+    $display("cycle %0d: reset of%s%s", cycle, host ? " the host" : "", rank ? $sformatf(" rank %0d", rank_dest) : "");
+    for (int i = 0; i < (host_cycles > rank_cycles ? host_cycles : rank_cycles); i++) begin
+      @(negedge clk);
+      if (host && i + 1 == host_cycles) host_reset = 1'b0;
+      if (rank && i + 1 == rank_cycles) rank_reset[rank_dest] = 1'b0;
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  function automatic bit bag_written(cnmp_desc_expect e, int unsigned b);
+    longint unsigned base = e.desc.out_ptr + 4 * longint'(b) * e.desc.dim;
+    for (int k = 0; k < e.desc.dim; k++) if (model.mem.read32(base + 4 * k) !== FILL) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit bag_touches(cnmp_desc_expect e, int unsigned b, logic [NUM_DEST-1:0] dests);
+    cnmp_bag_expect be = e.bags[b];
+    foreach (be.terms[j]) if (be.terms[j].dest < NUM_DEST && dests[be.terms[j].dest]) return 1;
+    return 0;
+  endfunction
+
+  // Waits for every completion of the tenant. A bag that touches one of the given ranks may
+  // have been aborted by the event the test caused, with any of the given causes, and is noted
+  // in the model as aborted when its vector was not written. finish_tenant then checks the rest.
+  task automatic settle_tenant(int unsigned tenant, int unsigned limit, logic [NUM_DEST-1:0] dests,
+                               logic [15:0] causes, cause_e first, output int unsigned aborted);
+    longint unsigned start = cycle;
+    aborted = 0;
+    for (int i = 0; i < model.expected[tenant].size(); i++) begin
+      cnmp_desc_expect e = model.expected[tenant][i];
+      phase = $sformatf("wait for completion of tenant %0d desc %0d tag %04h", tenant, e.desc_index, e.desc.tag);
+      while (model.mem.read_line(e.cpl_addr)[CPL_W-1] !== e.cpl_phase && cycle - start < limit)
+        repeat (16) @(posedge clk);
+    end
+    repeat (64) @(posedge clk);
+    for (int i = 0; i < model.expected[tenant].size(); i++) begin
+      cnmp_desc_expect e = model.expected[tenant][i];
+      if (e.refused) continue;
+      foreach (e.bags[b])
+        if (!e.bags[b].aborted && !bag_written(e, b) && bag_touches(e, b, dests)) begin
+          model.note_bag_abort(e, b, first);
+          e.bags[b].cause_mask |= causes;
+          aborted++;
+        end
+    end
+  endtask
+
+  task automatic queue_round(int unsigned tenant, int unsigned table_id, fmt_e fmt, int unsigned dim,
+                             int unsigned index_limit, int unsigned descs, int unsigned bags,
+                             int unsigned max_length, ref int unsigned tag, input bit with_det = 1);
+    for (int i = 0; i < descs; i++) begin
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      random_bags(bags, max_length, index_limit, lengths, indices, 0);
+      queue_desc(tenant, build_desc(op_e'((tenant + i) % 3), fmt, with_det && (i % 3 == 2), table_id, dim,
+                                    16'(tag++), lengths, indices));
+    end
+  endtask
+
+  // TESTS
+  // Host reset under traffic while the ranks keep their slots, FIFOs and credit counters.
+  task automatic test_sys_rst_host();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned tag = 16'h3100;
+    int unsigned ups[NUM_DEST];
+    watchdog_cycles = 400000;
+    link_check = 1;
+    bring_up(12'h001, SECOND_RANK);
+    for (int t = 0; t < 3; t++) setup_tenant(t, t + 1, 2, 8, 16, 64);
+    add_table(50, 0, FMT_BF16, 64, dests, 64);
+    add_table(51, 1, FMT_FP16, 32, dests, 64);
+    add_table(52, 2, FMT_INT8, 32, dests, 64);
+    for (int t = 0; t < 3; t++) queue_round(t, 50 + t, FORMATS[(t+2)%5], t == 0 ? 64 : 32, 128, 3, 24, 24, tag);
+    for (int t = 0; t < 3; t++) ring(t);
+    wait_traffic(0, 0, 20000, 600);
+    foreach (ups[d]) ups[d] = link_ups[d];
+
+    save_host_config();
+    reset_pulse(1, NUM_DEST, $urandom_range(30, 3), 0);
+    restore_host_config();
+    foreach (populated[i])
+      if (link_ups[populated[i]] == ups[populated[i]]) tb_fail($sformatf("rank %0d: no link start after the host reset",
+                                                                         populated[i]));
+
+    for (int t = 0; t < 3; t++) setup_tenant(t, t + 1, 2, 8, 16, 64);
+    for (int t = 0; t < 3; t++) queue_round(t, 50 + t, FORMATS[(t+2)%5], t == 0 ? 64 : 32, 128, 3, 16, 16, tag);
+    for (int t = 0; t < 3; t++) ring(t);
+    for (int t = 0; t < 3; t++) finish_tenant(t, 300000);
+    expect_idle(4000);
+    expect_no_protocol_errors(3);
+    link_final_check();
+  endtask
+
+  // One rank reset under traffic. Tenant 1's table lies on the other rank only, so its bags
+  // stay exact. The reset clears the rank's table descriptors, so bags of the others that
+  // reach it afterwards fail the owner check until software writes them again.
+  task automatic test_sys_rst_rank();
+    int unsigned both[$] = '{0, 1};
+    int unsigned other[$] = '{1};
+    int unsigned tag = 16'h3200;
+    logic [15:0] causes = '0;
+    int unsigned ups[NUM_DEST];
+    int unsigned resets_other;
+    int unsigned errors_before;
+    int unsigned errors_after;
+    watchdog_cycles = 500000;
+    link_check = 1;
+    bring_up(12'h001, SECOND_RANK);
+
+    // Weight 1, rank quota 2 and 8 mailbox entries at 8t are the rank's reset values.
+    for (int t = 0; t < 3; t++) setup_tenant(t, 1, 2, 8, 16, 64);
+    add_table(60, 0, FMT_BF16, 64, both, 64);
+    add_table(61, 1, FMT_FP32, 32, other, 128);
+    add_table(62, 2, FMT_FP16, 48, both, 64);
+    queue_round(0, 60, FMT_BF16, 64, 128, 3, 24, 20, tag);
+    queue_round(1, 61, FMT_FP32, 32, 128, 3, 24, 20, tag);
+    queue_round(2, 62, FMT_FP16, 48, 128, 3, 24, 20, tag);
+    for (int t = 0; t < 3; t++) ring(t);
+    wait_traffic(0, 0, 20000, 400);
+    foreach (ups[d]) ups[d] = link_ups[d];
+    resets_other = link_resets[1];
+
+    save_rank_config(0);
+    reset_pulse(0, 0, 0, $urandom_range(30, 3));
+
+    // Bags that touch rank 0 end written or aborted, the others written
+    causes[CAUSE_LINK] = 1'b1;
+    causes[CAUSE_OWNER] = 1'b1;
+    causes[CAUSE_BOUNDS] = 1'b1;
+    causes[CAUSE_ABORT] = 1'b1;
+    for (int t = 0; t < 3; t++) begin
+      int unsigned aborted;
+      settle_tenant(t, 300000, 24'h1, causes, CAUSE_LINK, aborted);
+      $display("tenant %0d: %0d bags aborted by the rank reset", t, aborted);
+      finish_tenant(t, 1000);
+    end
+    if (link_ups[0] != ups[0] + 1) tb_fail($sformatf("rank 0: %0d link starts after its reset, expected one",
+                                                      link_ups[0] - ups[0]));
+    if (link_resets[1] != resets_other) tb_fail("rank 1 got reset rank after a reset of rank 0 alone");
+    expect_idle(4000);
+
+    // New work once software has written the rank's registers again
+    restore_rank_config(0);
+    rank_protocol_errors(0, 3, errors_before);
+    queue_round(0, 60, FMT_BF16, 64, 128, 2, 16, 16, tag);
+    queue_round(1, 61, FMT_FP32, 32, 128, 2, 16, 16, tag);
+    queue_round(2, 62, FMT_FP16, 48, 128, 2, 16, 16, tag);
+    for (int t = 0; t < 3; t++) ring(t);
+    for (int t = 0; t < 3; t++) finish_tenant(t, 300000);
+    expect_idle(4000);
+    rank_protocol_errors(0, 3, errors_after);
+    if (errors_after != errors_before)
+      tb_fail($sformatf("rank 0: %0d protocol errors after the link restarted", errors_after - errors_before));
+    begin
+      int unsigned total;
+      rank_protocol_errors(1, 3, total);
+      if (total != 0) tb_fail($sformatf("rank 1: %0d packets dropped as protocol errors", total));
+    end
+    phase = "error log of tenant 1";
+    reg_expect(16'(16'h1060 + 16'h100 * 1), 0, "ERR_COUNT of tenant 1, whose table is on rank 1 only");
+    link_final_check();
+  endtask
+
+  // Host and one rank reset together under traffic.
+  task automatic test_sys_rst_both();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned tag = 16'h3300;
+    watchdog_cycles = 400000;
+    link_check = 1;
+    bring_up(12'h001, SECOND_RANK);
+    for (int t = 0; t < 2; t++) setup_tenant(t, 2 * t + 1, 2, 8, 16, 64);
+    add_table(54, 0, FMT_FP32, 32, dests, 64);
+    add_table(55, 1, FMT_INT4, 64, dests, 64);
+    queue_round(0, 54, FMT_FP32, 32, 128, 3, 24, 20, tag);
+    queue_round(1, 55, FMT_INT4, 64, 128, 3, 24, 20, tag);
+    for (int t = 0; t < 2; t++) ring(t);
+    wait_traffic(1, 0, 20000, 600);
+
+    save_host_config();
+    save_rank_config(0);
+    reset_pulse(1, 0, $urandom_range(30, 3), $urandom_range(30, 3));
+    restore_host_config();
+    restore_rank_config(0);
+    for (int t = 0; t < 2; t++) setup_tenant(t, 2 * t + 1, 2, 8, 16, 64);
+    queue_round(0, 54, FMT_FP32, 32, 128, 3, 16, 16, tag);
+    queue_round(1, 55, FMT_INT4, 64, 128, 3, 16, 16, tag);
+    for (int t = 0; t < 2; t++) ring(t);
+    for (int t = 0; t < 2; t++) finish_tenant(t, 300000);
+    expect_idle(4000);
+    expect_no_protocol_errors(2);
+    link_final_check();
+  endtask
+
+  // Tenant 0 is torn down with bags in flight at every rank. Tenants 1 and 2 run on.
+  task automatic test_sys_teardown(bit all_channels);
+    int unsigned dests[$];
+    int unsigned tag = 16'h3400;
+    int unsigned tenants = all_channels ? 6 : 3;
+    int unsigned rows = all_channels ? 8 : 64;
+    logic [31:0] fetched;
+    logic [31:0] value;
+    int unsigned written = 0;
+    int unsigned aborted = 0;
+    longint unsigned start;
+    bit every_rank;
+    watchdog_cycles = all_channels ? 1200000 : 500000;
+    if (all_channels && (CHANNELS != NUM_CHANNELS || SECOND_RANK != '1)) begin
+      tb_fail($sformatf("sys_teardown_all needs %0d channels of two ranks, this build has %0d", NUM_CHANNELS,
+                        CHANNELS));
+      return;
+    end
+    link_check = 1;
+    if (all_channels) bring_up(12'hFFF, 12'hFFF);
+    else bring_up(12'h001, SECOND_RANK);
+    foreach (populated[i]) dests.push_back(populated[i]);
+    for (int t = 0; t < tenants; t++) setup_tenant(t, t % 4 + 1, 2, 8, 16, 32);
+    for (int t = 0; t < tenants; t++) add_table(30 + t, t, FORMATS[(t+1)%5], 32, dests, rows);
+
+    // Long bags for tenant 0, so that it holds slots everywhere when it is torn down
+    for (int i = 0; i < 4; i++) begin
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      random_bags(16, 24 * dests.size(), rows * dests.size(), lengths, indices, 4 * dests.size());
+      queue_desc(0, build_desc(op_e'(i % 3), FORMATS[1], i == 3, 30, 32, 16'(tag++), lengths, indices));
+    end
+    for (int t = 1; t < tenants; t++) queue_round(t, 30 + t, FORMATS[(t+1)%5], 32, rows * dests.size(), 3, 16, 12, tag);
+    for (int t = 0; t < tenants; t++) ring(t);
+
+    phase = "wait for tenant 0 at every rank";
+    start = cycle;
+    do begin
+      @(posedge clk);
+      every_rank = 1;
+      foreach (dests[i]) if (mon_open_slots(dests[i], 0) == 0) every_rank = 0;
+    end while (!every_rank && cycle - start < 100000);
+    if (!every_rank) tb_fail("tenant 0 never held a slot at every rank at once");
+    repeat ($urandom_range(200, 0)) @(posedge clk);
+
+    phase = "teardown of tenant 0";
+    reg_write(16'h1000, {24'd0, 4'(1), 3'b001, 1'b1});
+    reg_poll(16'h1004, 32'h1, 32'h1, 200000, "TSTATUS teardown done of tenant 0");
+    reg_expect(16'h1004, 32'h3, "TSTATUS of tenant 0 after teardown");
+    foreach (dests[i])
+      if (!link_tenant_aborted[dests[i]][0]) tb_fail($sformatf("rank %0d got no abort tenant", dests[i]));
+
+    // Every fetched descriptor of tenant 0 has its completion once teardown is done
+    reg_read(16'h102C, fetched);
+    if (fetched > model.expected[0].size())
+      tb_fail($sformatf("SQ_HEAD %0d past the %0d descriptors queued", fetched, model.expected[0].size()));
+    for (int i = 0; i < model.expected[0].size(); i++) begin
+      cnmp_desc_expect e = model.expected[0][i];
+      bit posted = model.mem.read_line(e.cpl_addr)[CPL_W-1] === e.cpl_phase;
+      if (i < fetched && !posted) tb_fail($sformatf("descriptor %0d of tenant 0: no completion at teardown done", i));
+      if (i >= fetched && posted) tb_fail($sformatf("descriptor %0d of tenant 0 not fetched, but completed", i));
+      if (i >= fetched || !posted) continue;
+      foreach (e.bags[b]) if (!e.bags[b].aborted && !bag_written(e, b)) model.note_bag_abort(e, b, CAUSE_TEARDOWN);
+      begin
+        string msg = model.check_outputs(e, model.mem, FILL);
+        cpl_t want = e.completion();
+        if (msg != "") tb_fail($sformatf("tenant 0 desc %0d vectors:\n%s", i, msg));
+        msg = model.check_completion(e, cpl_t'(model.mem.read_line(e.cpl_addr)));
+        if (msg != "") tb_fail(msg);
+        written += want.bags_written;
+        aborted += want.bags_aborted;
+      end
+    end
+    while (model.expected[0].size() > fetched) void'(model.expected[0].pop_back());
+    $display("tenant 0: %0d of %0d descriptors fetched, %0d bags written, %0d aborted by teardown", fetched,
+             4, written, aborted);
+    if (aborted == 0) tb_fail("teardown of tenant 0 aborted no bag");
+    reg_expect(16'h1050, fetched, "CQ_TAIL of tenant 0");
+    reg_expect(16'h1070, written, "BAGS_DONE of tenant 0");
+    reg_expect(16'h1074, aborted, "BAGS_ABORTED of tenant 0");
+
+    for (int t = 1; t < tenants; t++) finish_tenant(t, 400000);
+    expect_idle(4000);
+    phase = "error logs";
+    for (int t = 1; t < tenants; t++) reg_expect(16'(16'h1060 + 16'h100 * t), 0, $sformatf("ERR_COUNT of tenant %0d", t));
+    reg_read(16'h1068, value);
+    if ((value & ~(32'(1) << CAUSE_TEARDOWN | 32'(1) << CAUSE_ABORT)) != 0)
+      tb_fail($sformatf("tenant 0 ERR_CAUSES %h, expected teardown only", value));
+    expect_no_protocol_errors(tenants);
+    link_final_check();
+  endtask
+
+  // Tenant 1's index reads past its first lines are held in the AXI memory, so its first bag
+  // stops in the middle of the split, while tenant 2 runs on the same channel.
+  task automatic test_sys_mid_bag_switch();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned lengths[$];
+    logic [31:0] indices[$];
+    int unsigned tag = 16'h3500;
+    desc_t desc;
+    longint unsigned held_from;
+    longint unsigned sent_before;
+    int unsigned available;
+    watchdog_cycles = 400000;
+    link_check = 1;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(1, 1, 8, 16, 64, 16);
+    setup_tenant(2, 4, 8, 16, 64, 16);
+    add_table(40, 1, FMT_BF16, 32, dests, 128);
+    add_table(41, 2, FMT_FP32, 16, dests, 128);
+
+    lengths = '{900, 5, 7, 3};
+    foreach (lengths[b]) for (int i = 0; i < lengths[b]; i++) indices.push_back($urandom_range(255, 0));
+    desc = build_desc(OP_WSUM, FMT_BF16, 0, 40, 32, 16'(tag++), lengths, indices);
+    queue_desc(1, desc);
+    u_mem.hold_lo = desc.idx_ptr + 64 * 24;
+    u_mem.hold_hi = desc.idx_ptr + 4 * indices.size() + 64;
+    u_mem.hold_reads = 1;
+    sent_before = mon_entries[1];
+    ring(1);
+
+    phase = "tenant 1 stalls mid-bag";
+    repeat (3000) @(posedge clk);
+    queue_round(2, 41, FMT_FP32, 16, 256, 3, 24, 12, tag, 0);
+    ring(2);
+    finish_tenant(2, 200000);
+
+    // The indices before the first held read burst are all the splitter can have
+    held_from = u_mem.hold_hi;
+    for (int id = 0; id < (1 << AXI_ID_W); id++)
+      for (int k = 0; k < u_mem.reads[id].size(); k++)
+        if (u_mem.reads[id][k].addr + 64 * (u_mem.reads[id][k].len + 1) > u_mem.hold_lo &&
+            u_mem.reads[id][k].addr < u_mem.hold_hi && u_mem.reads[id][k].addr < held_from)
+          held_from = u_mem.reads[id][k].addr;
+    available = held_from >= desc.idx_ptr + 4 * indices.size() ? indices.size() : int'((held_from - desc.idx_ptr) / 4);
+    $display("tenant 1: %0d of %0d indices of bag 0 readable, %0d entries sent while held", available, lengths[0],
+             mon_entries[1] - sent_before);
+    if (available == 0 || available >= lengths[0]) tb_fail($sformatf("bag 0 of tenant 1 did not stop mid-split (%0d of %0d indices)",
+                                                                     available, lengths[0]));
+    else if (mon_entries[1] - sent_before != available)
+      tb_fail($sformatf("tenant 1: %0d entries sent while stalled, %0d indices split", mon_entries[1] - sent_before,
+                        available));
+    tb_measure_int("sys_mid_bag_indices_before_stall", available);
+
+    phase = "release of tenant 1";
+    u_mem.hold_reads = 0;
+    finish_tenant(1, 200000);
+    expect_idle(4000);
+    expect_no_protocol_errors(3);
+    link_final_check();
+  endtask
+
+  // Windows open and close at random while 1 KiB rows stream, so rows span windows.
+  task automatic test_sys_window_mid_row();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned tag = 16'h3600;
+    int unsigned closes = 0;
+    int unsigned mid_row = 0;
+    watchdog_cycles = 600000;
+    g_chan[0].u_ctl.window_open_cycles = 40;
+    g_chan[0].u_ctl.window_open_jitter = 400;
+    g_chan[0].u_ctl.window_gap_cycles = 40;
+    link_check = 1;
+    bring_up(12'h001, SECOND_RANK);
+    for (int t = 0; t < 2; t++) setup_tenant(t, t + 1, 4, 8, 16, 64);
+    add_table(42, 0, FMT_FP32, 256, dests, 32);
+    add_table(43, 1, FMT_FP32, 256, dests, 32);
+    queue_round(0, 42, FMT_FP32, 256, 64, 3, 12, 8, tag);
+    queue_round(1, 43, FMT_FP32, 256, 64, 3, 12, 8, tag);
+    for (int t = 0; t < 2; t++) ring(t);
+    for (int t = 0; t < 2; t++) finish_tenant(t, 500000);
+    expect_idle(4000);
+    foreach (populated[i]) begin
+      closes += window_closes[populated[i]];
+      mid_row += mid_row_closes[populated[i]];
+    end
+    tb_measure_int("sys_window_closes", closes);
+    tb_measure_int("sys_window_closes_mid_row", mid_row);
+    if (mid_row < 10) tb_fail($sformatf("only %0d of %0d window closes fell inside a row", mid_row, closes));
+    expect_no_protocol_errors(2);
+    link_final_check();
+  endtask
+
+  // Small merge and rank slot quotas with long runs. The monitor checks both quotas at every
+  // bag start, and every tenant must finish.
+  task automatic test_sys_rank_quota();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned rank_quota[4] = '{1, 1, 2, 4};
+    int unsigned merge_quota[4] = '{1, 2, 3, 16};
+    int unsigned tag = 16'h3700;
+    longint unsigned done_at[4];
+    watchdog_cycles = 600000;
+    link_check = 1;
+    bring_up(12'h001, SECOND_RANK);
+    for (int t = 0; t < 4; t++) setup_tenant(t, 1 + t, rank_quota[t], 8, merge_quota[t], 32);
+    for (int t = 0; t < 4; t++) add_table(44 + t, t, FORMATS[t], 32, dests, 64);
+    for (int t = 0; t < 4; t++) queue_round(t, 44 + t, FORMATS[t], 32, 128, 2, 40, t == 3 ? 30 : 10, tag, 0);
+    for (int t = 0; t < 4; t++) begin
+      ring(t);
+      mon_watch_outputs(t);
+    end
+    for (int t = 0; t < 4; t++) begin
+      finish_tenant(t, 500000);
+      done_at[t] = cycle;
+    end
+    expect_idle(4000);
+    for (int t = 0; t < 4; t++) begin
+      tb_measure_int($sformatf("sys_quota_rank_slots_max_tenant%0d", t), mon_rank_open_max[t]);
+      tb_measure_int($sformatf("sys_quota_merge_bags_max_tenant%0d", t), mon_merge_max[t]);
+      if (mon_rank_open_max[t] != rank_quota[t] && t < 3)
+        tb_fail($sformatf("tenant %0d never used its rank quota of %0d (max %0d)", t, rank_quota[t], mon_rank_open_max[t]));
+    end
+    expect_no_protocol_errors(4);
+    link_final_check();
+  endtask
+
+  // TEST PROCESSES
+  `CNMP_SYS_TEST("sys_rst_host", test_sys_rst_host())
+  `CNMP_SYS_TEST("sys_rst_rank", test_sys_rst_rank())
+  `CNMP_SYS_TEST("sys_rst_both", test_sys_rst_both())
+  `CNMP_SYS_TEST("sys_teardown", test_sys_teardown(0))
+  `CNMP_SYS_TEST("sys_teardown_all", test_sys_teardown(1))
+  `CNMP_SYS_TEST("sys_mid_bag_switch", test_sys_mid_bag_switch())
+  `CNMP_SYS_TEST("sys_window_mid_row", test_sys_window_mid_row())
+  `CNMP_SYS_TEST("sys_rank_quota", test_sys_rank_quota())

@@ -1,3 +1,5 @@
+  import cnmp_tb_regs_pkg::*;
+
   // MEMORY LAYOUT
   localparam longint unsigned SQ_REGION = 64'h0000_0001_0000_0000;
   localparam longint unsigned CQ_REGION = 64'h0000_0001_1000_0000;
@@ -52,18 +54,20 @@
 
   // Rank registers go through the host's indirect access, so the host path is covered too.
   task automatic rank_reg_write(int unsigned dest, logic [15:0] addr, logic [31:0] data);
-    reg_write(16'h0020, 32'(addr));
-    reg_write(16'h0024, data);
-    reg_write(16'h001C, 32'(dest) | 32'h0000_0300);
-    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register write %h", dest, addr));
+    reg_write(CNMP_RANK_REG_ADDR, 32'(addr));
+    reg_write(CNMP_RANK_REG_WDATA, data);
+    reg_write(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_DEST(dest) | CNMP_RANK_REG_CTRL_WRITE | CNMP_RANK_REG_CTRL_GO);
+    reg_poll(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_BUSY, 32'h0, 4000, $sformatf("rank %0d register write %h", dest,
+                                                                                 addr));
   endtask
 
   task automatic rank_reg_check(int unsigned dest, logic [15:0] addr);
     logic [31:0] seen;
-    reg_write(16'h0020, 32'(addr));
-    reg_write(16'h001C, 32'(dest) | 32'h0000_0200);
-    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register read %h", dest, addr));
-    reg_read(16'h0028, seen);
+    reg_write(CNMP_RANK_REG_ADDR, 32'(addr));
+    reg_write(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_DEST(dest) | CNMP_RANK_REG_CTRL_GO);
+    reg_poll(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_BUSY, 32'h0, 4000, $sformatf("rank %0d register read %h", dest,
+                                                                                 addr));
+    reg_read(CNMP_RANK_REG_RDATA, seen);
     if (seen !== model.rank_reg_rdata)
       tb_fail($sformatf("rank %0d register %h read through RANK_REG_RDATA: expected %h, seen %h", dest, addr,
                         model.rank_reg_rdata, seen));
@@ -85,13 +89,13 @@
     repeat (8) @(posedge clk);
 
     phase = "link start";
-    reg_write(16'h0018, {8'd0, second, channels});
-    reg_write(16'h0000, 32'h1);
-    reg_poll(16'h0004, 32'h2, 32'h2, 20000, "link up on every populated rank");
+    reg_write(CNMP_CHANNEL_MASK, CNMP_CHANNEL_MASK_VALUE(channels, second));
+    reg_write(CNMP_CTRL, CNMP_CTRL_ENABLE);
+    reg_poll(CNMP_STATUS, CNMP_STATUS_LINK_UP, CNMP_STATUS_LINK_UP, 20000, "link up on every populated rank");
     phase = "rank id set-up";
     foreach (populated[i]) begin
-      rank_reg_write(populated[i], 16'h0000, populated[i]);
-      rank_reg_check(populated[i], 16'h0000);
+      rank_reg_write(populated[i], CNMP_RANK_ID, populated[i]);
+      rank_reg_check(populated[i], CNMP_RANK_ID);
     end
   endtask
 
@@ -100,26 +104,25 @@
   task automatic setup_tenant(int unsigned tenant, int unsigned weight = 1, int unsigned rank_quota = 8,
                               int unsigned mbx_depth = 8, int unsigned merge_quota = 64,
                               int unsigned prefetch_lines = 64);
-    logic [15:0] base = 16'(16'h1000 + 16'h100 * tenant);
     phase = $sformatf("tenant %0d set-up", tenant);
     if (mbx_depth * (tenant + 1) > MBX_ENTRIES || prefetch_lines * (tenant + 1) > PREFETCH_LINES)
       tb_fail($sformatf("tenant %0d: mailbox depth %0d or prefetch lines %0d do not fit", tenant, mbx_depth,
                         prefetch_lines));
     foreach (populated[i])
-      rank_reg_write(populated[i], 16'(16'h0100 + 4 * tenant),
-                     {8'(mbx_depth), 1'b0, 7'(mbx_depth * tenant), 2'b0, 6'(rank_quota), 4'b0, 4'(weight)});
-    reg_write(base + 16'h08, merge_quota);
-    reg_write(base + 16'h0C, rank_quota);
-    reg_write(base + 16'h10, mbx_depth);
-    reg_write(base + 16'h14, {7'd0, 9'(prefetch_lines), 7'd0, 9'(prefetch_lines * tenant)});
-    reg_write(base + 16'h18, 16);
-    reg_write(base + 16'h20, 32'(SQ_REGION + 64'h10000 * tenant));
-    reg_write(base + 16'h24, 32'((SQ_REGION + 64'h10000 * tenant) >> 32));
-    reg_write(base + 16'h28, SQ_LOG2_USED);
-    reg_write(base + 16'h40, 32'(CQ_REGION + 64'h10000 * tenant));
-    reg_write(base + 16'h44, 32'((CQ_REGION + 64'h10000 * tenant) >> 32));
-    reg_write(base + 16'h48, CQ_LOG2_USED);
-    reg_write(base, {24'd0, 4'(weight), 3'd0, 1'b1});
+      rank_reg_write(populated[i], CNMP_RANK_TENANT_CFG(tenant),
+                     CNMP_RANK_TENANT_CFG_VALUE(weight, rank_quota, mbx_depth * tenant, mbx_depth));
+    reg_write(CNMP_MERGE_QUOTA(tenant), merge_quota);
+    reg_write(CNMP_RANK_QUOTA(tenant), rank_quota);
+    reg_write(CNMP_MBX_CREDITS(tenant), mbx_depth);
+    reg_write(CNMP_PREFETCH(tenant), CNMP_PREFETCH_VALUE(prefetch_lines * tenant, prefetch_lines));
+    reg_write(CNMP_AXI_RD_CAP(tenant), 16);
+    reg_write(CNMP_SQ_BASE_LO(tenant), 32'(SQ_REGION + 64'h10000 * tenant));
+    reg_write(CNMP_SQ_BASE_HI(tenant), 32'((SQ_REGION + 64'h10000 * tenant) >> 32));
+    reg_write(CNMP_SQ_LOG2(tenant), SQ_LOG2_USED);
+    reg_write(CNMP_CQ_BASE_LO(tenant), 32'(CQ_REGION + 64'h10000 * tenant));
+    reg_write(CNMP_CQ_BASE_HI(tenant), 32'((CQ_REGION + 64'h10000 * tenant) >> 32));
+    reg_write(CNMP_CQ_LOG2(tenant), CQ_LOG2_USED);
+    reg_write(CNMP_TCFG(tenant), CNMP_TCFG_ENABLE | CNMP_TCFG_WEIGHT(weight));
   endtask
 
   // TABLES AND ROWS
@@ -204,18 +207,17 @@
     end
     foreach (owned[d]) begin
       int unsigned rows = owned[d] * (index_limit >> k);
-      rank_reg_write(d, 16'(16'h1000 + 16 * table_id),
-                     {3'b0, 5'(row_bursts), 3'b0, 9'(dim), 4'(fmt), 4'(owner), 3'b0, 1'b1});
-      rank_reg_write(d, 16'(16'h1004 + 16 * table_id), table_bases[d]);
-      rank_reg_write(d, 16'(16'h1008 + 16 * table_id), rows);
+      rank_reg_write(d, CNMP_RANK_TABLE_CFG(table_id), CNMP_RANK_TABLE_CFG_VALUE(owner, fmt, dim, row_bursts));
+      rank_reg_write(d, CNMP_RANK_TABLE_BASE(table_id), table_bases[d]);
+      rank_reg_write(d, CNMP_RANK_TABLE_ROWS(table_id), rows);
       table_bases[d] += rows * row_bursts + 64;
     end
     if (region_base < 0)
       foreach (entries[e])
-        reg_write(16'(16'h0400 + 4 * (base + e)), {7'd0, 9'(owned[entries[e]]), 8'(ordinal[e]), 2'd0,
-                                                   1'(entries[e] % 2), 4'(entries[e] / 2), 1'b1});
-    reg_write(16'(16'h0800 + 8 * table_id), {7'd0, 9'(dim), 4'd0, 4'(fmt), 4'(owner), 3'd0, 1'b1});
-    reg_write(16'(16'h0804 + 8 * table_id), {20'd0, 4'(k), 8'(base)});
+        reg_write(CNMP_PATTERN(base + e), CNMP_PATTERN_VALUE(entries[e] / 2, entries[e] % 2, ordinal[e],
+                                                             owned[entries[e]]));
+    reg_write(CNMP_HTABLE_CFG(table_id), CNMP_HTABLE_CFG_VALUE(owner, fmt, dim));
+    reg_write(CNMP_HTABLE_MAP(table_id), CNMP_HTABLE_MAP_VALUE(base, k));
 
     // Rows go into the model image and, coded, into the device store of the rank
     foreach (owned[d]) begin
@@ -292,7 +294,7 @@
     void'(model.fetch(tenant));
     foreach (model.notes[i]) tb_fail($sformatf("model: %s", model.notes[i]));
     model.notes.delete();
-    u_db.write(16'(16'h1000 * tenant), sq_tail[tenant]);
+    u_db.write(CNMP_DOORBELL(tenant), sq_tail[tenant]);
   endtask
 
   // CHECKS
@@ -369,18 +371,18 @@
 
     // Counters once every entry is posted
     repeat (64) @(posedge clk);
-    reg_expect(16'(16'h102C + 16'h100 * tenant), model.tenants[tenant].sq_head, "SQ_HEAD");
-    reg_expect(16'(16'h1030 + 16'h100 * tenant), model.tenants[tenant].sq_tail, "SQ_TAIL");
-    reg_expect(16'(16'h1050 + 16'h100 * tenant), model.tenants[tenant].cq_tail, "CQ_TAIL");
-    reg_expect(16'(16'h1070 + 16'h100 * tenant), bags_written, "BAGS_DONE");
-    reg_expect(16'(16'h1074 + 16'h100 * tenant), bags_aborted, "BAGS_ABORTED");
+    reg_expect(CNMP_SQ_HEAD(tenant), model.tenants[tenant].sq_head, "SQ_HEAD");
+    reg_expect(CNMP_SQ_TAIL(tenant), model.tenants[tenant].sq_tail, "SQ_TAIL");
+    reg_expect(CNMP_CQ_TAIL(tenant), model.tenants[tenant].cq_tail, "CQ_TAIL");
+    reg_expect(CNMP_BAGS_DONE(tenant), bags_written, "BAGS_DONE");
+    reg_expect(CNMP_BAGS_ABORTED(tenant), bags_aborted, "BAGS_ABORTED");
     $display("tenant %0d: %0d descriptors, %0d bags written, %0d aborted, cycle %0d", tenant,
              model.expected[tenant].size(), bags_written, bags_aborted, cycle);
   endtask
 
   task automatic expect_idle(int unsigned limit);
     phase = "idle after the last completion";
-    reg_poll(16'h0004, 32'h1, 32'h1, limit, "STATUS idle after the last completion");
+    reg_poll(CNMP_STATUS, CNMP_STATUS_IDLE, CNMP_STATUS_IDLE, limit, "STATUS idle after the last completion");
   endtask
 
   // Rates from the first doorbell to now, counted at the ports.
@@ -582,10 +584,10 @@
 
     phase = "error logs";
     for (int t = 0; t < 3; t++) begin
-      reg_read(16'(16'h1060 + 16'h100 * t), seen);
+      reg_read(CNMP_ERR_COUNT(t), seen);
       if (t != 1 && seen != 0) tb_fail($sformatf("tenant %0d ERR_COUNT %0d, expected 0", t, seen));
       if (t == 1 && seen == 0) tb_fail("tenant 1 ERR_COUNT 0 after two bounds aborts");
-      reg_read(16'(16'h1068 + 16'h100 * t), seen);
+      reg_read(CNMP_ERR_CAUSES(t), seen);
       if (t != 1 && seen != 0) tb_fail($sformatf("tenant %0d ERR_CAUSES %h, expected 0", t, seen));
       if (t == 1 && !seen[CAUSE_BOUNDS]) tb_fail($sformatf("tenant 1 ERR_CAUSES %h without bounds", seen));
     end
@@ -631,29 +633,32 @@
     report_traffic();
   endtask
 
+  // Each test runs in a process of its own. Verilator inlines every task into its caller, and
+  // one dispatcher calling every test grew into a single coroutine that took most of the
+  // build time.
+  `define CNMP_SYS_TEST(NAME, CALL) \
+  initial begin \
+    wait (tests_armed); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+      end_test(); \
+    end \
+  end
+
   // GROUPS OF TESTS
   `include "cnmp_tb_system_det_tests.svh"
   `include "cnmp_tb_system_err_tests.svh"
   `include "cnmp_tb_system_reset_tests.svh"
   `include "cnmp_tb_system_reg_tests.svh"
 
-  task automatic run_test(string name);
-    bit found = 1'b1;
-    case (name)
-      "sys_smoke": test_sys_smoke();
-      "sys_example": test_sys_example();
-      "sys_formats": test_sys_formats();
-      "sys_empty_repeat": test_sys_empty_repeat();
-      "sys_accuracy": test_sys_accuracy();
-      "sys_tenants": test_sys_tenants();
-      "sys_long_bag": test_sys_long_bag();
-      "sys_bounds_abort": test_sys_bounds_abort();
-      "sys_all_channels": test_sys_all_channels();
-      default: found = 1'b0;
-    endcase
-    if (!found) run_det_test(name, found);
-    if (!found) run_err_test(name, found);
-    if (!found) run_reset_test(name, found);
-    if (!found) run_reg_test(name, found);
-    if (!found) tb_fail($sformatf("unknown test %s", name));
-  endtask
+  // TEST PROCESSES
+  `CNMP_SYS_TEST("sys_smoke", test_sys_smoke())
+  `CNMP_SYS_TEST("sys_example", test_sys_example())
+  `CNMP_SYS_TEST("sys_formats", test_sys_formats())
+  `CNMP_SYS_TEST("sys_empty_repeat", test_sys_empty_repeat())
+  `CNMP_SYS_TEST("sys_accuracy", test_sys_accuracy())
+  `CNMP_SYS_TEST("sys_tenants", test_sys_tenants())
+  `CNMP_SYS_TEST("sys_long_bag", test_sys_long_bag())
+  `CNMP_SYS_TEST("sys_bounds_abort", test_sys_bounds_abort())
+  `CNMP_SYS_TEST("sys_all_channels", test_sys_all_channels())

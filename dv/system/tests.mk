@@ -1,8 +1,8 @@
 SYS_TB_DIR := dv/system
 SYS_TB := $(BUILD_DIR)/sim/cnmp_tb_system/Vcnmp_tb_system
 SYS_TB_ALL := $(BUILD_DIR)/sim/cnmp_tb_system_all/Vcnmp_tb_system
-SYS_TB_SRCS := dv/rank/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv dv/rank/cnmp_tb_dram_model.sv \
-	$(SYS_TB_DIR)/cnmp_tb_axi_mem.sv $(SYS_TB_DIR)/cnmp_tb_apb_bfm.sv $(SYS_TB_DIR)/cnmp_tb_db_bfm.sv \
+SYS_TB_SRCS := dv/rank/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv $(SYS_TB_DIR)/cnmp_tb_regs_pkg.sv \
+	$(abspath $(SYS_TB_DIR)/cnmp_tb_regs_dpi.c) dv/rank/cnmp_tb_dram_model.sv $(SYS_TB_DIR)/cnmp_tb_axi_mem.sv $(SYS_TB_DIR)/cnmp_tb_apb_bfm.sv $(SYS_TB_DIR)/cnmp_tb_db_bfm.sv \
 	$(SYS_TB_DIR)/cnmp_tb_chan_ctl.sv $(SYS_TB_DIR)/cnmp_tb_system.sv
 SYS_TB_DEPS := $(SYS_TB_SRCS) $(wildcard $(SYS_TB_DIR)/*.svh) $(MODEL_DPI)
 SYS_SIM := -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(HOST_F) -f $(RANK_F) -f $(CHK_F) -f $(HOST_CHK_F) -f $(RANK_CHK_F)
@@ -60,8 +60,5 @@ sys_all_channels_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_all_channels +seed=4
 	+verilator+seed+49 +verilator+quiet
 
 # Known issues, one reason each
-# sys_empty_repeat, sys_tenants: a deterministic bag's rank slot queued behind a row that waits
-#   for term places is reported free before the rank takes it, so the merge waits on the stall
-#   watchdog for a term that never comes.
 # sys_all_channels: needs its own build with every channel, which has not yet been run.
-KNOWN_FAIL += sys_empty_repeat sys_tenants sys_all_channels
+KNOWN_FAIL += sys_all_channels

@@ -35,9 +35,7 @@ sys_det_formats_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_det_formats_all +
 # Known issues, one reason each
 # sys_det_r1: on some builds the host stops reading the ready terms of the descriptor's last
 #   deterministic bag, and the test stops on the stall watchdog.
-# sys_det_repeat_empty: a rank slot is given to a second deterministic bag while the rank still
-#   holds the first, so the merge waits on the stall watchdog for a term that never comes.
 # sys_det_ecc_first_split: on some builds, after the long bag aborts, a later deterministic bag of
 #   the second tenant is never read, and the test stops on the stall watchdog.
 # sys_det_formats_all: needs its own build with every channel, which has not yet been run.
-KNOWN_FAIL += sys_det_r1 sys_det_repeat_empty sys_det_ecc_first_split sys_det_formats_all
+KNOWN_FAIL += sys_det_r1 sys_det_ecc_first_split sys_det_formats_all

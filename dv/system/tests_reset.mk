@@ -1,0 +1,47 @@
+TESTS += sys_rst_host
+sys_rst_host_DEPS := $(SYS_TB)
+sys_rst_host_CMD := $(call sys_run,sys_rst_host,71)
+
+TESTS += sys_rst_rank
+sys_rst_rank_DEPS := $(SYS_TB)
+sys_rst_rank_CMD := $(call sys_run,sys_rst_rank,72)
+
+TESTS += sys_rst_both
+sys_rst_both_DEPS := $(SYS_TB)
+sys_rst_both_CMD := $(call sys_run,sys_rst_both,73)
+
+TESTS += sys_teardown
+sys_teardown_DEPS := $(SYS_TB)
+sys_teardown_CMD := $(call sys_run,sys_teardown,74)
+
+TESTS += sys_mid_bag_switch
+sys_mid_bag_switch_DEPS := $(SYS_TB)
+sys_mid_bag_switch_CMD := $(call sys_run,sys_mid_bag_switch,75)
+
+TESTS += sys_window_mid_row
+sys_window_mid_row_DEPS := $(SYS_TB)
+sys_window_mid_row_CMD := $(call sys_run,sys_window_mid_row,76)
+
+TESTS += sys_rank_quota
+sys_rank_quota_DEPS := $(SYS_TB)
+sys_rank_quota_CMD := $(call sys_run,sys_rank_quota,77)
+
+# Needs the build with every channel, like sys_all_channels, so it runs by name only.
+TESTS_OUTSIDE_CI += sys_teardown_all
+sys_teardown_all_DEPS := $(SYS_TB_ALL)
+sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=78 +verilator+rand+reset+2 \
+	+verilator+seed+78 +verilator+quiet
+
+# Known issues, one reason each
+# sys_rst_host, sys_rst_rank: the testbench counts more bags started and not written than the
+#   tenant's merge quota of 16 after the reset, so either the host's merge slots or the
+#   testbench's count of aborted bags is wrong across a reset (not yet settled).
+# sys_rst_both: after both resets tenant 1 never gets a slot at rank 0 and the test stops on the
+#   stall watchdog.
+# sys_teardown: the torn-down tenant's work at every rank never drains and the test stops on the
+#   stall watchdog.
+# sys_window_mid_row, sys_mid_bag_switch, sys_rank_quota: BAGS_ABORTED reads 0 where the model
+#   expects every bag counted, so the model's or the register's count of aborted bags is wrong;
+#   sys_mid_bag_switch also finds its bag not stopped mid-split.
+KNOWN_FAIL += sys_rst_host sys_rst_rank sys_rst_both sys_teardown sys_window_mid_row \
+	sys_mid_bag_switch sys_rank_quota

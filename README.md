@@ -74,14 +74,24 @@ This list names only what runs in the tests listed under Testing.
   every op and format in both modes with deterministic results bit-exact
   (`sys_formats`), long bags past the prefetch region in both modes
   (`sys_long_bag`), an out-of-range index aborting only its own bags
-  (`sys_bounds_abort`), and the default-mode error bound on long bags of
-  every format (`sys_accuracy`).
+  (`sys_bounds_abort`), empty bags and bags that repeat an index
+  (`sys_empty_repeat`), several tenants at mixed weights (`sys_tenants`), and
+  the default-mode error bound on long bags of every format (`sys_accuracy`).
 - Deterministic mode end to end, bit-exact against the model's index-order
   FP32 chain: a 3,000-index bag over every rank (`sys_det_long_spread`), one tenant's 2,000-index bag with its first index
-  alone on one rank (`sys_det_one_tenant_2000`), an uncorrectable error in a
+  alone on one rank (`sys_det_one_tenant_2000`), repeated indices and empty
+  bags (`sys_det_repeat_empty`), an uncorrectable error in a
   bag's last burst aborting only that bag (`sys_det_ecc_last`), and a
   deterministic tenant whose terms are read slowly next to a default-mode
   tenant that keeps its burst share (`sys_det_slow_reader`).
+- Registers at system level (`sys_reg_` tests): every host register's reset
+  value from random initial state, every field written and read back with
+  byte strobes, read-only and unmapped addresses, write-1-to-clear bits and a
+  second reset (`sys_reg_map`); every rank register of both ranks through the
+  host's indirect access while traffic runs (`sys_reg_rank_indirect`). The
+  testbench takes register names
+  from `dv/system/cnmp_tb_regs_pkg.sv`, which is checked against
+  `include/cnmp_regs.h` through DPI-C.
 - Error isolation end to end (`sys_err_` tests): 16 tenants at once where a
   bounds error, an uncorrectable ECC error and a timeout each abort only
   their own bag and log one error (`sys_err_isolation`), corrected single-bit
@@ -92,10 +102,11 @@ This list names only what runs in the tests listed under Testing.
   (`sys_err_r2`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
-- Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 16 of 19
-  deliberate one-line bugs were run, each on its own copy of the design. 14
+- Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 18 of 19
+  deliberate one-line bugs were run, each on its own copy of the design. 16
   were caught, by the quota, window and tRCD checkers, the DRAM device
-  model's tRCD check, testbench model checks (ECC poison flag, a burst
+  model's tRCD check, the testbench's read check (a read outside every table,
+  a burst read twice), testbench model checks (ECC poison flag, a burst
   released twice, a deterministic result) and the bus-busy, burst share and
   window-close figures. Two were not caught (see Known issues).
 - Murphi models of the host-to-rank protocol and of the merge slot pipeline,
@@ -121,7 +132,7 @@ This list names only what runs in the tests listed under Testing.
 
 The figures were read from single runs of these targets on fixed seeds.
 Coverage, formal and mutation runs and layout (`make pnr`) have not been
-done. Synthesis has been run on three units only (see below).
+done. Synthesis has been run unit by unit on part of the design (see below).
 
 ## Synthesis
 
@@ -129,15 +140,24 @@ done. Synthesis has been run on three units only (see below).
 ASAP7 (slang front end, RAMs on the fakeram7 and fakeregfile macros) and times
 it with OpenSTA at 1,876 ps at the slow corner, with input and output delays
 of 20% of the period on every port. `SYNTH_RANK_UNITS` and `SYNTH_HOST_UNITS`
-run named units alone from the same configuration. Neither whole top has
-finished yet on this machine. The three units below were synthesized from
-the RTL of an earlier commit, and all meet the clock.
+run named units alone from the same configuration. Neither whole top has been
+synthesized. The rank units below were run one by one with
+`make synth SYNTH_RANK_UNITS="..."` on the RTL of an earlier commit than the
+current scheduler and slot changes. The reduction datapath and the result
+unit of the rank, and every host unit but the channel port (run on an older
+tree still), have not been synthesized. Every unit run meets the clock.
 
 | Unit, synthesized alone | Cells | Cell area (µm²) | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
-| `cnmp_host_chan_port` (12 in the host) | 94,084 | 13,002 | 9 fakeregfile_64x64 | +263 ps |
+| `cnmp_rank_read_return` | 136,653 | 20,232 | 8 | +281 ps |
+| `cnmp_rank_mailbox` | 64,901 | 7,688 | 9 | +101 ps |
 | `cnmp_rank_dram_sched` (2 in the rank) | 63,029 | 8,436 | none | +508 ps |
+| `cnmp_rank_regs` | 50,361 | 6,522 | none | +798 ps |
 | `cnmp_rank_addr_gen` | 15,714 | 1,547 | none | +757 ps |
+| `cnmp_rank_sched` | 9,317 | 1,173 | none | +417 ps |
+| `cnmp_rank_slots` | 4,083 | 563 | none | +875 ps |
+| `cnmp_rank_window` | 113 | 19 | none | +1,082 ps |
+| `cnmp_host_chan_port` (12 in the host) | 94,084 | 13,002 | 9 fakeregfile_64x64 | +263 ps |
 
 ## Testing
 
@@ -177,20 +197,6 @@ Yosys 0.69 (with `read_slang`) on PATH:
 Each line is a listed known issue; its test stays in the suite and does not
 fail CI.
 
-- `sys_empty_repeat` and `sys_tenants` stopped on the stall watchdog because
-  a rank showed the slot of a one-packet deterministic bag free to a status
-  read in the cycle after the packet's write. The rank fault is fixed (the
-  same fault made `host_chan_det_backpressure` fail, which now passes), and
-  the two system tests have not been rerun on the fixed design.
-  `sys_det_repeat_empty` stopped on the same fault before the fix (rank 0
-  slot 1 given to a second bag while the rank still held the first).
-- `rank_end_packets` and `rank_mixed_9` stop on their watchdogs. A host may
-  give a deterministic slot to a new bag as soon as it has popped the last
-  term, but the rank frees the slot only once the bag's end mark has been
-  reduced, which can come a few tens of cycles later, and the new bag's
-  first packet is then dropped. This was hidden by timing, and both the new
-  scheduler and the earlier one with the other changes of this release
-  expose it.
 - A tenant's deterministic bags are merged one after another with one term in
   flight per bag, so one tenant's deterministic throughput is low
   (`sys_det_long_spread` takes about 24 cycles per index).
@@ -208,35 +214,55 @@ fail CI.
   (every format and op in deterministic mode over 24 ranks) have not been
   run, so the all-channel figures of indices, chunks and bursts per cycle are
   not measured.
-- `sys_err_axi_read` fails: after an AXI read error the completion entry
-  leaves the bags that were never dispatched out of `bags_aborted`, so
-  `bags_written + bags_aborted` is short of the descriptor's bag count.
-  Status, cause, the vectors, the error log and the rank slots and credits
-  are right.
+- `sys_reg_error_log` fails on two counts. A teardown's completion entry and
+  the error log leave out the bags that were not yet dispatched (4 of 6
+  aborted bags counted, while `BAGS_ABORTED` shows 6), and after an AXI read
+  error on a descriptor's first offsets line `BAGS_ABORTED` moves by 1 while
+  the completion counts 4 aborted bags. Every other cause is logged as
+  specified (count, causes, last record, descriptor, destination, interrupt).
+- `sys_err_axi_read` fails: after an AXI read error the tenant's
+  `BAGS_ABORTED` register moves by 1, where the specification counts every
+  bag of the descriptor that was not written. The completion entry counts
+  them.
 - `sys_err_gen_wrap` and `sys_err_stale_reuse` fail because their stimulus
   does not reach the case. The merge hands out its 256 slots in turn, so at a
   merge quota of 1 no slot generation wraps in 25 bags, and a freed slot is
   given out again only about 256 bags later, after any chunk of its timed-out
   bag has been dropped (`STALE_DROPS` counts 25 in `sys_err_stale_reuse`).
   Every vector the two tests check is exact.
-- No system test yet for a mid-bag tenant switch, teardown with bags on every
-  channel, or host or rank reset under traffic.
-  These paths are built and run only in the unit and rank tests named in
-  `doc/design_review.rst`.
-- The host error log, counters and indirect rank register access have no
-  system test, and the rank registers are not checked by write and read-back
-  through the host.
-- CI misses its ten-minute aim. A full `.ci/run` on a clean clone took 11
-  minutes 17 seconds on this machine's 8 cores with nothing else running (76
-  CPU-minutes in all, 109 checks). The host elaboration alone takes about 590
-  CPU-seconds (560 s wall) on one thread, most of it in Yosys `check` and
-  `opt_clean` on the flattened host, so CI cannot fall under ten minutes until
-  that step is restructured. On two cores the run is expected to take about
-  40 minutes.
-- Neither top has finished synthesis (`make synth`): the rank top ran out of
-  memory on the loaded machine and the host, at about 94,000 cells per channel
-  port, is larger than a whole-top run can take here. Only the three units in
-  the table above have been timed.
+- The system tests of resets, teardown and packet boundaries fail:
+  `sys_rst_host` and `sys_rst_rank` count more bags started and not written
+  than the tenant's merge quota after the reset, `sys_rst_both` and
+  `sys_teardown` stop on the stall watchdog (a tenant gets no rank slot after
+  both resets, a torn-down tenant's work never drains), and
+  `sys_window_mid_row`, `sys_mid_bag_switch` and `sys_rank_quota` read
+  `BAGS_ABORTED` as 0 where the model expects every bag counted
+  (`sys_mid_bag_switch` also finds its bag not stopped mid-split). Whether the
+  design, the model or the testbench is wrong is not settled for any of them.
+  Host reset, rank reset and teardown under traffic are therefore shown only
+  by the channel port unit tests (`host_chan_host_reset_traffic`,
+  `host_chan_rank_reset_traffic`, `host_chan_teardown`).
+- `sys_reg_counters` fails: `STALE_DROPS` reads 11 after its mixed run where
+  the model expects 0, and a rank's uncorrected ECC counter read through the
+  host does not match the model.
+- CI misses its ten-minute aim. The last measured run of the three targets,
+  `make -k -j8 lint test elab` on a copy of the tree with 149 checks, took
+  27.8 minutes on this machine's 8 cores while three other testbench builds
+  ran beside it (load about 17), so it is no figure for an idle machine. The
+  time goes into the system testbench build (Verilator alone takes about 380
+  CPU-seconds on one thread, then 230 MB of C++), the rank testbench build
+  (about 550 CPU-seconds), and the host elaboration (360 CPU-seconds, 967 s
+  wall under that load, of which Yosys `check` takes 154 s and `opt_clean`
+  65 s on the flattened host, whose 24 channel port slot tables are about
+  530,000 of its 770,000 cells). Each system test now runs in its own
+  process, which cut the system build's Verilator time from about 995
+  CPU-seconds, but the build remains the longest step. On two cores the run
+  is expected to take well over an hour.
+- Neither top has been synthesized whole (`make synth`). The rank top ran
+  out of memory on a loaded machine in an earlier attempt, and the host, at
+  about 94,000 cells per channel port, is larger than a whole-top run can
+  take here. Units are synthesized one by one instead (table above); the host
+  units other than the channel port have not been run.
 - Two planted bugs are not caught. `ds_window` drops `win_ds_open` from the
   DRAM scheduler's issue gate, which by reasoning changes no command, because
   an ACT also needs `win_ds_act_allow` and an RD or PRE an open bank. No
@@ -244,10 +270,11 @@ fail CI.
   turn of a newly backlogged tenant, and `rank_first_burst` still passes at
   980 cycles, because plain deficit round robin at that test's weights
   reaches the new tenant within two rounds. No planted bug has made the
-  first-burst figure fail.
+  first-burst figure fail. `rank_first_burst_large_rows` was added for this
+  case, and the bug has not been rerun against it.
 - `a_chunk_once` of the merge checker has no planted bug that reaches it. No
   source repeats a chunk in the system tests, and the merge's own chunk order
-  check drops a repeat first. The planted rows for the rank table-bounds and
-  read-once checks and for `a_no_lost_update` of the merge have not been run.
+  check drops a repeat first. The planted row for `a_no_lost_update` of the
+  merge has not been run.
 - The test plan's cover points, coverage, formal, mutation and layout runs
   are not done.
