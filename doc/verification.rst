@@ -678,9 +678,10 @@ last term or, after an abort, until a later status shows it free.
        and a teardown; ``ERR_COUNT``, ``ERR_CAUSES``, ``ERR_LAST``,
        ``ERR_DESC``, ``ERR_INFO``, ``IRQ_STATUS``, the bag counters of every
        tenant and ``irq`` under every single enable bit
-     - known issue: the teardown completion and log leave out bags not yet
-       dispatched, and ``BAGS_ABORTED`` differs from the completion after an
-       AXI read error (every other check passes)
+     - known issue: the teardown completion, ``BAGS_ABORTED`` and the log
+       leave out bags not yet dispatched, and ``BAGS_ABORTED`` differs from
+       the completion after an AXI read error and a refused descriptor
+       (every other check passes)
    * - ``sys_reg_counters``
      - three tenants mixing formats, ops and modes with corrected and
        uncorrectable ECC rows and a bounds error, then ``BAGS_DONE``,
@@ -688,7 +689,7 @@ last term or, after an abort, until a later status shows it free.
        ring counters and every rank counter of every tenant against the
        model; then a completion ring of two entries holding one tenant back
        until ``CQ_HEAD`` moves while another tenant finishes
-     - see below
+     - passes (22,521 cycles)
    * - ``sys_err_isolation``
      - 16 tenants at once over both ranks. Tenant 3 reads past its table,
        tenant 7 reads a row with an uncorrectable beat, and tenant 11 has a

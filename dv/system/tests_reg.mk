@@ -15,8 +15,6 @@ sys_reg_counters_DEPS := $(SYS_TB)
 sys_reg_counters_CMD := $(call sys_run,sys_reg_counters,94)
 
 # Known issues, one reason each
-# sys_reg_error_log: a teardown completion and the error log leave out bags not yet dispatched,
-#   and BAGS_ABORTED moves by 1 where an AXI read error's completion counts 4 aborted bags.
-# sys_reg_counters: STALE_DROPS reads 11 after the mixed run where the model expects 0, and a rank
-#   uncorrected ECC counter read through the host does not match the model.
-KNOWN_FAIL += sys_reg_error_log sys_reg_counters
+# sys_reg_error_log: a teardown completion, BAGS_ABORTED and the error log leave out bags not yet
+#   dispatched, and BAGS_ABORTED leaves out the bags of an AXI read error and of a refused descriptor.
+KNOWN_FAIL += sys_reg_error_log

@@ -33,15 +33,12 @@ sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=7
 	+verilator+seed+78 +verilator+quiet
 
 # Known issues, one reason each
-# sys_rst_host, sys_rst_rank: the testbench counts more bags started and not written than the
-#   tenant's merge quota of 16 after the reset, so either the host's merge slots or the
-#   testbench's count of aborted bags is wrong across a reset (not yet settled).
-# sys_rst_both: after both resets tenant 1 never gets a slot at rank 0 and the test stops on the
-#   stall watchdog.
-# sys_teardown: the torn-down tenant's work at every rank never drains and the test stops on the
-#   stall watchdog.
-# sys_window_mid_row, sys_mid_bag_switch, sys_rank_quota: BAGS_ABORTED reads 0 where the model
-#   expects every bag counted, so the model's or the register's count of aborted bags is wrong;
-#   sys_mid_bag_switch also finds its bag not stopped mid-split.
-KNOWN_FAIL += sys_rst_host sys_rst_rank sys_rst_both sys_teardown sys_window_mid_row \
-	sys_mid_bag_switch sys_rank_quota
+# sys_rst_host: after the host reset BAGS_ABORTED reads 0 where the model counts the bags lost to
+#   the reset as aborted.
+# sys_rst_rank: after the rank reset the completion of tenant 0's first descriptor never posts,
+#   and the test stops on the stall watchdog.
+# sys_teardown: the teardown completion counts 3 aborted bags where the model expects 15, and a
+#   second fetched descriptor gets no completion by teardown done.
+# sys_window_mid_row: none of the 59 window closes fell inside a row, so the test's stimulus does
+#   not reach its case.
+KNOWN_FAIL += sys_rst_host sys_rst_rank sys_teardown sys_window_mid_row

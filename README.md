@@ -88,10 +88,11 @@ This list names only what runs in the tests listed under Testing.
   value from random initial state, every field written and read back with
   byte strobes, read-only and unmapped addresses, write-1-to-clear bits and a
   second reset (`sys_reg_map`); every rank register of both ranks through the
-  host's indirect access while traffic runs (`sys_reg_rank_indirect`). The
-  testbench takes register names
-  from `dv/system/cnmp_tb_regs_pkg.sv`, which is checked against
-  `include/cnmp_regs.h` through DPI-C.
+  host's indirect access while traffic runs (`sys_reg_rank_indirect`); host
+  and rank counters after a mixed run, and a completion ring of two entries
+  holding only its own tenant back (`sys_reg_counters`). The testbench takes
+  register names from `dv/system/cnmp_tb_regs_pkg.sv`, which is checked
+  against `include/cnmp_regs.h` through DPI-C.
 - Error isolation end to end (`sys_err_` tests): 16 tenants at once where a
   bounds error, an uncorrectable ECC error and a timeout each abort only
   their own bag and log one error (`sys_err_isolation`), corrected single-bit
@@ -100,6 +101,11 @@ This list names only what runs in the tests listed under Testing.
   term poisoned while its 2,000-index deterministic bag is split
   (`sys_err_poison_splitting`) and one-row bags split across subchannels
   (`sys_err_r2`).
+- Resets and packet boundaries end to end: a host reset and a rank reset
+  together under traffic, then new descriptors exact (`sys_rst_both`), a
+  mid-bag tenant switch closing the open packet while a second tenant runs
+  on the same channel (`sys_mid_bag_switch`), and merge and rank slot quotas
+  held at both ends with small quotas (`sys_rank_quota`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
 - Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 18 of 19
@@ -204,8 +210,9 @@ fail CI.
   some builds and pass on others, because the random initial state and
   timing differ between builds. When they stop, a deterministic bag's terms
   are ready at the rank (status shows them) and the host never reads them.
-  Both passed once, and `sys_det_r1` then gave 0x3F800000 for the first case
-  of the design review on one rank and over two ranks.
+  Both passed in the last two full runs of this tree, and `sys_det_r1` gave
+  0x3F800000 for the first case of the design review on one rank and over
+  two ranks.
 - The splitter reaches 3.56 indices per cycle against its design point of 4
   in `host_splitter_rate`. Most of the loss comes from the test's interleave
   (a full channel queue) and rank slot quota, and about 3% from the
@@ -214,12 +221,13 @@ fail CI.
   (every format and op in deterministic mode over 24 ranks) have not been
   run, so the all-channel figures of indices, chunks and bursts per cycle are
   not measured.
-- `sys_reg_error_log` fails on two counts. A teardown's completion entry and
-  the error log leave out the bags that were not yet dispatched (4 of 6
-  aborted bags counted, while `BAGS_ABORTED` shows 6), and after an AXI read
-  error on a descriptor's first offsets line `BAGS_ABORTED` moves by 1 while
-  the completion counts 4 aborted bags. Every other cause is logged as
-  specified (count, causes, last record, descriptor, destination, interrupt).
+- `sys_reg_error_log` fails on the bag counts. A teardown's completion entry,
+  `BAGS_ABORTED` and the error log leave out the bags that were not yet
+  dispatched (4 of 6 counted), and `BAGS_ABORTED` moves by 1 after an AXI
+  read error on a descriptor's first offsets line and by 0 after a refused
+  descriptor, where the completion entries count 4 and 3 aborted bags. Every
+  other check of the test passes (count, causes, last record, descriptor,
+  destination and interrupt for each cause).
 - `sys_err_axi_read` fails: after an AXI read error the tenant's
   `BAGS_ABORTED` register moves by 1, where the specification counts every
   bag of the descriptor that was not written. The completion entry counts
@@ -230,34 +238,32 @@ fail CI.
   given out again only about 256 bags later, after any chunk of its timed-out
   bag has been dropped (`STALE_DROPS` counts 25 in `sys_err_stale_reuse`).
   Every vector the two tests check is exact.
-- The system tests of resets, teardown and packet boundaries fail:
-  `sys_rst_host` and `sys_rst_rank` count more bags started and not written
-  than the tenant's merge quota after the reset, `sys_rst_both` and
-  `sys_teardown` stop on the stall watchdog (a tenant gets no rank slot after
-  both resets, a torn-down tenant's work never drains), and
-  `sys_window_mid_row`, `sys_mid_bag_switch` and `sys_rank_quota` read
-  `BAGS_ABORTED` as 0 where the model expects every bag counted
-  (`sys_mid_bag_switch` also finds its bag not stopped mid-split). Whether the
-  design, the model or the testbench is wrong is not settled for any of them.
-  Host reset, rank reset and teardown under traffic are therefore shown only
-  by the channel port unit tests (`host_chan_host_reset_traffic`,
-  `host_chan_rank_reset_traffic`, `host_chan_teardown`).
-- `sys_reg_counters` fails: `STALE_DROPS` reads 11 after its mixed run where
-  the model expects 0, and a rank's uncorrected ECC counter read through the
-  host does not match the model.
-- CI misses its ten-minute aim. The last measured run of the three targets,
-  `make -k -j8 lint test elab` on a copy of the tree with 149 checks, took
-  27.8 minutes on this machine's 8 cores while three other testbench builds
-  ran beside it (load about 17), so it is no figure for an idle machine. The
-  time goes into the system testbench build (Verilator alone takes about 380
-  CPU-seconds on one thread, then 230 MB of C++), the rank testbench build
-  (about 550 CPU-seconds), and the host elaboration (360 CPU-seconds, 967 s
-  wall under that load, of which Yosys `check` takes 154 s and `opt_clean`
-  65 s on the flattened host, whose 24 channel port slot tables are about
-  530,000 of its 770,000 cells). Each system test now runs in its own
-  process, which cut the system build's Verilator time from about 995
-  CPU-seconds, but the build remains the longest step. On two cores the run
-  is expected to take well over an hour.
+- Four system tests of resets, teardown and packet boundaries fail.
+  After a host reset `BAGS_ABORTED` reads 0 where the model counts the bags
+  lost to the reset (`sys_rst_host`). After a rank reset the completion of a
+  tenant's first descriptor never posts and the test stops on the stall
+  watchdog (`sys_rst_rank`). A teardown's completion counts 3 aborted bags
+  where the model expects 15, and a second fetched descriptor gets no
+  completion by teardown done (`sys_teardown`). None of the 59 window closes
+  of `sys_window_mid_row` fell inside a row, so its stimulus does not reach
+  the case. Whether the design, the model or the testbench is wrong is not
+  settled for the first three. Host reset, rank reset and teardown under
+  traffic are shown end to end only with both resets together
+  (`sys_rst_both`), and otherwise by the channel port unit tests
+  (`host_chan_host_reset_traffic`, `host_chan_rank_reset_traffic`,
+  `host_chan_teardown`).
+- CI misses its ten-minute aim. The last `.ci/run`, on a clean clone of
+  this tree, passed (135 checks) in 45 minutes on this machine's 8 cores
+  while two other testbench builds and a synthesis run shared the machine
+  (load 13 to 18), so it is no figure for an idle machine. The longest
+  single step is the host elaboration (757 CPU-seconds, 1,828 s wall under
+  that load, most of it Yosys `check` and `opt_clean` on the flattened host,
+  whose 24 channel port slot tables are about 530,000 of its 770,000 cells).
+  The system testbench build follows (Verilator about 380 CPU-seconds on one
+  thread, then 230 MB of C++), then the rank testbench build (about 550
+  CPU-seconds). Each system test now runs in its own process, which cut the
+  system build's Verilator time from about 995 CPU-seconds. On two cores the
+  run is expected to take well over an hour.
 - Neither top has been synthesized whole (`make synth`). The rank top ran
   out of memory on a loaded machine in an earlier attempt, and the host, at
   about 94,000 cells per channel port, is larger than a whole-top run can
