@@ -689,7 +689,7 @@ last term or, after an abort, until a later status shows it free.
        ring counters and every rank counter of every tenant against the
        model; then a completion ring of two entries holding one tenant back
        until ``CQ_HEAD`` moves while another tenant finishes
-     - passes (22,521 cycles)
+     - passes (22,438 cycles)
    * - ``sys_err_isolation``
      - 16 tenants at once over both ranks. Tenant 3 reads past its table,
        tenant 7 reads a row with an uncorrectable beat, and tenant 11 has a

@@ -51,10 +51,11 @@
   endtask
 
   task automatic det_rank_reg_read(int unsigned dest, logic [15:0] addr, output logic [31:0] value);
-    reg_write(16'h0020, 32'(addr));
-    reg_write(16'h001C, 32'(dest) | 32'h0000_0200);
-    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register read %h", dest, addr));
-    reg_read(16'h0028, value);
+    reg_write(CNMP_RANK_REG_ADDR, 32'(addr));
+    reg_write(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_DEST(dest) | CNMP_RANK_REG_CTRL_GO);
+    reg_poll(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_BUSY, 32'h0, 4000, $sformatf("rank %0d register read %h", dest,
+                                                                                 addr));
+    reg_read(CNMP_RANK_REG_RDATA, value);
   endtask
 
   task automatic det_rank_reg_expect(int unsigned dest, logic [15:0] addr, logic [31:0] expected, string what);

@@ -176,10 +176,11 @@
 
   // REGISTER HELPERS
   task automatic err_rank_reg_read(int unsigned dest, logic [15:0] addr, output logic [31:0] value);
-    reg_write(16'h0020, 32'(addr));
-    reg_write(16'h001C, 32'(dest) | 32'h0000_0200);
-    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register read %h", dest, addr));
-    reg_read(16'h0028, value);
+    reg_write(CNMP_RANK_REG_ADDR, 32'(addr));
+    reg_write(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_DEST(dest) | CNMP_RANK_REG_CTRL_GO);
+    reg_poll(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_BUSY, 32'h0, 4000, $sformatf("rank %0d register read %h", dest,
+                                                                                 addr));
+    reg_read(CNMP_RANK_REG_RDATA, value);
   endtask
 
   task automatic err_rank_counter(int unsigned dest, logic [15:0] addr, int unsigned low, int unsigned high,
@@ -241,7 +242,7 @@
       if (last_bag != ERR_NO_BAG && seen[31:16] != 16'(last_bag))
         tb_fail($sformatf("tenant %0d ERR_LAST bag: expected %0d, seen %0d", tenant, last_bag, seen[31:16]));
     end
-    reg_read(16'h0008, seen);
+    reg_read(CNMP_IRQ_STATUS, seen);
     if (seen[16+tenant] !== (causes != 0))
       tb_fail($sformatf("tenant %0d IRQ_STATUS error bit %0d with ERR_CAUSES %04h", tenant, seen[16+tenant],
                         causes));
@@ -343,11 +344,11 @@
       end
     end
 
-    reg_expect(16'(16'h102C + 16'h100 * tenant), model.tenants[tenant].sq_head, "SQ_HEAD");
-    reg_expect(16'(16'h1030 + 16'h100 * tenant), model.tenants[tenant].sq_tail, "SQ_TAIL");
-    reg_expect(16'(16'h1050 + 16'h100 * tenant), model.tenants[tenant].cq_tail, "CQ_TAIL");
-    reg_expect(16'(16'h1070 + 16'h100 * tenant), bags_written, "BAGS_DONE");
-    reg_expect(16'(16'h1074 + 16'h100 * tenant), bags_aborted, "BAGS_ABORTED");
+    reg_expect(CNMP_SQ_HEAD(tenant), model.tenants[tenant].sq_head, "SQ_HEAD");
+    reg_expect(CNMP_SQ_TAIL(tenant), model.tenants[tenant].sq_tail, "SQ_TAIL");
+    reg_expect(CNMP_CQ_TAIL(tenant), model.tenants[tenant].cq_tail, "CQ_TAIL");
+    reg_expect(CNMP_BAGS_DONE(tenant), bags_written, "BAGS_DONE");
+    reg_expect(CNMP_BAGS_ABORTED(tenant), bags_aborted, "BAGS_ABORTED");
     $display("tenant %0d: %0d descriptors, %0d bags written, %0d aborted, cycle %0d", tenant,
              model.expected[tenant].size(), bags_written, bags_aborted, cycle);
   endtask
@@ -386,7 +387,7 @@
 
   task automatic err_report();
     logic [31:0] stale;
-    reg_read(16'h002C, stale);
+    reg_read(CNMP_STALE_DROPS, stale);
     tb_measure_int("sys_err_stale_drops", stale);
     tb_measure_int("sys_err_abort_slot_packets", err_abort_slots);
     tb_measure_int("sys_err_late_chunks_after_reuse", err_late_chunks);
@@ -411,7 +412,7 @@
     int unsigned corr_min, corr_max, uncorr_min, uncorr_max;
     watchdog_cycles = 400000;
     bring_up(12'h001, SECOND_RANK);
-    reg_write(16'h0014, 5000);
+    reg_write(CNMP_TIMEOUT, 5000);
     for (int t = 0; t < NUM_TENANTS; t++) begin
       everyone.push_back(t);
       setup_tenant(t, 1 + t % 15, 2, 8, 16, 32);
@@ -692,7 +693,7 @@
     // The merge may hand out its 256 slots in turn, so the rounds run past 256 bags
     for (int r = 0; r < rounds; r++) begin
       phase = $sformatf("round %0d at TIMEOUT %0d", r, timeouts[r%timeouts.size()]);
-      reg_write(16'h0014, timeouts[r%timeouts.size()]);
+      reg_write(CNMP_TIMEOUT, timeouts[r%timeouts.size()]);
       foreach (tenants[t]) begin
         int unsigned lengths[$];
         logic [31:0] indices[$];
@@ -727,7 +728,7 @@
     foreach (tenants[t])
       err_expect_log(t, tenant_timeouts[t], tenant_timeouts[t] != 0 ? 16'(1 << CAUSE_TIMEOUT) : 16'h0,
                      tenant_timeouts[t] != 0 ? CAUSE_TIMEOUT : -1);
-    reg_write(16'h0014, 0);
+    reg_write(CNMP_TIMEOUT, 0);
     g_chan[0].u_ctl.window_open_cycles = 0;
     err_check_ranks("after the timeouts");
     err_fresh_round(tenants, 16'h6580);

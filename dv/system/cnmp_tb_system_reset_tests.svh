@@ -296,10 +296,11 @@
 
   // HELPERS
   task automatic rank_reg_value(int unsigned dest, logic [15:0] addr, output logic [31:0] value);
-    reg_write(16'h0020, 32'(addr));
-    reg_write(16'h001C, 32'(dest) | 32'h0000_0200);
-    reg_poll(16'h001C, 32'h8000_0000, 32'h0, 4000, $sformatf("rank %0d register read %h", dest, addr));
-    reg_read(16'h0028, value);
+    reg_write(CNMP_RANK_REG_ADDR, 32'(addr));
+    reg_write(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_DEST(dest) | CNMP_RANK_REG_CTRL_GO);
+    reg_poll(CNMP_RANK_REG_CTRL, CNMP_RANK_REG_CTRL_BUSY, 32'h0, 4000, $sformatf("rank %0d register read %h", dest,
+                                                                                 addr));
+    reg_read(CNMP_RANK_REG_RDATA, value);
   endtask
 
   // Protocol error counters of every tenant at a rank, read through the host.
@@ -363,9 +364,10 @@
 
   task automatic restore_host_config();
     phase = "host configuration after reset";
-    reg_write(16'h0018, 32'(saved_channel_mask));
-    reg_write(16'h0000, 32'h1);
-    reg_poll(16'h0004, 32'h2, 32'h2, 20000, "link up on every populated rank after reset");
+    reg_write(CNMP_CHANNEL_MASK, 32'(saved_channel_mask));
+    reg_write(CNMP_CTRL, CNMP_CTRL_ENABLE);
+    reg_poll(CNMP_STATUS, CNMP_STATUS_LINK_UP, CNMP_STATUS_LINK_UP, 20000,
+             "link up on every populated rank after reset");
     foreach (saved_pattern[e]) begin
       pattern_entry_t p = saved_pattern[e];
       if (p.valid) reg_write(16'(16'h0400 + 4 * e), {7'd0, p.count, p.ordinal, 2'd0, p.rank, p.channel, p.valid});
