@@ -270,20 +270,26 @@
         int unsigned row_reads[int unsigned];
         bit close_q;
 
+        // Variables of a static block, so they are assigned rather than initialized.
+        dram_cmd_t cmd;
+        int unsigned bank;
+        int unsigned key;
+        bit partial;
+
         always @(posedge clk) begin
           for (int s = 0; s < NUM_SUBCH; s++)
             if (g_chan[c].g_rank[r].g_fitted.rank_dram_cmd_valid[s]) begin
-              dram_cmd_t cmd = g_chan[c].g_rank[r].g_fitted.rank_dram_cmd[s];
-              int unsigned bank = 4 * int'(cmd.bg) + int'(cmd.bank);
+              cmd = g_chan[c].g_rank[r].g_fitted.rank_dram_cmd[s];
+              bank = 4 * int'(cmd.bg) + int'(cmd.bank);
               if (cmd.op == DRAM_ACT) open_row[s][bank] = cmd.row;
               if (cmd.op == DRAM_RD) begin
-                int unsigned key = {open_row[s][bank], cmd.bank, cmd.bg, 1'(s), cmd.col[4]};
+                key = {open_row[s][bank], cmd.bank, cmd.bg, 1'(s), cmd.col[4]};
                 if (!row_reads.exists(key)) row_reads[key] = 0;
                 row_reads[key]++;
               end
             end
           if (g_chan[c].ctl_rank_win_close[r] && !close_q) begin
-            bit partial = 0;
+            partial = 0;
             foreach (row_reads[key]) if (row_reads[key] % 16 != 0) partial = 1;
             window_closes[2*c+r]++;
             if (partial) mid_row_closes[2*c+r]++;
@@ -494,8 +500,8 @@
     bring_up(12'h001, SECOND_RANK);
     for (int t = 0; t < 3; t++) setup_tenant(t, t + 1, 2, 8, 16, 64);
     add_table(50, 0, FMT_BF16, 64, dests, 64);
-    add_table(51, 1, FMT_FP16, 32, dests, 64);
-    add_table(52, 2, FMT_INT8, 32, dests, 64);
+    add_table(51, 1, FMT_INT8, 32, dests, 64);
+    add_table(52, 2, FMT_INT4, 32, dests, 64);
     for (int t = 0; t < 3; t++) queue_round(t, 50 + t, FORMATS[(t+2)%5], t == 0 ? 64 : 32, 128, 3, 24, 24, tag);
     for (int t = 0; t < 3; t++) ring(t);
     wait_traffic(0, 0, 20000, 600);

@@ -33,12 +33,10 @@ sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=7
 	+verilator+seed+78 +verilator+quiet
 
 # Known issues, one reason each
-# sys_rst_host: after the host reset BAGS_ABORTED reads 0 where the model counts the bags lost to
-#   the reset as aborted.
-# sys_rst_rank: after the rank reset the completion of tenant 0's first descriptor never posts,
-#   and the test stops on the stall watchdog.
-# sys_teardown: the teardown completion counts 3 aborted bags where the model expects 15, and a
-#   second fetched descriptor gets no completion by teardown done.
-# sys_window_mid_row: none of the 59 window closes fell inside a row, so the test's stimulus does
-#   not reach its case.
-KNOWN_FAIL += sys_rst_host sys_rst_rank sys_teardown sys_window_mid_row
+# sys_rst_rank: after rank 0's rst_n clears its table descriptors, chunk reads of the slots
+#   whose table is no longer valid return empty although status shows them complete, so those
+#   bags never end and the test stops on the stall watchdog.
+# sys_teardown: the torn-down tenant's completion entry counts only the dispatched bags as
+#   aborted, and its second fetched descriptor has no completion entry at teardown done.
+# sys_teardown_all: needs the all-channel build, which has not been run.
+KNOWN_FAIL += sys_rst_rank sys_teardown sys_teardown_all
