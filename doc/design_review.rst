@@ -113,8 +113,8 @@ that none exists yet.
      - An entry of another bag, a bag end or a close marker closes the open
        packet, which goes out short under its reserved credit. The splitter
        pushes close markers on a switch.
-     - Splitter unit test ``host_splitter_stall``. The system test does not
-       exist yet.
+     - Splitter unit test ``host_splitter_stall`` and system test
+       ``sys_mid_bag_switch``, which passes.
    * - R8
      - An AXI read error or a teardown in the middle of a long bag leaves rank
        slots open with no last instruction and no timeout, so the completion
@@ -130,7 +130,10 @@ that none exists yet.
        an AXI read error in the middle of a 3,000-index bag and finds every
        rank slot free and every credit returned afterwards, but it is a known
        issue because the completion entry does not count the bags that were
-       never dispatched. The teardown system test does not exist yet.
+       never dispatched. ``sys_teardown`` tears a tenant down with slots
+       held at both ranks of a channel and finds every slot and credit
+       returned, but is a known issue on its completion entries.
+       ``sys_teardown_all`` (24 ranks) has not been run.
    * - R9
      - A bag aborted at the merge leaves its other partials alive. With a
        merge quota of 1 the 4-bit generation wraps in 16 bags and the old
@@ -156,8 +159,11 @@ that none exists yet.
        the credit baseline.
      - Protocol model (``make model``) and the channel port unit tests
        ``host_chan_host_reset``, ``host_chan_host_reset_traffic``,
-       ``host_chan_rank_reset`` and ``host_chan_rank_reset_traffic``. No
-       system test yet.
+       ``host_chan_rank_reset`` and ``host_chan_rank_reset_traffic``. System
+       tests ``sys_rst_host`` and ``sys_rst_both`` (host reset, and host and
+       rank reset together, under traffic) pass. ``sys_rst_rank`` is
+       a known issue, because bags that reach the reset rank before its
+       tables are written again never end.
 
 Second review
 -------------

@@ -101,8 +101,12 @@ This list names only what runs in the tests listed under Testing.
   term poisoned while its 2,000-index deterministic bag is split
   (`sys_err_poison_splitting`) and one-row bags split across subchannels
   (`sys_err_r2`).
-- Resets and packet boundaries end to end: a host reset and a rank reset
-  together under traffic, then new descriptors exact (`sys_rst_both`), a
+- Resets and packet boundaries end to end: a host reset under traffic with
+  the ranks keeping their state, link start checked at the ports (nonzero
+  link tag, no instruction before a clean status, credits from that
+  baseline) and new descriptors exact (`sys_rst_host`), a host reset and a
+  rank reset together (`sys_rst_both`), windows closing inside 1 KiB rows
+  with results exact (`sys_window_mid_row`), a
   mid-bag tenant switch closing the open packet while a second tenant runs
   on the same channel (`sys_mid_bag_switch`), and merge and rank slot quotas
   held at both ends with small quotas (`sys_rank_quota`).
@@ -238,20 +242,17 @@ fail CI.
   given out again only about 256 bags later, after any chunk of its timed-out
   bag has been dropped (`STALE_DROPS` counts 25 in `sys_err_stale_reuse`).
   Every vector the two tests check is exact.
-- Four system tests of resets, teardown and packet boundaries fail.
-  After a host reset `BAGS_ABORTED` reads 0 where the model counts the bags
-  lost to the reset (`sys_rst_host`). After a rank reset the completion of a
-  tenant's first descriptor never posts and the test stops on the stall
-  watchdog (`sys_rst_rank`). A teardown's completion counts 3 aborted bags
-  where the model expects 15, and a second fetched descriptor gets no
-  completion by teardown done (`sys_teardown`). None of the 59 window closes
-  of `sys_window_mid_row` fell inside a row, so its stimulus does not reach
-  the case. Whether the design, the model or the testbench is wrong is not
-  settled for the first three. Host reset, rank reset and teardown under
-  traffic are shown end to end only with both resets together
-  (`sys_rst_both`), and otherwise by the channel port unit tests
-  (`host_chan_host_reset_traffic`, `host_chan_rank_reset_traffic`,
-  `host_chan_teardown`).
+- `sys_rst_rank` stops on the stall watchdog. Once a rank's `rst_n` has
+  cleared its table descriptors, a chunk read of a slot whose table is no
+  longer valid returns an empty response although status shows the slot
+  complete, so bags that reach that rank before software writes its tables
+  again never end.
+- `sys_teardown` fails on the torn-down tenant's completion entries. They
+  count only the dispatched bags as aborted (3 where 15 were not written),
+  and the second fetched descriptor has no entry when `TSTATUS` shows
+  teardown done. Every slot and credit comes back and the other tenants
+  finish exact. `sys_teardown_all` (24 ranks) has not been run, because the
+  all-channel build ran out of memory on the shared machine.
 - CI misses its ten-minute aim. The last `.ci/run`, on a clean clone of
   this tree, passed (135 checks) in 45 minutes on this machine's 8 cores
   while two other testbench builds and a synthesis run shared the machine
