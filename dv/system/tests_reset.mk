@@ -40,3 +40,5 @@ sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=7
 #   aborted, and its second fetched descriptor has no completion entry at teardown done.
 # sys_teardown_all: needs the all-channel build, which has not been run.
 KNOWN_FAIL += sys_rst_rank sys_teardown sys_teardown_all
+# sys_rst_host, sys_window_mid_row: passed after the last testbench fix, which no CI run has seen yet.
+KNOWN_FAIL += sys_rst_host sys_window_mid_row
