@@ -116,6 +116,7 @@ RUN_CHECKS = TEST_TIMEOUT=$(TEST_TIMEOUT) bash dv/scripts/run_tests.sh
 # because a test whose binary fails to build never runs.
 manifest = $(call ensure_dir,$(BUILD_DIR)/$(1))/$(2).$(RUN_ID).manifest
 run_checks = rm -f $(patsubst %,$(BUILD_DIR)/$(1)/%.status,$(3)) && \
+	$(if $(5),$(MAKE) --no-print-directory -k $(JOBS_FLAG) $(5);) \
 	$(MAKE) --no-print-directory -k $(JOBS_FLAG) RUN_MANIFEST=$(2) $(4) $(addprefix run-$(1)/,$(3)) || \
 	echo "build of some prerequisites failed"; \
 	$(RUN_CHECKS) --summary $(BUILD_DIR)/$(1) $(2)
@@ -138,15 +139,18 @@ help:
 	@echo "tests: $(TESTS)"
 	@echo "run by name only: $(TESTS_OUTSIDE_CI)"
 
-# The largest testbenches are started first, as they take longest to build.
+# The largest testbenches are started first, as they take longest to build. GNU make puts
+# off a goal whose prerequisite is still being made until it has started every other goal,
+# so the object that these testbenches share is built on its own before them.
 LARGE_BINS := $(SYS_TB_ALL) $(SYS_TB) $(RANK_TB) $(HOST_CHAN_BIN)
 SELECTED_DEPS := $(sort $(foreach t,$(SELECTED),$($(t)_DEPS)))
+SELECTED_LARGE := $(filter $(SELECTED_DEPS),$(LARGE_BINS))
 
 build-tests: $(SELECTED_DEPS)
 
 test:
 	$(file >$(call manifest,results,tests),$(foreach t,$(SELECTED),$(call test_line,$(t))))
-	@$(call run_checks,results,$(call manifest,results,tests),$(SELECTED),$(filter $(LARGE_BINS),$(SELECTED_DEPS)))
+	@$(call run_checks,results,$(call manifest,results,tests),$(SELECTED),$(SELECTED_LARGE),$(if $(SELECTED_LARGE),$(MODEL_DPI)))
 
 test-%:
 	$(if $(filter $*,$(TESTS) $(TESTS_OUTSIDE_CI)),,$(error no test named $*))
