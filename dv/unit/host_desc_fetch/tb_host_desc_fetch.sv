@@ -4,6 +4,7 @@ module tb_host_desc_fetch;
   import cnmp_pkg::*;
 
   localparam int MaxCycles = 3000000;
+  localparam int MaxErrors = 100;
   localparam longint unsigned RingArea = 64'h0000_0000_0010_0000;
   localparam longint unsigned RingStride = 64'h0000_0000_0001_0000;
   localparam longint unsigned DataArea = 64'h0000_0010_0000_0000;
@@ -140,9 +141,14 @@ module tb_host_desc_fetch;
   bit [NUM_TENANTS-1:0] ar_after_idle;
   bit [NUM_TENANTS-1:0] watch_idle;
 
+  // A failing run stops after MaxErrors, so that it ends well inside the wall-clock limit.
   function automatic void fail(string msg);
     $display("ERROR %0d: %s", cycle, msg);
     errors++;
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED with %0d errors, stopped", errors);
+      $finish;
+    end
   endfunction
 
   // BAG RULES
