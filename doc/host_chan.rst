@@ -240,9 +240,17 @@ and starts link start again from the drain step.
 Timeouts, aborts and teardown
 -----------------------------
 
-* A slot's timer starts when its last packet is sent and expires after
-  ``TIMEOUT`` cycles (0 disables). Expiry queues one timeout report for the
-  merge, which is dropped if the slot is read or fenced first.
+* A slot's timer starts when its last packet is sent (``TIMEOUT`` 0 disables
+  it). Expiry queues one timeout report for the merge, which is dropped if the
+  slot is read or fenced first.
+* The timers count ticks shared by the port, not cycles, so that a slot needs
+  a 5-bit counter instead of a 32-bit deadline and compare. A tick comes every
+  ``2^k`` cycles, where ``k`` is the position of the highest set bit of
+  ``TIMEOUT`` less 3, and at least 0. The limit is ``TIMEOUT`` in ticks,
+  rounded up, and at most 16. A timer expires at the first tick at which it
+  has counted the limit, which gives the bounds of the interface
+  specification. A new ``TIMEOUT`` value changes the tick and limit of running
+  timers as well.
 * An abort from the merge is held until every entry that was in the channel
   queue when it arrived has reached the slot table, and then fences each
   matching slot of the named ranks and is acknowledged. A fenced slot drops

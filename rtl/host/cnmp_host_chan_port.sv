@@ -211,7 +211,16 @@ module cnmp_host_chan_port
   logic timeout_any;
   logic timeout_load;
 
+  // TIMEOUT TICKS
   logic [31:0] now_q;
+  logic [4:0] timer_shift;
+  logic [31:0] timer_mask;
+  logic [31:0] timer_steps;
+  logic [31:0] timer_mask_q;
+  logic [CP_TIMER_W-1:0] timer_limit_q;
+  logic timer_enable_q;
+  logic timer_tick;
+
   logic [NUM_TENANTS-1:0] regs_teardown;
 
   assign present[0] = regs_cfg.channel_mask[CHANNEL];
@@ -318,14 +327,36 @@ module cnmp_host_chan_port
     end
   end
 
-  // TIME
+  // TIMEOUT TICKS
+  // Slot timers count ticks of 2^k cycles, where k is the position of the highest set bit of
+  // TIMEOUT less 3, and at least 0. TIMEOUT in ticks, rounded up, then needs at most 5 bits.
+  always_comb begin
+    timer_shift = '0;
+    for (int b = CP_TIMER_STEPS_LOG2; b < 32; b++) begin
+      if (regs_cfg.timeout[b]) begin
+        timer_shift = 5'(b - CP_TIMER_STEPS_LOG2);
+      end
+    end
+    timer_mask  = ~(32'hFFFF_FFFF << timer_shift);
+    timer_steps = regs_cfg.timeout >> timer_shift;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
+      timer_enable_q <= 1'b0;
+      timer_mask_q <= '0;
+      timer_limit_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
+      timer_enable_q <= regs_cfg.timeout != '0;
+      timer_mask_q <= timer_mask;
+      timer_limit_q <= CP_TIMER_W'(timer_steps)
+          + CP_TIMER_W'((regs_cfg.timeout & timer_mask) != '0);
     end
   end
+
+  assign timer_tick = (now_q & timer_mask_q) == '0;
 
   // RESPONSES
   cnmp_host_cp_read #(
@@ -381,9 +412,10 @@ module cnmp_host_chan_port
     ) u_slots (
         .clk                (clk),
         .rst_n              (rst_n),
-        .regs_timeout       (regs_cfg.timeout),
         .regs_tables        (regs_tables),
-        .now                (now_q),
+        .timer_enable       (timer_enable_q),
+        .timer_tick         (timer_tick),
+        .timer_limit        (timer_limit_q),
         .pack_open_valid    (pack_open_valid[r]),
         .pack_open_slot     (pack_open_slot[r]),
         .pack_open_tag      (pack_open_tag[r]),

@@ -22,6 +22,12 @@ package cnmp_host_cp_pkg;
   localparam int CP_TAG_SETTLE = 8;
   localparam int CP_TAG_SETTLE_W = 4;
 
+  // TIMEOUT
+  // Slot timers count ticks of 2^k cycles, with k chosen from TIMEOUT so that its tick count
+  // stays within 16.
+  localparam int CP_TIMER_W = 5;
+  localparam int CP_TIMER_STEPS_LOG2 = 3;
+
   // A read unanswered this long was lost to a rank reset, so the link starts again.
   localparam int CP_RSP_TIMEOUT = 256;
   localparam int CP_RSP_AGE_W = 8;

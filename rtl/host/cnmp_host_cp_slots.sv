@@ -10,9 +10,12 @@ module cnmp_host_cp_slots
     input logic rst_n,
 
     // CONFIGURATION
-    input logic        [          31:0] regs_timeout,
     input host_table_t [NUM_TABLES-1:0] regs_tables,
-    input logic        [          31:0] now,
+
+    // TIMEOUT TICKS
+    input logic                  timer_enable,
+    input logic                  timer_tick,
+    input logic [CP_TIMER_W-1:0] timer_limit,
 
     // PACKER AND SEND
     input logic                    pack_open_valid,
@@ -82,34 +85,46 @@ module cnmp_host_cp_slots
 
   localparam logic [DEST_W-1:0] Source = DEST_W'(2 * CHANNEL + RANK);
 
+  typedef logic [RANK_SLOTS-1:0] slot_mask_t;
+
   // SLOT TABLE
   slot_tag_t [RANK_SLOTS-1:0] tag_q;
-  logic [RANK_SLOTS-1:0] armed_q;  // a status was issued after the event
-  logic [RANK_SLOTS-1:0] abort_req_q;  // aborted while its packets go out
-  logic [RANK_SLOTS-1:0] fence_send_q;  // abort slot packet due
-  logic [RANK_SLOTS-1:0] timer_on_q;
-  logic [RANK_SLOTS-1:0][31:0] deadline_q;
-  logic [RANK_SLOTS-1:0] timeout_pend_q;
-  logic [RANK_SLOTS-1:0] free_pend_q;
   logic [RANK_SLOTS-1:0][CHUNK_W-1:0] last_chunk_q;
-  logic [RANK_SLOTS-1:0] drain_q;  // fenced while complete, read out instead
-  logic [RANK_SLOTS-1:0] drain_pend_q;  // drain read due
-  logic [RANK_SLOTS-1:0] link_report_q;  // bag lost to a link start
-  logic [RANK_SLOTS-1:0] abort_hit;
-  logic [RANK_SLOTS-1:0] ready_mask;
-  logic [RANK_SLOTS-1:0] term_mask;
-  logic [RANK_SLOTS-1:0] pick_mask;
-  logic [RANK_SLOTS-1:0] report_mask;
-  logic [31:0] deadline_value;
+  logic [RANK_SLOTS-1:0][CP_TIMER_W-1:0] timer_count_q;
+  slot_mask_t armed_q;  // a status was issued after the event
+  slot_mask_t abort_req_q;  // aborted while its packets go out
+  slot_mask_t fence_send_q;  // abort slot packet due
+  slot_mask_t timer_on_q;
+  slot_mask_t timeout_pend_q;
+  slot_mask_t free_pend_q;
+  slot_mask_t drain_q;  // fenced while complete, read out instead
+  slot_mask_t drain_pend_q;  // drain read due
+  slot_mask_t link_report_q;  // bag lost to a link start
+
+  // STATE MASKS
+  slot_mask_t is_free;
+  slot_mask_t is_open;
+  slot_mask_t is_ended;
+  slot_mask_t is_ready;
+  slot_mask_t is_reading;
+  slot_mask_t is_fenced;
+  slot_mask_t is_det;
+  slot_mask_t det_live;
+  slot_mask_t tenant_hit;
+  slot_mask_t abort_hit;
 
   // TERMS
   // Terms granted but not yet popped are owed, and pops issued after the status read in
   // flight are recent. Both still count in that status, so they are taken off its figure.
-  logic [RANK_SLOTS-1:0] det_live;
   logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] avail_q;
   logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] owed_q;
   logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] recent_q;
   logic pop_issue;
+  logic grant_live;
+  logic [TERM_COUNT_W-1:0] grant_avail;
+  logic [TERM_COUNT_W-1:0] grant_owed;
+  logic [TERM_COUNT_W-1:0] pop_owed;
+  logic [TERM_COUNT_W-1:0] pop_recent;
 
   // READ SEQUENCER
   logic cur_valid_q;
@@ -120,6 +135,8 @@ module cnmp_host_cp_slots
   logic cur_live;
   logic cur_done;
   logic cur_load;
+  slot_mask_t term_mask;
+  slot_mask_t pick_mask;
   logic [RSLOT_W-1:0] pick_slot;
   logic pick_valid;
   logic [RSLOT_W-1:0] drain_idx;
@@ -135,38 +152,77 @@ module cnmp_host_cp_slots
   logic [RSLOT_W-1:0] fence_idx;
   logic [RSLOT_W-1:0] free_idx;
   logic [RSLOT_W-1:0] timeout_idx;
+  slot_mask_t report_mask;
 
+  // EVENTS, one bit per slot
+  slot_mask_t open_hit;
+  slot_mask_t last_hit;
+  slot_mask_t grant_hit;
+  slot_mask_t pop_hit;
+  slot_mask_t pick_hit;
+  slot_mask_t rsp_hit;
+  slot_mask_t fence_take_hit;
+  slot_mask_t drain_take_hit;
+  slot_mask_t free_take_hit;
+  slot_mask_t timeout_take_hit;
   logic rsp_live;
+  logic rsp_last;
+  logic drain_back;
+  logic last_back;
+
+  // STATE MASKS
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      is_free[s] = slots_state_q[s] == SLOT_FREE;
+      is_open[s] = slots_state_q[s] == SLOT_OPEN;
+      is_ended[s] = slots_state_q[s] == SLOT_ENDED;
+      is_ready[s] = slots_state_q[s] == SLOT_READY;
+      is_reading[s] = slots_state_q[s] == SLOT_READING;
+      is_fenced[s] = slots_state_q[s] == SLOT_FENCED;
+      is_det[s] = tag_q[s].det;
+      tenant_hit[s] = tag_q[s].tenant == tenant_fence_tenant;
+      abort_hit[s] = abort_tag_t'({tag_q[s].tenant, tag_q[s].merge_slot, tag_q[s].gen})
+          == abort_apply_tag;
+    end
+  end
+
+  assign det_live = is_det & (is_open | is_ended) & ~abort_req_q;
 
   // ABORT MATCH
-  always_comb begin
-    for (int s = 0; s < RANK_SLOTS; s++) begin
-      abort_hit[s] = abort_apply_valid && slots_state_q[s] != SLOT_FREE
-          && slots_state_q[s] != SLOT_FENCED && !abort_req_q[s]
-          && tag_q[s].tenant == abort_apply_tag.tenant
-          && tag_q[s].merge_slot == abort_apply_tag.merge_slot
-          && tag_q[s].gen == abort_apply_tag.gen;
-    end
-  end
+  // A slot that is free, fenced or already waiting to abort takes no abort.
+  slot_mask_t abort_now;
+  assign abort_now = {RANK_SLOTS{abort_apply_valid}} & abort_hit & ~is_free & ~is_fenced
+      & ~abort_req_q;
 
-  // DETERMINISTIC SLOTS
-  always_comb begin
-    for (int s = 0; s < RANK_SLOTS; s++) begin
-      det_live[s] = tag_q[s].det
-          && (slots_state_q[s] == SLOT_OPEN || slots_state_q[s] == SLOT_ENDED) && !abort_req_q[s];
-      slots_terms[s] = det_live[s] ? avail_q[s] : '0;
-    end
-  end
+  // EVENT DECODE
+  assign open_hit = {RANK_SLOTS{pack_open_valid}} & (slot_mask_t'(1) << pack_open_slot);
+  assign last_hit = {RANK_SLOTS{send_last_valid}} & (slot_mask_t'(1) << send_last_slot);
+  assign grant_live = term_grant_valid && det_live[term_grant_slot];
+  assign grant_hit = {RANK_SLOTS{grant_live}} & (slot_mask_t'(1) << term_grant_slot);
+  assign pop_hit = {RANK_SLOTS{pop_issue}} & (slot_mask_t'(1) << cur_slot_q);
+  assign pick_hit = {RANK_SLOTS{cur_load && pick_valid}} & (slot_mask_t'(1) << pick_slot);
+  assign rsp_hit = {RANK_SLOTS{rsp_valid}} & (slot_mask_t'(1) << rsp_slot);
+  assign fence_take_hit = {RANK_SLOTS{slots_abort_take}} & (slot_mask_t'(1) << fence_idx);
+  assign drain_take_hit = {RANK_SLOTS{slots_rd_take && drain_valid}}
+      & (slot_mask_t'(1) << drain_idx);
+  assign free_take_hit = {RANK_SLOTS{slots_free_take}} & (slot_mask_t'(1) << free_idx);
+  assign timeout_take_hit = {RANK_SLOTS{slots_timeout_take}} & (slot_mask_t'(1) << timeout_idx);
 
   // CHUNK RESPONSE
-  assign rsp_live = rsp_valid && (slots_state_q[rsp_slot] == SLOT_READING || det_live[rsp_slot])
-      && !abort_hit[rsp_slot] && !link_restart && !tenant_fence_valid;
+  assign rsp_live = rsp_valid && (is_reading[rsp_slot] || det_live[rsp_slot])
+      && !abort_now[rsp_slot] && !link_restart && !tenant_fence_valid;
   assign slots_rsp_keep = rsp_live && !rsp_empty;
+  assign rsp_last = rsp_chunk == last_chunk_q[rsp_slot];
+
+  // A drain read back, or one that found the slot already freed by an earlier last chunk
+  assign drain_back = rsp_valid && is_fenced[rsp_slot] && drain_q[rsp_slot]
+      && !drain_pend_q[rsp_slot] && (rsp_empty || rsp_last) && !link_restart
+      && !tenant_fence_valid;
+  assign last_back = rsp_live && !rsp_empty && rsp_last && !is_det[rsp_slot];
 
   // READ SEQUENCER
   // A drain read of the last chunk goes ahead of the sequence, and the sequence holds meanwhile.
-  assign cur_live = cur_valid_q
-      && (cur_det_q ? det_live[cur_slot_q] : slots_state_q[cur_slot_q] == SLOT_READING);
+  assign cur_live = cur_valid_q && (cur_det_q ? det_live[cur_slot_q] : is_reading[cur_slot_q]);
   assign slots_rd_valid = drain_valid || cur_live;
   assign slots_rd_slot = drain_valid ? drain_idx : cur_slot_q;
   assign slots_rd_chunk = drain_valid ? last_chunk_q[drain_idx] : cur_chunk_q;
@@ -177,12 +233,14 @@ module cnmp_host_cp_slots
   // The slot being read waits a cycle before its next term, so its owed count is current.
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
-      ready_mask[s] = slots_state_q[s] == SLOT_READY;
-      term_mask[s]  = det_live[s] && owed_q[s] != '0 && !(cur_valid_q && cur_slot_q == RSLOT_W'(s));
+      term_mask[s] = det_live[s] && owed_q[s] != '0;
+    end
+    if (cur_valid_q) begin
+      term_mask[cur_slot_q] = 1'b0;
     end
   end
 
-  assign pick_mask = ready_mask | term_mask;
+  assign pick_mask = is_ready | term_mask;
 
   cnmp_prio_enc #(
       .N(RANK_SLOTS)
@@ -224,258 +282,196 @@ module cnmp_host_cp_slots
   assign open_chunks = open_dim[DIM_W-1:4];
   assign open_last = (open_chunks == '0) ? '0 : CHUNK_W'(open_chunks - 1'b1);
 
-  // SLOT NEXT STATE
-  assign deadline_value = now + regs_timeout;
+  // SLOT EVENTS
+  // The events of a slot are taken in this order of priority: link restart, link done,
+  // tenant fence, bag open, last packet sent, abort, status.
+  slot_mask_t ev_link;
+  slot_mask_t ev_done;
+  slot_mask_t ev_fence;
+  slot_mask_t ev_open;
+  slot_mask_t ev_last;
+  slot_mask_t ev_abort;
+  slot_mask_t ev_status;
+  slot_mask_t below_fence;
+  slot_mask_t last_fence;
+  slot_mask_t last_end;
+  slot_mask_t abort_open;
+  slot_mask_t abort_done;
+  slot_mask_t status_fence_free;
+  slot_mask_t status_ready;
+  slot_mask_t status_det_free;
+  slot_mask_t chain_clear;
+  slot_mask_t arm_set;
+  slot_mask_t expire;
+  slot_mask_t det_hold;
+  slot_mask_t go_free;
+  slot_mask_t go_fenced;
+  slot_mask_t dead;
+  slot_state_e [RANK_SLOTS-1:0] state_d;
 
-  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot
-    slot_state_e state_d;
-    slot_tag_t tag_d;
-    logic armed_d;
-    logic abort_req_d;
-    logic fence_send_d;
-    logic timer_on_d;
-    logic timeout_pend_d;
-    logic free_pend_d;
-    logic drain_d;
-    logic drain_pend_d;
-    logic link_report_d;
-    logic [TERM_COUNT_W-1:0] avail_d;
-    logic [TERM_COUNT_W-1:0] owed_d;
-    logic [TERM_COUNT_W-1:0] recent_d;
-    logic deadline_load;
-    logic grant_here;
-    logic pop_here;
-    logic [TERM_COUNT_W+1:0] held;
+  assign ev_link = {RANK_SLOTS{link_restart}};
+  assign ev_done = {RANK_SLOTS{!link_restart && link_done}};
+  assign below_fence = {RANK_SLOTS{!link_restart && !link_done}};
+  assign ev_fence = below_fence & {RANK_SLOTS{tenant_fence_valid}} & tenant_hit & ~is_free;
+  assign ev_open = below_fence & ~ev_fence & open_hit;
+  assign ev_last = below_fence & ~ev_fence & ~open_hit & last_hit & is_open;
+  assign ev_abort = below_fence & ~ev_fence & ~open_hit & ~ev_last & abort_now;
+  assign ev_status = below_fence & ~ev_fence & ~open_hit & ~ev_last & ~abort_now
+      & {RANK_SLOTS{status_valid}};
 
-    assign grant_here = term_grant_valid && term_grant_slot == RSLOT_W'(s) && det_live[s];
-    assign pop_here = pop_issue && cur_slot_q == RSLOT_W'(s);
-    assign held = (TERM_COUNT_W + 2)'(owed_q[s]) + (TERM_COUNT_W + 2)'(recent_q[s])
-        + (TERM_COUNT_W + 2)'(grant_here);
+  // The abort slot packet follows the bag's last packet, so the rank sees the slot open. A
+  // complete slot is read out instead, since reading its last chunk frees it.
+  assign last_fence = ev_last & (abort_req_q | abort_now);
+  assign last_end = ev_last & ~(abort_req_q | abort_now);
+  assign abort_open = ev_abort & is_open;
+  assign abort_done = ev_abort & ~is_open;
+  assign status_fence_free = ev_status & is_fenced & armed_q & status_free;
+  assign status_ready = ev_status & is_ended & ~is_det & status_complete;
+  assign status_det_free = ev_status & is_ended & is_det & armed_q & status_free;
 
-    always_comb begin
-      state_d = slots_state_q[s];
-      tag_d = tag_q[s];
-      armed_d = armed_q[s];
-      abort_req_d = abort_req_q[s];
-      fence_send_d = fence_send_q[s];
-      timer_on_d = timer_on_q[s];
-      timeout_pend_d = timeout_pend_q[s];
-      free_pend_d = free_pend_q[s];
-      drain_d = drain_q[s];
-      drain_pend_d = drain_pend_q[s];
-      link_report_d = link_report_q[s];
-      avail_d = avail_q[s];
-      owed_d = owed_q[s];
-      recent_d = recent_q[s];
-      deadline_load = 1'b0;
+  assign go_free = (ev_done & is_fenced) | status_fence_free | status_det_free
+      | (rsp_hit & {RANK_SLOTS{drain_back || last_back}});
+  assign go_fenced = (ev_link & ~is_free) | ev_fence | last_fence | abort_done;
 
-      // Term counts
-      if (status_issue) begin
-        recent_d = '0;
-      end
-      if (pop_here) begin
-        owed_d = owed_d - 1'b1;
-        recent_d = recent_d + 1'b1;
-      end
+  // A report for a slot that has been fenced or freed is stale, and so are its terms.
+  assign dead = go_free | go_fenced | ((is_free | is_fenced) & ~ev_open);
 
-      // The merge takes a bag's terms in index order over every rank, so a deterministic slot
-      // can wait long with terms ready. Its timer runs only while it has none to offer.
-      if (det_live[s] && timer_on_q[s] && (avail_q[s] != '0 || owed_q[s] != '0)) begin
-        deadline_load = 1'b1;
-      end
-      if (grant_here) begin
-        owed_d  = owed_d + 1'b1;
-        avail_d = avail_q[s] - 1'b1;
-      end
-      if (status_valid && det_live[s]) begin
-        avail_d = ((TERM_COUNT_W + 2)'(status_terms[s]) > held) ?
-            TERM_COUNT_W'((TERM_COUNT_W + 2)'(status_terms[s]) - held) : '0;
-      end
+  // Bag-level flags that a link restart, a tenant fence and a new bag all clear
+  assign chain_clear = ev_link | ev_fence | ev_open;
 
-      // Status arming
-      if (status_issue && (slots_state_q[s] == SLOT_ENDED
-          || (slots_state_q[s] == SLOT_FENCED && !fence_send_q[s]))) begin
-        armed_d = 1'b1;
-      end
+  // The merge takes a bag's terms in index order over every rank, so a deterministic slot
+  // can wait long with terms ready. Its timer runs only while it has none to offer.
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      det_hold[s] = det_live[s] && (avail_q[s] != '0 || owed_q[s] != '0);
+      expire[s] = timer_on_q[s] && timer_enable && timer_tick && timer_count_q[s] >= timer_limit;
+    end
+  end
 
-      // Timer expiry
-      if (timer_on_q[s] && deadline_q[s] == now) begin
-        timer_on_d = 1'b0;
-        timeout_pend_d = 1'b1;
-      end
+  assign arm_set = {RANK_SLOTS{status_issue}} & (is_ended | (is_fenced & ~fence_send_q));
 
-      if (link_restart) begin
-        // A bag that the merge has not aborted yet is reported, and the slot is freed at
-        // the rank by reset rank, so no free report follows.
-        if (slots_state_q[s] != SLOT_FREE) begin
-          state_d = SLOT_FENCED;
-        end
-        if (slots_state_q[s] != SLOT_FREE && slots_state_q[s] != SLOT_FENCED
-            && !abort_req_q[s]) begin
-          link_report_d = 1'b1;
-        end
-        free_pend_d = 1'b0;
-        drain_d = 1'b0;
-        drain_pend_d = 1'b0;
-        armed_d = 1'b0;
-        abort_req_d = 1'b0;
-        fence_send_d = 1'b0;
-        timer_on_d = 1'b0;
-        timeout_pend_d = 1'b0;
-      end else if (link_done) begin
-        if (slots_state_q[s] == SLOT_FENCED) begin
-          state_d = SLOT_FREE;
-        end
-      end else if (tenant_fence_valid && tag_q[s].tenant == tenant_fence_tenant
-          && slots_state_q[s] != SLOT_FREE) begin
-        state_d = SLOT_FENCED;
-        drain_d = 1'b0;
-        drain_pend_d = 1'b0;
-        armed_d = 1'b0;
-        abort_req_d = 1'b0;
-        fence_send_d = 1'b0;
-        timer_on_d = 1'b0;
-      end else if (pack_open_valid && pack_open_slot == RSLOT_W'(s)) begin
-        state_d = SLOT_OPEN;
-        tag_d = pack_open_tag;
-        drain_d = 1'b0;
-        drain_pend_d = 1'b0;
-        armed_d = 1'b0;
-        abort_req_d = 1'b0;
-        fence_send_d = 1'b0;
-        timer_on_d = 1'b0;
-        timeout_pend_d = 1'b0;
-        avail_d = '0;
-        owed_d = '0;
-        recent_d = '0;
-      end else if (send_last_valid && send_last_slot == RSLOT_W'(s)
-          && slots_state_q[s] == SLOT_OPEN) begin
-        armed_d = 1'b0;
-        if (abort_req_q[s] || abort_hit[s]) begin
-          // The abort slot packet follows the bag's last packet, so the rank sees the slot open.
-          state_d = SLOT_FENCED;
-          fence_send_d = 1'b1;
-          abort_req_d = 1'b0;
-        end else begin
-          state_d = SLOT_ENDED;
-          timer_on_d = regs_timeout != '0;
-          deadline_load = 1'b1;
-        end
-      end else if (abort_hit[s]) begin
-        if (slots_state_q[s] == SLOT_OPEN) begin
-          abort_req_d = 1'b1;
-        end else begin
-          // A complete slot is read out, since reading its last chunk frees it without an
-          // abort slot packet.
-          state_d = SLOT_FENCED;
-          fence_send_d = slots_state_q[s] == SLOT_ENDED;
-          drain_d = slots_state_q[s] != SLOT_ENDED;
-          drain_pend_d = slots_state_q[s] != SLOT_ENDED;
-          armed_d = 1'b0;
-          timer_on_d = 1'b0;
-          timeout_pend_d = 1'b0;
-        end
-      end else if (status_valid) begin
-        if (slots_state_q[s] == SLOT_FENCED && armed_q[s] && status_free[s]) begin
-          state_d = SLOT_FREE;
-          free_pend_d = 1'b1;
-          drain_d = 1'b0;
-          drain_pend_d = 1'b0;
-        end else if (slots_state_q[s] == SLOT_ENDED && !tag_q[s].det && status_complete[s]) begin
-          state_d = SLOT_READY;
-        end else if (slots_state_q[s] == SLOT_ENDED && tag_q[s].det && armed_q[s]
-            && status_free[s]) begin
-          state_d = SLOT_FREE;
-          free_pend_d = 1'b1;
-          timer_on_d = 1'b0;
-          timeout_pend_d = 1'b0;
-        end
-      end
-
-      // Sequencer pick
-      if (cur_load && pick_valid && pick_slot == RSLOT_W'(s) && state_d == SLOT_READY) begin
-        state_d = SLOT_READING;
-      end
-
-      // Drain read back, or found the slot already freed by an earlier last chunk
-      if (rsp_valid && rsp_slot == RSLOT_W'(s) && slots_state_q[s] == SLOT_FENCED && drain_q[s]
-          && !drain_pend_q[s] && (rsp_empty || rsp_chunk == last_chunk_q[s])
-          && !link_restart && !tenant_fence_valid) begin
-        state_d = SLOT_FREE;
-        free_pend_d = 1'b1;
-        drain_d = 1'b0;
-      end
-
-      // Last chunk read back
-      if (rsp_live && !rsp_empty && rsp_slot == RSLOT_W'(s) && rsp_chunk == last_chunk_q[s]
-          && !tag_q[s].det) begin
-        state_d = SLOT_FREE;
-        free_pend_d = 1'b1;
-        timer_on_d = 1'b0;
-        timeout_pend_d = 1'b0;
-      end
-
-      // A report for a slot that has been fenced or freed is stale, and so are its terms.
-      if (state_d == SLOT_FENCED || state_d == SLOT_FREE) begin
-        timeout_pend_d = 1'b0;
-        avail_d = '0;
-        owed_d = '0;
-      end
-
-      // Report takes
-      if (slots_abort_take && fence_idx == RSLOT_W'(s)) begin
-        fence_send_d = 1'b0;
-      end
-      if (slots_rd_take && drain_valid && drain_idx == RSLOT_W'(s)) begin
-        drain_pend_d = 1'b0;
-      end
-      if (slots_free_take && free_idx == RSLOT_W'(s)) begin
-        free_pend_d = 1'b0;
-      end
-      if (slots_timeout_take && timeout_idx == RSLOT_W'(s)) begin
-        timeout_pend_d = 1'b0;
-        link_report_d  = 1'b0;
+  // SLOT STATE
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      state_d[s] = slots_state_q[s];
+      if (go_free[s]) begin
+        state_d[s] = SLOT_FREE;
+      end else if (go_fenced[s]) begin
+        state_d[s] = SLOT_FENCED;
+      end else if (ev_open[s]) begin
+        state_d[s] = SLOT_OPEN;
+      end else if (last_end[s]) begin
+        state_d[s] = SLOT_ENDED;
+      end else if (status_ready[s]) begin
+        state_d[s] = SLOT_READY;
+      end else if (pick_hit[s] && is_ready[s]) begin
+        state_d[s] = SLOT_READING;
       end
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slots_state_q[s] <= SLOT_FREE;
-        armed_q[s] <= 1'b0;
-        abort_req_q[s] <= 1'b0;
-        fence_send_q[s] <= 1'b0;
-        timer_on_q[s] <= 1'b0;
-        timeout_pend_q[s] <= 1'b0;
-        free_pend_q[s] <= 1'b0;
-        drain_q[s] <= 1'b0;
-        drain_pend_q[s] <= 1'b0;
-        link_report_q[s] <= 1'b0;
-        avail_q[s] <= '0;
-        owed_q[s] <= '0;
-        recent_q[s] <= '0;
-      end else begin
-        slots_state_q[s] <= state_d;
-        armed_q[s] <= armed_d;
-        abort_req_q[s] <= abort_req_d;
-        fence_send_q[s] <= fence_send_d;
-        timer_on_q[s] <= timer_on_d;
-        timeout_pend_q[s] <= timeout_pend_d;
-        free_pend_q[s] <= free_pend_d;
-        drain_q[s] <= drain_d;
-        drain_pend_q[s] <= drain_pend_d;
-        link_report_q[s] <= link_report_d;
-        avail_q[s] <= avail_d;
-        owed_q[s] <= owed_d;
-        recent_q[s] <= recent_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_state_q <= {RANK_SLOTS{SLOT_FREE}};
+      armed_q <= '0;
+      abort_req_q <= '0;
+      fence_send_q <= '0;
+      timer_on_q <= '0;
+      timeout_pend_q <= '0;
+      free_pend_q <= '0;
+      drain_q <= '0;
+      drain_pend_q <= '0;
+      link_report_q <= '0;
+    end else begin
+      slots_state_q <= state_d;
+      armed_q <= (armed_q | arm_set) & ~(chain_clear | ev_last | abort_done);
+      abort_req_q <= (abort_req_q | abort_open) & ~(chain_clear | last_fence);
+      fence_send_q <= ((fence_send_q & ~chain_clear) | last_fence | (abort_done & is_ended))
+          & ~fence_take_hit;
+      timer_on_q <= ((timer_on_q & ~expire) | (last_end & {RANK_SLOTS{timer_enable}}))
+          & ~(chain_clear | abort_done | status_det_free | (rsp_hit & {RANK_SLOTS{last_back}}));
+      timeout_pend_q <= (timeout_pend_q | expire) & ~(ev_link | ev_open | abort_done
+          | status_det_free | dead | (rsp_hit & {RANK_SLOTS{last_back}}) | timeout_take_hit);
+      free_pend_q <= ((free_pend_q & ~ev_link) | status_fence_free | status_det_free
+          | (rsp_hit & {RANK_SLOTS{drain_back || last_back}})) & ~free_take_hit;
+      drain_q <= (drain_q | (abort_done & ~is_ended)) & ~(chain_clear | status_fence_free
+          | (rsp_hit & {RANK_SLOTS{drain_back}}));
+      drain_pend_q <= (drain_pend_q | (abort_done & ~is_ended))
+          & ~(chain_clear | status_fence_free | drain_take_hit);
+      link_report_q <= (link_report_q | (ev_link & ~is_free & ~is_fenced & ~abort_req_q))
+          & ~timeout_take_hit;
+    end
+  end
+
+  // TIMERS
+  // A timer counts shared ticks from the bag's last packet and expires past the limit.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      if (last_end[s] || det_hold[s]) begin
+        timer_count_q[s] <= '0;
+      end else if (timer_on_q[s] && timer_tick && timer_count_q[s] != '1) begin
+        timer_count_q[s] <= timer_count_q[s] + 1'b1;
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      tag_q[s] <= tag_d;
-      if (deadline_load) begin
-        deadline_q[s] <= deadline_value;
+  // TERM COUNTS
+  // A grant and a pop touch one slot each, so their new counts are formed once.
+  assign grant_avail = avail_q[term_grant_slot] - 1'b1;
+  assign grant_owed = owed_q[term_grant_slot] + 1'b1 - TERM_COUNT_W'(pop_hit[term_grant_slot]);
+  assign pop_owed = owed_q[cur_slot_q] - 1'b1 + TERM_COUNT_W'(grant_hit[cur_slot_q]);
+  assign pop_recent = (status_issue ? '0 : recent_q[cur_slot_q]) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q  <= '0;
+      owed_q   <= '0;
+      recent_q <= '0;
+    end else begin
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        logic [TERM_COUNT_W+1:0] held;
+        held = (TERM_COUNT_W + 2)'(owed_q[s]) + (TERM_COUNT_W + 2)'(recent_q[s])
+            + (TERM_COUNT_W + 2)'(grant_hit[s]);
+
+        if (ev_open[s] || dead[s]) begin
+          avail_q[s] <= '0;
+        end else if (status_valid && det_live[s]) begin
+          avail_q[s] <= ((TERM_COUNT_W + 2)'(status_terms[s]) > held) ?
+              TERM_COUNT_W'((TERM_COUNT_W + 2)'(status_terms[s]) - held) : '0;
+        end else if (grant_hit[s]) begin
+          avail_q[s] <= grant_avail;
+        end
+
+        if (ev_open[s] || dead[s]) begin
+          owed_q[s] <= '0;
+        end else if (grant_hit[s]) begin
+          owed_q[s] <= grant_owed;
+        end else if (pop_hit[s]) begin
+          owed_q[s] <= pop_owed;
+        end
+
+        if (ev_open[s]) begin
+          recent_q[s] <= '0;
+        end else if (pop_hit[s]) begin
+          recent_q[s] <= pop_recent;
+        end else if (status_issue) begin
+          recent_q[s] <= '0;
+        end
       end
-      if (pack_open_valid && pack_open_slot == RSLOT_W'(s)) begin
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      slots_terms[s] = det_live[s] ? avail_q[s] : '0;
+    end
+  end
+
+  // TAGS
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      if (ev_open[s]) begin
+        tag_q[s] <= pack_open_tag;
         last_chunk_q[s] <= open_last;
       end
     end
@@ -526,12 +522,12 @@ module cnmp_host_cp_slots
       };
 
   // WORK
+  assign slots_busy = !(&is_free);
+
   always_comb begin
-    slots_busy = 1'b0;
     slots_tenant_open = '0;
     for (int s = 0; s < RANK_SLOTS; s++) begin
-      slots_busy = slots_busy || slots_state_q[s] != SLOT_FREE;
-      if (slots_state_q[s] == SLOT_OPEN) begin
+      if (is_open[s]) begin
         slots_tenant_open[tag_q[s].tenant] = 1'b1;
       end
     end

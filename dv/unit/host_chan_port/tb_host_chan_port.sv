@@ -170,6 +170,9 @@ module tb_host_chan_port;
   int unsigned det_percent;
   int unsigned grant_percent;
   int grant_hold_bag;  // terms of this bag are not granted
+  bit grant_like_merge;  // grants from counts two cycles old, one term per bag in flight
+  logic [Ranks-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] terms_d1;
+  logic [Ranks-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] terms_d2;
   int unsigned link_reports;
   int unsigned terms_taken;
   tb_bag lost_queue[$];
@@ -594,25 +597,42 @@ module tb_host_chan_port;
   end
 
   // TERM GRANTS
-  // The merge model grants any available term, so one slot can owe several at once.
+  // The merge model grants any available term, so one slot can owe several at once. Like the
+  // merge, it can instead decide from counts registered once, send the grant registered, and
+  // keep one term of a bag in flight until its last chunk is taken.
+  function automatic bit term_in_flight(tb_bag b);
+    for (int r = 0; r < Ranks; r++) begin
+      if (b.part[r].granted > b.part[r].terms_seen) return 1;
+    end
+    return 0;
+  endfunction
+
   always @(negedge clk) begin
     int choice_rank[$];
     int choice_slot[$];
+    logic [Ranks-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] terms;
     choice_rank.delete();
     choice_slot.delete();
     mg_cp_term_grant_valid = 1'b0;
     for (int r = 0; r < Ranks; r++) begin
       for (int s = 0; s < RANK_SLOTS; s++) begin
-        if (cp_mg_terms[r][s] != '0) begin
-          tb_bag b;
-          b = slot_owner[r][s];
-          if (b == null || !b.det) begin
-            fail($sformatf("terms shown for slot %0d of rank %0d, which holds no deterministic bag",
-                           s, r));
-          end else if (b.id != grant_hold_bag) begin
-            choice_rank.push_back(r);
-            choice_slot.push_back(s);
-          end
+        if (cp_mg_terms[r][s] != '0 && (slot_owner[r][s] == null || !slot_owner[r][s].det)) begin
+          fail($sformatf("terms shown for slot %0d of rank %0d, which holds no deterministic bag",
+                         s, r));
+        end
+      end
+    end
+    terms = grant_like_merge ? terms_d2 : cp_mg_terms;
+    terms_d2 = terms_d1;
+    terms_d1 = cp_mg_terms;
+    for (int r = 0; r < Ranks; r++) begin
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        tb_bag b;
+        b = slot_owner[r][s];
+        if (terms[r][s] != '0 && b != null && b.det && b.id != grant_hold_bag
+            && !(grant_like_merge && term_in_flight(b))) begin
+          choice_rank.push_back(r);
+          choice_slot.push_back(s);
         end
       end
     end
@@ -1364,6 +1384,9 @@ module tb_host_chan_port;
     det_percent = 0;
     grant_percent = 50;
     grant_hold_bag = -1;
+    grant_like_merge = 0;
+    terms_d1 = '0;
+    terms_d2 = '0;
     link_reports = 0;
     terms_taken = 0;
     mg_cp_term_grant_valid = 1'b0;
@@ -1439,6 +1462,21 @@ module tb_host_chan_port;
         grant_percent = 15;
         u_ctl.ready_percent = 50;
         chunk_percent = 30;
+        scenario_traffic(1, 80);
+      end
+      "det_merge": begin
+        det_percent = 100;
+        grant_percent = 100;
+        grant_like_merge = 1;
+        scenario_traffic(1, 120);
+      end
+      "det_merge_backpressure": begin
+        det_percent = 100;
+        grant_percent = 60;
+        grant_like_merge = 1;
+        u_ctl.ready_percent = 50;
+        chunk_percent = 40;
+        regs_cfg.poll_interval = 16'd5;
         scenario_traffic(1, 80);
       end
       "det_end_wait": scenario_det_end_wait();
