@@ -64,6 +64,12 @@ generator) and takes ``dim`` from that table descriptor. Every row of a bag,
 the end-only marker included, carries the bag's table, and a slot gets no row
 of a new bag before it has been freed.
 
+A table whose ``dim`` is 0 (not valid, as after a rank reset) leaves the bag's
+length unknown. Every row of it has failed the owner check, so the slot is
+flagged, and any chunk read of it is taken as in range and as the last chunk.
+The host's first read then returns the flag and frees the slot (or pops the
+term), and a drain read of the host's last chunk does the same.
+
 Tags come from ``slots_state`` (tenant, merge slot, generation, mode),
 ``regs_cfg.rank_id``, the request (slot, chunk) and ``rd_res_error`` and
 ``rd_res_cause`` of the slot. A status read or an empty response carries only

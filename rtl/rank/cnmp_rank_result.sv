@@ -122,6 +122,7 @@ module cnmp_rank_result
   logic det_s1;
   logic [ChunksWidth-1:0] chunks_s1;
   logic chunk_read_s1;
+  logic any_chunk_s1;
   logic in_range_s1;
   logic last_chunk_s1;
   logic sum_ok_s1;
@@ -262,8 +263,13 @@ module cnmp_rank_result
   assign det_s1 = slots_state[slot_s1].det;
   assign chunks_s1 = regs_tables[slot_table_q[slot_s1]].dim[DIM_W-1:CHUNK_W];
   assign chunk_read_s1 = req_valid_s1_q && req_s1_q.kind == RD_CHUNK;
-  assign in_range_s1 = ChunksWidth'(req_s1_q.chunk) < chunks_s1;
-  assign last_chunk_s1 = ChunksWidth'(req_s1_q.chunk) == chunks_s1 - 1'b1;
+
+  // A table with no dim, as every table is after a rank reset, leaves the bag's length unknown
+  // here. Any chunk read of its slot then returns the flagged partial or term and counts as the
+  // last, so the host sees the error at its first read and its drain read still frees the slot.
+  assign any_chunk_s1 = chunks_s1 == '0;
+  assign in_range_s1 = any_chunk_s1 || ChunksWidth'(req_s1_q.chunk) < chunks_s1;
+  assign last_chunk_s1 = any_chunk_s1 || ChunksWidth'(req_s1_q.chunk) == chunks_s1 - 1'b1;
 
   // A pop decided in the previous cycle is not yet in the head and count of the reduction.
   assign pending_pop_s1 = pop_valid_q && pop_slot_q == slot_s1;
