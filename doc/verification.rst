@@ -737,23 +737,26 @@ last term or, after an abort, until a later status shows it free.
        normally, each tenant logs cause 6 and a third tenant logs nothing
      - passes (2,600 cycles)
    * - ``sys_err_stale_reuse``
-     - two tenants at a merge quota of 1, ``TIMEOUT`` from 24 to 500 cycles
-       and both windows opening and closing, over 288 bags. A written vector
-       must be exact and an unwritten bag must have timed out (cause 4, one
-       log entry each). The port monitor counts merge slots given again to the
-       same or the other tenant and chunks of a bag whose slot was given to a
-       newer bag, and the test requires all three
-     - known issue (157 bags timed out, ``STALE_DROPS`` 25, slots reused 32
-       times by the same tenant and 8 times by the other, but no chunk of a
-       timed-out bag arrived after its slot was reused, because the merge
-       hands out its 256 slots in turn)
+     - tenants 0 and 1 at a merge quota of 1 and tenants 2 and 3 at 16;
+       bag 1 of tenant 0 has one index on each rank, and its rank 1 part
+       waits behind a window held closed past ``TIMEOUT`` (3,000) and is
+       aborted (R9). With rank 1 still held, one-index bags of all four
+       tenants on rank 0 run until the port monitor has seen the bag's merge
+       slot given to another tenant and back to tenant 0. Rank 1 then opens.
+       No chunk with the old part's tag may come back, ``STALE_DROPS`` must
+       not move after the abort, every vector is exact, tenant 0 logs one
+       timeout, and every slot and credit comes back
+     - RESULT_STALE
    * - ``sys_err_gen_wrap``
-     - merge quota 1, an out-of-range index in bag 2 whose rank 1 part waits
-       behind a window held closed, then 20 more bags over both ranks (R9);
-       every vector exact, one bounds error logged, and a generation wrap
-       seen on some merge slot
-     - known issue (every vector exact, but no slot is given twice in 25
-       bags, so no generation wraps)
+     - the same tenants; bag 1 of tenant 0 reads past its table on rank 0
+       while its rank 1 part waits behind a window held closed (R9). With
+       rank 1 held, rounds of fewer than 256 one-index bags go round the
+       merge slots until the bag's slot has been given out 15 more times,
+       then tenant 0 runs alone until the slot comes back to it with the old
+       generation, so tenant, slot and generation match the aborted part.
+       Rank 1 then opens, with the checks of ``sys_err_stale_reuse`` and one
+       bounds error logged
+     - RESULT_WRAP
    * - ``sys_err_poison_splitting``
      - an uncorrectable beat in the first row of a 2,000-index deterministic
        bag, poisoned while the bag is still being split, next to three
@@ -1001,3 +1004,183 @@ Notes on the results:
 * ``mg_lost_update`` has not been run, so ``a_no_lost_update`` of the merge
   checker has no planted result yet. ``rank_bounds`` and ``rank_read_twice``
   were run at a later commit than the others, as the table records.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests catch faults that nobody chose. A
+mutant is a one-line change to the RTL, drawn at random, applied to its own
+copy of the design and run against one test. The table
+``dv/mutants/mutants.tsv`` has one row per mutant with its unit, its class
+(control or datapath), the file and line, the old and new text, the test, a
+waiver reason where there is one, and the result of the last run.
+``dv/mutants/run_mutant.sh`` extracts the committed tree with ``git archive``
+into ``BUILD_DIR/mutants/copies/<id>/``, replaces the old text once on the
+line holding it that is nearest the recorded line, and runs
+``make test-<test>`` in that copy. Each copy builds in one job of the make
+pool at ``-O0`` (``MUTANT_CXX_FLAGS``), because a single test runs on it.
+The target prints a PASS or FAIL line per mutant and closes with
+``N passed, N failed``, as the other targets do.
+
+A mutant passes when one of these holds:
+
+* it is killed, because its test fails on a checker assertion, a model or
+  testbench check or the cycle watchdog;
+* it is proved equivalent, because its row names ``eqy`` as the test and eqy
+  proves the mutated RTL equal to the original with ``dv/mutants/<id>.eqy``;
+* it is waived, with the reason in its row. At most two rows may be waived.
+
+A test that passes, a build failure and the wall-clock limit are never a
+kill. A row whose old text is not found, or whose new text leaves the file
+as it was, fails. The design carries no switch for any mutant.
+
+Drawing the lines
+~~~~~~~~~~~~~~~~~
+
+The candidate lines of a unit are printed by ``dv/mutants/candidates.sh``. A
+candidate is a statement: an ``assign``, a blocking or nonblocking
+assignment (a field of an assignment pattern included), an ``if``,
+``else if`` or ``case`` condition, a case item or a ``return``. Declarations,
+parameters, enumeration items, comments, ``begin`` and ``end``, ``for``
+headers, port lists and connections are left out, and so is the reset branch
+of every flop, because a reset value sets state rather than computing it.
+
+We shared the 30 mutants among the units in proportion to their candidate
+lines, rounding by largest remainder. The tops are left out, because they
+hold connections only, and so is the reciprocal table of the MEAN divider,
+which is a generated constant table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files (``rtl/``)
+     - Candidates
+     - Mutants
+     - Testbench of the tests
+   * - Host descriptor fetch
+     - ``host/cnmp_host_df_*``, ``host/cnmp_host_desc_fetch``
+     - 549
+     - 4
+     - ``tb_host_desc_fetch``
+   * - Host splitter
+     - ``host/cnmp_host_sp_*``, ``host/cnmp_host_splitter``
+     - 567
+     - 4
+     - ``tb_host_splitter``
+   * - Host channel port
+     - ``host/cnmp_host_cp_*``, ``host/cnmp_host_chan_port``
+     - 548
+     - 4
+     - ``tb_host_chan_port``
+   * - Host merge
+     - ``host/cnmp_host_mg_*``, ``host/cnmp_host_merge``
+     - 620
+     - 4
+     - system testbench
+   * - Host registers
+     - ``host/cnmp_host_regs*``
+     - 310
+     - 2
+     - ``tb_host_regs``
+   * - Rank mailbox and decoder
+     - ``rank/cnmp_rank_mailbox``, ``rank/cnmp_rank_decoder``,
+       ``rank/cnmp_rank_mbx_pkg``
+     - 238
+     - 1
+     - rank testbench
+   * - Rank scheduler
+     - ``rank/cnmp_rank_sched``, ``rank/cnmp_rank_slots``
+     - 134
+     - 1
+     - ``tb_rank_sched``
+   * - Rank address generator
+     - ``rank/cnmp_rank_addr_gen``
+     - 134
+     - 1
+     - rank testbench
+   * - Rank DRAM scheduler
+     - ``rank/cnmp_rank_dram_sched``, ``rank/cnmp_rank_ds_*``,
+       ``rank/cnmp_rank_window``
+     - 217
+     - 1
+     - ``cnmp_rank_dram_sched_tb``
+   * - Rank read return
+     - ``rank/cnmp_rank_read_return``, ``rank/cnmp_rank_rr_*``
+     - 144
+     - 1
+     - ``tb_rank_read_return``
+   * - Rank reduction
+     - ``rank/cnmp_rank_rd_*``, ``rank/cnmp_rank_unpack``,
+       ``rank/cnmp_rank_acc``, ``rank/cnmp_rank_reduce``
+     - 217
+     - 1
+     - ``tb_rank_reduce``
+   * - Rank result and registers
+     - ``rank/cnmp_rank_res_fold``, ``rank/cnmp_rank_result``,
+       ``rank/cnmp_rank_regs``
+     - 244
+     - 2
+     - rank testbench
+   * - Common library
+     - ``common/cnmp_pkg``, ``common/cnmp_arb_*``, ``common/cnmp_fifo_*``,
+       ``common/cnmp_prio_enc``, ``common/cnmp_rst_sync``,
+       ``common/ram_model/*``
+     - 107
+     - 1
+     - ``tb_fifo``
+   * - FP units
+     - ``common/cnmp_fp16_to_fp32``, ``common/cnmp_bf16_to_fp32``,
+       ``common/cnmp_fp32_add``, ``common/cnmp_fp32_mul``,
+       ``common/cnmp_fp32_div_len``, ``common/cnmp_fp_dequant``,
+       ``common/cnmp_fp_lzc``, ``common/cnmp_hsiao_*``
+     - 397
+     - 3
+     - ``tb_fp_dequant``, ``tb_fp_mul``
+
+The lines were drawn once, at commit e4a2f24, with one shuffle per unit::
+
+    dv/mutants/candidates.sh <files of the unit> | shuf
+
+``shuf`` ran without ``--random-source``, so there is no seed file and the
+draw cannot be repeated. We walked each shuffled list from the top. A line
+went into the unit's control share when it drives or tests a valid, ready,
+enable, state, flag, count or pointer, or is a condition or case item, and
+into its datapath share when it computes data, an address, an index or a
+header or register field. Every even share is half control. The single
+mutants of the mailbox and decoder, the scheduler, the DRAM scheduler, the
+read return and the library are control, and those of the reduction and the
+address generator and the three of the FP units are datapath, so 15 of the
+30 are control. A line was passed over when its share was full or when it
+holds nothing to change (the opening line of an assignment pattern). No line
+has been drawn again.
+
+The fault on each line is one of: an inverted condition, an off-by-one, a
+wrong operand or bit, a stuck value or enable, or a dropped term. Each test
+was chosen from the unit's own testbench where there is one, and passes
+without the fault.
+
+Cost and units still to come
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make mutants`` is part of the one ``make -j`` of CI, next to lint, test
+and elab, with a budget of about 25 CPU-minutes (3 minutes on 8 cores). A
+copy of a unit testbench builds at ``-O0`` in 20 to 130 CPU-seconds, which
+is about 40% less than at the ``-O1`` of ``make test`` (65 against 107
+CPU-seconds for ``tb_host_desc_fetch``), and its test then runs in a few
+seconds. The larger testbenches cost far more per mutant, measured on one
+job at ``-O0``:
+
+* the rank testbench, about 325 CPU-seconds (Verilator 48, C++ 277), then 2
+  to 35 CPU-seconds for ``rank_smoke``, ``rank_ecc_single`` or
+  ``rank_registers``;
+* ``tb_host_chan_port``, which holds two rank engines, about 275
+  CPU-seconds;
+* the system testbench, more than 15 CPU-minutes at ``-O1`` with two jobs.
+
+The four units whose mutants need these testbenches would add more than 60
+CPU-minutes, so ``make mutants`` leaves them out (``MUTANT_UNITS_LATER``)
+and they are still to come in CI: the host channel port and the host merge
+(four mutants each), the rank result and registers (two), and the rank
+mailbox and decoder and the rank address generator (one each).
+``make mutants MUTANT_UNITS_LATER=`` runs all 30.
