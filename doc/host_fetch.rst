@@ -38,8 +38,7 @@ Reads
 Every tenant offers at most one read request per cycle, registered: a
 descriptor read when the tenant is enabled, its ring is not empty and fewer
 than two of its descriptors are between their read and their posted
-completion (``mg_df_cpl_valid`` from the merge, or at once for a descriptor
-dropped by teardown), otherwise the first of its offset, weight and
+completion (``mg_df_cpl_valid`` from the merge), otherwise the first of its offset, weight and
 index streams that has data left and ring space. A weighted round robin over
 tenants (``TCFG`` weight) picks one request per cycle among tenants below
 their ``AXI_RD_CAP``, and the lowest free ID of 32 is taken for it. A tenant
@@ -153,8 +152,9 @@ ring entry below it. ``desc_index`` is the ring position.
      - ``CAUSE_AXI_RD``, once
    * - teardown
      - an open bag gets ``ITEM_IDX`` with error and ``CAUSE_TEARDOWN``, the
-       descriptor gets ``ITEM_END`` without error, and a descriptor not yet
-       announced is dropped
+       descriptor gets ``ITEM_END`` without error, and a descriptor read but
+       not yet announced gets ``ITEM_DESC`` and ``ITEM_END`` at once, so that
+       every fetched descriptor reaches the merge and posts its completion
      - none
 
 An AXI error is reported only when the builder needs the failed line, so an

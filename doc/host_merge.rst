@@ -185,10 +185,16 @@ with ``phase`` set to the inverse of ``CQ_TAIL`` bit ``CQ_LOG2``. ``CQ_TAIL``
 and ``mg_regs_cpl_valid`` advance when its B arrives, and a tenant has at most
 one entry in flight. A full ring holds back only its own tenant.
 
-The status is that of the record when it is not OK (refused or AXI read
-error), otherwise "some bags aborted" when any bag was aborted. A B error on
-an entry is logged with ``CAUSE_AXI_WR`` and the entry still counts as
-posted.
+``bags_aborted`` is the record's ``total`` less the bags written, so a bag
+that was never dispatched (``total`` less ``bags``) counts as aborted. The
+status is that of the record when it is refused or an AXI read error,
+otherwise "some bags aborted" when any bag was not written. The first cause
+is the record's for a refusal or a read error, else that of the first bag
+aborted, else the record's (``CAUSE_TEARDOWN`` for a descriptor that a
+teardown ended early). When the entry is built, the bags never dispatched
+are reported on ``mg_regs_unsent_*`` with the record's cause, and the
+registers add them to ``BAGS_ABORTED`` and the error count. A B error on an
+entry is logged with ``CAUSE_AXI_WR`` and the entry still counts as posted.
 
 Requirements on neighbours
 --------------------------
@@ -204,8 +210,9 @@ Requirements on neighbours
   ``mg_df_cpl_valid`` and ``mg_df_cpl_tenant`` (in the cycle its B arrives),
   and the descriptor fetch and the splitter hold a tenant's third descriptor
   until then.
-* ``mg_regs_tenant_idle`` covers slots in use and write traffic of the
-  tenant, not descriptors whose completion waits on a full ring.
+* ``mg_regs_tenant_idle`` covers slots in use, write traffic and descriptor
+  records of the tenant, so a teardown is done only once every completion
+  of the tenant has posted, also when it waits on a full ring.
 
 Deterministic mode
 ------------------

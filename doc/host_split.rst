@@ -126,6 +126,9 @@ Errors
        aborted
    * - ``ITEM_END`` with ``error``
      - ``sp_mg_desc`` with ``CPL_AXI``
+   * - ``ITEM_END`` without ``error`` before the descriptor's last bag
+       (teardown)
+     - ``sp_mg_desc`` with ``CPL_ABORTED`` and ``CAUSE_TEARDOWN``
 
 An aborted bag is ended at once. Every touched rank gets its last packet with
 ``abort_bag``, and the later items of the bag are discarded.

@@ -74,6 +74,12 @@ Configuration and status
      - 1, 1, 4
      - mg, regs
      - per-tenant bag counters
+   * - ``mg_regs_unsent_valid``, ``mg_regs_unsent_tenant``,
+       ``mg_regs_unsent_bags``, ``mg_regs_unsent_cause``
+     - 1, 4, 32, 4
+     - mg, regs
+     - bags of a descriptor that were never dispatched, added to
+       ``BAGS_ABORTED`` and ``ERR_COUNT`` when its completion entry is built
    * - ``mg_regs_stale_drop``
      - 3 (count 0 to 4)
      - mg, regs
@@ -213,8 +219,9 @@ freed. A descriptor's completion posts once ``sp_mg_desc`` has arrived and
 every bag it counted has been written or aborted. A tenant has at most two
 descriptors from the descriptor read to the posted completion. The
 descriptor fetch reads no third one until ``mg_df_cpl_valid`` names the
-tenant (a descriptor dropped by teardown, which never reaches the merge,
-counts at once), and the splitter holds a third ``ITEM_DESC`` the same way.
+tenant, and the splitter holds a third ``ITEM_DESC`` the same way. Under
+teardown every descriptor read is still announced and ended, so it reaches
+the merge and posts.
 
 Channel ports to merge
 ----------------------

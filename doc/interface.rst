@@ -502,6 +502,14 @@ Credits, slots and ordering
   once its end-only packet is handled and has nothing to read.
 * A chunk read with ``chunk`` at or past ``dim/16`` returns an empty
   response and changes nothing.
+* ``dim`` is that of the slot's table descriptor when the chunk is read. A
+  table that is not valid has ``dim`` 0 (every table has, after a rank
+  reset, until software writes it again), and its rows fail the owner check,
+  so its bag is poisoned with cause 2. Any chunk read of such a slot,
+  whatever its ``chunk``, returns the slot's flagged partial or head term and
+  counts as a read of its last chunk, which frees a default-mode slot and
+  pops the term of a deterministic one. The host therefore sees the error at
+  its first read of the slot and aborts the bag.
 * Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows of it not
   yet read from DRAM are discarded, later instruction packets of it are
   discarded until the one with ``last``, and the slot becomes free once that
@@ -548,8 +556,10 @@ its ``rst_n`` falls, and reads issued while it is in reset or in the 4 cycles
 after, get no response from the controller. A rank reset also clears every
 rank register (``RANK_ID``, tenant configuration, table descriptors, timing
 and address map), and the host does not restore them. Software writes them
-again through indirect access after the link is up, and bags that reach the
-rank before that are aborted with the owner cause or the link start cause.
+again through indirect access after the link is up. Bags that reach the
+rank before that fail the owner check at every row and are aborted with
+cause 2, as stated for a table that is not valid, or with the link start
+cause.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -784,9 +794,14 @@ Completion entry (``cpl_t``, 64 bytes)
      - ``phase``
      - 1 on the first pass of the completion ring, flipping on each wrap
 
-A descriptor whose own ring line returns an AXI read error completes with
-status 3, first cause 5 and ``bags_written`` 0. Its ``tag`` and
-``bags_aborted`` fields are undefined, because the descriptor was never read.
+Every bag of a descriptor that is not written is counted as aborted, whether
+or not it was dispatched. This includes the bags that a refusal, an AXI read
+error or a teardown kept from being dispatched, so ``bags_written +
+bags_aborted`` equals ``bags`` for every descriptor that was read. The same
+bags, counted once each, move ``BAGS_ABORTED`` and the error log (see Error
+log). A descriptor whose own ring line returns an AXI read error completes
+with status 3, first cause 5, and ``bags_written`` and ``bags_aborted`` 0.
+Its ``tag`` is undefined, because the descriptor was never read.
 A completion entry whose write gets an error response is not written again.
 ``CQ_TAIL`` still counts it, the error is logged with cause 6, and later
 entries post as usual.
@@ -848,7 +863,9 @@ returns 0 with ``pslverr`` low. ``pready`` may be low for wait states.
      - [15:0] cycles between status polls of a rank with work (16)
    * - 0x0014
      - ``TIMEOUT``
-     - cycles from bag end to partial read before abort, 0 disables (0)
+     - cycles from bag end to partial read before abort, 0 disables (0).
+       The abort is decided more than ``TIMEOUT`` and fewer than
+       ``1.25 * TIMEOUT + 1`` cycles after the bag's last packet is sent
    * - 0x0018
      - ``CHANNEL_MASK``
      - [11:0] populated channels, [23:12] channels with a second rank (0)
@@ -942,7 +959,7 @@ returns 0 with ``pslverr`` low. ``pready`` may be low for wait states.
      - vectors written, read-only, wraps (0)
    * - 0x1074 + 0x100t
      - ``BAGS_ABORTED[t]``
-     - bags aborted, read-only, wraps (0)
+     - bags not written, as counted in ``bags_aborted``, read-only, wraps (0)
    * - 0x1078 + 0x100t
      - ``ERR_INFO[t]``
      - [4:0] destination ``2*channel + rank``, [8] destination valid, [9]
@@ -956,13 +973,20 @@ bit has no effect. ``STATUS`` link up is 1 while ``CHANNEL_MASK`` is 0.
 
 A ``TCFG`` write with bit 1 set requests a teardown of the tenant. The
 request stays set, and a write with bit 1 clear removes it only once
-``TSTATUS`` shows the teardown done. Teardown done is set once every bag of
-the tenant has been aborted or written and every unit holds no work of the
-tenant, and no sooner than 3 cycles after the request. By then every
-descriptor fetched before the request (counted in ``SQ_HEAD``) has its
-completion entry posted, with every unfinished bag counted as aborted and
-first cause 9 (teardown). A descriptor not yet fetched gets no completion
-entry.
+``TSTATUS`` shows the teardown done. From the request on, no descriptor read
+is issued for the tenant and no bag of it is dispatched. Every descriptor of
+the tenant that is fetched (counted in ``SQ_HEAD``, including one whose read
+was issued before the request) gets a completion entry. One that has not
+finished completes with status 1, every bag not written counted as aborted,
+and first cause 9 unless an earlier bag of it was aborted for another cause.
+A refused descriptor keeps status 2 and one stopped by an AXI read error
+status 3. A descriptor not yet fetched gets no completion entry.
+
+Teardown done is set once every such completion entry has posted, every bag
+of the tenant has been aborted or written and every unit holds no work of the
+tenant, and no sooner than 3 cycles after the request. A completion ring
+that is full therefore holds teardown done back until software consumes
+entries.
 ``STALE_DROPS`` counts for every tenant together and wraps. It counts only
 chunks dropped by the merge's tag check, not responses that a channel port
 discards under an abort fence. ``SQ_HEAD``,
@@ -978,12 +1002,19 @@ Every tenant has its own log, and an error is logged only against the
 tenant that owns the bag or descriptor. One error is logged for each of
 these events:
 
-* a bag that is aborted, for any cause, logged once by the merge when it
-  gives the bag up, so every bag counted in ``BAGS_ABORTED`` is logged;
+* a dispatched bag that is aborted, for any cause, logged once by the merge
+  when it gives the bag up;
+* every bag of a descriptor that was never dispatched because of a refusal,
+  an AXI read error or a teardown, with cause 10, 5 or 9, logged when the
+  descriptor's completion entry is written;
 * a refused descriptor (cause 10);
 * a descriptor whose reads stop on an AXI read error (cause 5), once per
-  descriptor, and a bag that the same error aborts is logged as well;
+  descriptor;
 * a completion entry whose write gets an error response (cause 6).
+
+Every bag counted in ``BAGS_ABORTED`` is therefore logged exactly once. For
+example, a refused descriptor of 3 bags adds 4 to ``ERR_COUNT`` and 3 to
+``BAGS_ABORTED``.
 
 Causes found at a rank reach the log through the bag they abort. A chunk
 flagged by the rank (causes 1, 2, 3 and 13) and a timeout or link restart
@@ -996,7 +1027,11 @@ A logged error adds 1 to ``ERR_COUNT``, sets bit ``cause`` of
 ``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` with its own record. The three
 change together, so software that reads ``ERR_COUNT`` before and after them
 and sees it unchanged has read one record. A field that the error does not
-give reads 0, and its valid bit in ``ERR_INFO`` is clear.
+give reads 0, and its valid bit in ``ERR_INFO`` is clear. The bags of one
+descriptor that were never dispatched are logged together in one cycle. They
+add their number to ``ERR_COUNT`` and set their cause bit and the interrupt
+bit, but leave ``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` as they were,
+because they hold no merge slot.
 
 .. list-table::
    :header-rows: 1
@@ -1030,10 +1065,13 @@ whose channel port reported the timeout or link restart, or whose link the
 splitter saw go down under the bag (the lowest such destination when there
 are several).
 
-The descriptor fetch and the merge can each log one error per cycle. When
-both log an error of one tenant in the same cycle, ``ERR_COUNT`` grows by 2,
-both causes are set in ``ERR_CAUSES``, and ``ERR_LAST``, ``ERR_DESC`` and
-``ERR_INFO`` hold the merge's record.
+The descriptor fetch and the merge can each log one error per cycle, and the
+merge can log the bags of one descriptor that were never dispatched in the
+same cycle. When
+several log errors of one tenant in the same cycle, ``ERR_COUNT`` grows by
+their sum, every cause is set in ``ERR_CAUSES``, and ``ERR_LAST``,
+``ERR_DESC`` and ``ERR_INFO`` hold the merge's record of an aborted bag if
+there is one, else the descriptor fetch's record.
 
 ``ERR_CAUSES`` and ``IRQ_STATUS`` bits are cleared by writing 1. A bit that
 an event sets in the cycle its clear is written stays set, so no event is

@@ -397,6 +397,11 @@ package cnmp_model_pkg;
       return dim / CHUNK_FP32 == 0 ? 1 : dim / CHUNK_FP32;
     endfunction
 
+    // A slot whose table gives no dim takes any chunk read as a read of its last chunk.
+    function bit last_chunk(int unsigned chunk);
+      return dim / CHUNK_FP32 == 0 || chunk == chunks() - 1;
+    endfunction
+
     function void add_cause(cause_e cause);
       if (cause_mask == 16'd0) first_cause = cause;
       cause_mask[cause] = 1'b1;
@@ -951,7 +956,8 @@ package cnmp_model_pkg;
 
       has_data = chunk_expect(rank_slot, chunk, want, want_payload);
       if (!has_data) return {where, ": chunk response, expected empty"};
-      if (chunk >= slot.chunks()) msg = {msg, $sformatf(" chunk %0d past dim %0d", chunk, slot.dim)};
+      if (chunk >= slot.chunks() && slot.dim >= CHUNK_FP32)
+        msg = {msg, $sformatf(" chunk %0d past dim %0d", chunk, slot.dim)};
       if (hdr.det !== want.det) msg = {msg, $sformatf(" det %0d/%0d", want.det, hdr.det)};
       if (hdr.tenant !== want.tenant) msg = {msg, $sformatf(" tenant %0d/%0d", want.tenant, hdr.tenant)};
       if (hdr.merge_slot !== want.merge_slot)
@@ -1013,7 +1019,7 @@ package cnmp_model_pkg;
 
     function void apply_chunk_read(int unsigned rank_slot, int unsigned chunk);
       cnmp_rank_slot slot = slots[rank_slot];
-      if (chunk != slot.chunks() - 1) return;
+      if (!slot.last_chunk(chunk)) return;
       if (!slot.det) begin
         slot.phase = SLOT_FREE;
         slot.lenient = 0;
@@ -1073,9 +1079,12 @@ package cnmp_model_pkg;
       return CPL_OK;
     endfunction
 
+    // Every bag that was not written, dispatched or not. A descriptor whose own line could not
+    // be read names no bag.
     function int unsigned bags_aborted();
       int unsigned count = 0;
       if (refused) return desc.bags;
+      if (desc_unread) return 0;
       foreach (bags[b]) if (bags[b].aborted) count++;
       return count;
     endfunction
@@ -1096,11 +1105,10 @@ package cnmp_model_pkg;
       return mask;
     endfunction
 
-    // Error log entries: one for a refusal, one per aborted bag, and for an AXI read error one for
-    // the descriptor and one for the bag whose offsets or indices it stopped.
+    // Error log entries: one per bag counted as aborted, and one more for a refusal or an AXI
+    // read error of the descriptor.
     function int unsigned errors_logged();
-      if (refused) return 1;
-      if (axi_read_error) return desc_unread ? 1 : 2;
+      if (refused || axi_read_error) return 1 + bags_aborted();
       return bags_aborted();
     endfunction
 
@@ -1111,7 +1119,7 @@ package cnmp_model_pkg;
       cpl.first_cause = first_cause();
       cpl.desc_index = desc_index;
       cpl.bags_aborted = bags_aborted();
-      cpl.bags_written = desc.bags - cpl.bags_aborted;
+      cpl.bags_written = desc_unread ? 0 : desc.bags - cpl.bags_aborted;
       cpl.phase = cpl_phase;
       return cpl;
     endfunction

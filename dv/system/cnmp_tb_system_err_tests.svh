@@ -14,6 +14,22 @@
   int unsigned err_gen_wraps;
   int unsigned err_late_chunks;  // chunks of a bag whose merge slot was already given to a newer bag
   int unsigned err_abort_slots;
+  int unsigned err_abort_slot_count[NUM_DEST][RANK_SLOTS];
+  pkt_hdr_t err_first_hdr[NUM_DEST];  // newest first packet to each rank
+  int unsigned err_first_count[NUM_DEST];
+
+  // Merge slot of a held bag part, followed from its first packet on
+  bit err_watch;
+  int unsigned err_watch_dest;
+  pkt_hdr_t err_watch_hdr;
+  logic [TENANT_W-1:0] err_watch_tenant;  // newest bag given the slot
+  logic [GEN_W-1:0] err_watch_gen;
+  int unsigned err_watch_uses;  // bags given the slot since the held bag
+  int unsigned err_watch_same;
+  int unsigned err_watch_other;
+  int unsigned err_watch_same_gen;  // given out again with the held bag's generation
+  int unsigned err_watch_same_tag;  // with its generation and to its tenant
+  int unsigned err_watch_chunks;  // chunks with the held part's tag from its rank
 
   // Per tag of a descriptor
   int err_axi_first_bag[int unsigned];  // first bag that needs an errored line
@@ -36,7 +52,27 @@
     err_gen_wraps = 0;
     err_late_chunks = 0;
     err_abort_slots = 0;
+    foreach (err_abort_slot_count[d, r]) err_abort_slot_count[d][r] = 0;
+    foreach (err_first_count[d]) err_first_count[d] = 0;
+    err_watch = 0;
   endtask
+
+  // Follows the merge slot of the newest first packet to rank dest from now on.
+  function automatic void err_watch_arm(int unsigned dest);
+    err_watch_dest = dest;
+    err_watch_hdr = err_first_hdr[dest];
+    err_watch_tenant = err_watch_hdr.tenant;
+    err_watch_gen = err_watch_hdr.gen;
+    err_watch_uses = 0;
+    err_watch_same = 0;
+    err_watch_other = 0;
+    err_watch_same_gen = 0;
+    err_watch_same_tag = 0;
+    err_watch_chunks = 0;
+    err_watch = 1;
+    $display("%0d held part at rank %0d: tenant %0d rank slot %0d merge slot %0d generation %0d", cycle, dest,
+             err_watch_hdr.tenant, err_watch_hdr.rank_slot, err_watch_hdr.merge_slot, err_watch_hdr.gen);
+  endfunction
 
   // PORT MONITOR
   always @(posedge clk) begin
@@ -52,6 +88,23 @@
           err_instr_sent[d][hdr.tenant]++;
           if (hdr.first) begin
             ms = hdr.merge_slot;
+            err_first_hdr[d] = hdr;
+            err_first_count[d]++;
+            if (err_watch && ms == err_watch_hdr.merge_slot &&
+                (hdr.tenant != err_watch_tenant || hdr.gen != err_watch_gen)) begin
+              err_watch_uses++;
+              if (hdr.tenant == err_watch_hdr.tenant) err_watch_same++;
+              else err_watch_other++;
+              if (hdr.gen == err_watch_hdr.gen) begin
+                err_watch_same_gen++;
+                if (hdr.tenant == err_watch_hdr.tenant) err_watch_same_tag++;
+              end
+              err_watch_tenant = hdr.tenant;
+              err_watch_gen = hdr.gen;
+              if (verbose)
+                $display("%0d merge slot %0d given to tenant %0d generation %0d, use %0d", cycle, ms, hdr.tenant,
+                         hdr.gen, err_watch_uses);
+            end
             if (!err_slot_used[ms] || err_slot_tenant[ms] != hdr.tenant || err_slot_gen[ms] != hdr.gen) begin
               if (err_slot_used[ms]) begin
                 if (err_slot_tenant[ms] == hdr.tenant) err_reuse_same++;
@@ -64,7 +117,10 @@
             end
           end
         end
-        if (hdr.pkt_type == PKT_ABORT_SLOT) err_abort_slots++;
+        if (hdr.pkt_type == PKT_ABORT_SLOT) begin
+          err_abort_slots++;
+          err_abort_slot_count[d][hdr.rank_slot]++;
+        end
       end
       if (ctl_host_rsp_valid[c]) begin
         rsp = ctl_host_rsp[c].hdr;
@@ -73,6 +129,10 @@
           err_last_status[d] = status_t'(ctl_host_rsp[c].payload);
           err_status_count[d]++;
         end
+        if (err_watch && rsp.rsp_type == RSP_CHUNK && d == err_watch_dest && rsp.tenant == err_watch_hdr.tenant &&
+            rsp.rank_slot == err_watch_hdr.rank_slot && rsp.merge_slot == err_watch_hdr.merge_slot &&
+            rsp.gen == err_watch_hdr.gen)
+          err_watch_chunks++;
         if (rsp.rsp_type == RSP_CHUNK && err_slot_used[rsp.merge_slot] &&
             (err_slot_tenant[rsp.merge_slot] != rsp.tenant || err_slot_gen[rsp.merge_slot] != rsp.gen))
           err_late_chunks++;
@@ -385,6 +445,57 @@
     err_expect_quiet(tenants);
   endtask
 
+  // Waits for every expected completion entry of a tenant, without the checks.
+  task automatic err_wait_completions(int unsigned tenant, int unsigned limit);
+    longint unsigned start = cycle;
+    foreach (model.expected[tenant][i]) begin
+      cnmp_desc_expect e = model.expected[tenant][i];
+      if (err_cpl_lost.exists(e.desc.tag)) continue;
+      while (model.mem.read_line(e.cpl_addr)[CPL_W-1] !== e.cpl_phase && cycle - start < limit)
+        repeat (16) @(posedge clk);
+      if (model.mem.read_line(e.cpl_addr)[CPL_W-1] !== e.cpl_phase) begin
+        tb_fail($sformatf("tenant %0d desc %0d tag %04h: no completion entry after %0d cycles", tenant,
+                          e.desc_index, e.desc.tag, limit));
+        return;
+      end
+    end
+  endtask
+
+  // One descriptor of one-index bags for each tenant, every index even so that it lands on rank 0
+  // of a table over both ranks, rung together and waited for.
+  task automatic err_flood(int unsigned tenants[$], int unsigned bags[$], ref logic [15:0] tag);
+    logic [31:0] none[$];
+    foreach (tenants[i]) begin
+      int unsigned t = tenants[i];
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      err_bags(bags[i], 1, err_limit[t], none, lengths, indices, 1, 2);
+      queue_desc(t, build_desc(tag[0] ? OP_SUM : OP_WSUM, err_fmt[t], 0, err_table[t], err_dim[t], tag, lengths,
+                               indices));
+      tag++;
+      ring(t);
+    end
+    foreach (tenants[i]) err_wait_completions(tenants[i], 400000);
+  endtask
+
+  // Opens the held rank again once its bag's merge slot has been reused, and checks that nothing
+  // of the held part comes back and that the merge tag check dropped nothing meanwhile.
+  task automatic err_release_held(logic [31:0] stale_before);
+    logic [31:0] stale;
+    phase = "held rank opened";
+    err_hold_window(err_watch_dest, 0);
+    repeat (4000) @(posedge clk);
+    reg_read(CNMP_STALE_DROPS, stale);
+    tb_measure_int("sys_err_held_part_chunks", err_watch_chunks);
+    tb_measure_int("sys_err_stale_drops_after_hold", stale - stale_before);
+    if (err_watch_chunks != 0)
+      tb_fail($sformatf("%0d chunks of the aborted part came back from rank %0d", err_watch_chunks, err_watch_dest));
+    if (stale != stale_before)
+      tb_fail($sformatf("STALE_DROPS moved from %0d to %0d with no chunk of an aborted bag in flight", stale_before,
+                        stale));
+    err_watch = 0;
+  endtask
+
   task automatic err_report();
     logic [31:0] stale;
     reg_read(CNMP_STALE_DROPS, stale);
@@ -669,113 +780,138 @@
     err_fresh_round(tenants, 16'h6480);
   endtask
 
-  // Two tenants at a merge quota of 1 share the merge slots while TIMEOUT is set close to the
-  // normal read latency and both windows open and close, so partials time out while their chunks
-  // are being read and slots are given to new bags at once. Every written vector must be exact
-  // and every unwritten bag must have timed out.
-  task automatic test_sys_err_stale_reuse();
+  // Tenants 0 and 1 at a merge quota of 1 and tenants 2 and 3 at 16, the last two with tables on
+  // rank 0 only, so that one-index bags go round the merge slots quickly.
+  task automatic err_slot_tenants();
     int unsigned both[$] = '{0, 1};
-    int unsigned tenants[$] = '{0, 1};
-    int unsigned timeouts[$] = '{24, 40, 60, 90, 140, 220, 320, 500};
-    int unsigned rounds = 3 * timeouts.size();
-    int unsigned timed_out = 0;
-    int unsigned written = 0;
-    int unsigned tenant_timeouts[2] = '{0, 0};
-    logic [31:0] none[$];
-    logic [15:0] tag = 16'h6500;
-    watchdog_cycles = 600000;
+    int unsigned rank0[$] = '{0};
     bring_up(12'h001, SECOND_RANK);
-    foreach (tenants[t]) setup_tenant(t, 1, 4, 8, 1, 32);
-    foreach (tenants[t]) err_add_table(t, 34 + t, FMT_BF16, 64, both, 64);
-    g_chan[0].u_ctl.window_open_cycles = 160;
-    g_chan[0].u_ctl.window_gap_cycles = 90;
+    for (int t = 0; t < 4; t++) setup_tenant(t, t < 2 ? 1 : 2, t < 2 ? 4 : 8, 8, t < 2 ? 1 : 16, 32);
+    err_add_table(0, 36, FMT_FP16, 16, both, 64);
+    err_add_table(1, 37, FMT_BF16, 16, both, 64);
+    err_add_table(2, 38, FMT_FP32, 16, rank0, 64);
+    err_add_table(3, 39, FMT_INT8, 16, rank0, 64);
+  endtask
 
-    // The merge may hand out its 256 slots in turn, so the rounds run past 256 bags
-    for (int r = 0; r < rounds; r++) begin
-      phase = $sformatf("round %0d at TIMEOUT %0d", r, timeouts[r%timeouts.size()]);
-      reg_write(CNMP_TIMEOUT, timeouts[r%timeouts.size()]);
-      foreach (tenants[t]) begin
-        int unsigned lengths[$];
-        logic [31:0] indices[$];
-        err_bags(6, 5, 64, none, lengths, indices);
-        queue_desc(t, build_desc(r % 2 ? OP_SUM : OP_WSUM, FMT_BF16, 0, err_table[t], 64, tag, lengths, indices));
-        err_timeout_free[tag] = 1;
-        tag++;
-        ring(t);
-      end
-      foreach (tenants[t]) err_finish_tenant(t, 100000);
+  // Tenant 0 rings bags 0 to 2 with rank 1 held closed. Bag 1 has one index on rank 1 and one on
+  // rank 0, which is out of range when bounds is set, and the other bags stay on rank 0.
+  task automatic err_held_bag(bit bounds, logic [15:0] tag);
+    int unsigned lengths[$] = '{2, 2, 3};
+    logic [31:0] indices[$];
+    logic [31:0] none[$];
+    int unsigned unused[$];
+    phase = "bag held at rank 1";
+    err_hold_window(1, 1);
+    err_bags(3, 1, 64, none, unused, indices, 1, 2);
+    indices.insert(0, 2 * $urandom_range(31, 0));
+    indices.insert(2, bounds ? 64 + 2 * $urandom_range(15, 0) : 2 * $urandom_range(31, 0));
+    indices.insert(3, 2 * $urandom_range(31, 0) + 1);
+    indices.push_back(2 * $urandom_range(31, 0));
+    queue_desc(0, build_desc(OP_WSUM, FMT_FP16, 0, 36, 16, tag, lengths, indices));
+    ring(0);
+    if (bounds && !model.expected[0][0].bags[1].aborted) tb_fail("model: the bounds bag does not abort");
+    if (!bounds) model.note_bag_abort(model.expected[0][0], 1, CAUSE_TIMEOUT);
+    err_wait_completions(0, 100000);
+    if (err_first_count[1] != 1)
+      tb_fail($sformatf("%0d bags opened at rank 1, expected only the held one", err_first_count[1]));
+    err_watch_arm(1);
+  endtask
+
+  // Design review R9 with a timeout. Bag 1 of tenant 0 times out while its rank 1 part waits behind
+  // a window held closed. With rank 1 still held, one-index bags of four tenants run on rank 0
+  // until the bag's merge slot has gone to another tenant and back to tenant 0. Then rank 1 opens,
+  // and no chunk of the old part may come back.
+  task automatic test_sys_err_stale_reuse();
+    int unsigned tenants[$] = '{0, 1, 2, 3};
+    int unsigned mixed[$] = '{8, 8, 96, 96};
+    int unsigned only0[$] = '{0};
+    int unsigned serial[$] = '{64};
+    logic [15:0] tag = 16'h6500;
+    logic [31:0] stale_before;
+    int unsigned rounds = 0;
+    watchdog_cycles = 1500000;
+    err_slot_tenants();
+    reg_write(CNMP_TIMEOUT, 3000);
+    err_held_bag(0, tag);
+    tag++;
+    if (err_abort_slot_count[1][err_watch_hdr.rank_slot] == 0)
+      tb_fail("no abort slot reached rank 1 for the timed-out part");
+    reg_read(CNMP_STALE_DROPS, stale_before);
+
+    phase = "merge slot to another tenant";
+    while (err_watch_other == 0 && rounds < 8) begin
+      err_flood(tenants, mixed, tag);
+      rounds++;
     end
-    err_expect_quiet(tenants);
-    foreach (tenants[t])
-      foreach (model.expected[t][i])
-        foreach (model.expected[t][i].bags[b])
-          if (model.expected[t][i].bags[b].aborted) begin
-            timed_out++;
-            tenant_timeouts[t]++;
-          end else begin
-            written++;
-          end
-    tb_measure_int("sys_err_bags_timed_out", timed_out);
-    tb_measure_int("sys_err_bags_written", written);
-    if (timed_out == 0) tb_fail("no bag timed out, so the stale case was not reached");
-    if (written == 0) tb_fail("every bag timed out");
-    if (err_reuse_same == 0 || err_reuse_other == 0)
-      tb_fail($sformatf("merge slots reused %0d times by the same tenant and %0d by the other, expected both",
-                        err_reuse_same, err_reuse_other));
-    if (err_late_chunks == 0) tb_fail("no chunk of a timed-out bag arrived after its merge slot was reused");
+    phase = "merge slot back to tenant 0";
+    while (err_watch_same == 0 && rounds < 16) begin
+      err_flood(only0, serial, tag);
+      rounds++;
+    end
+    tb_measure_int("sys_err_flood_rounds", rounds);
+    tb_measure_int("sys_err_held_slot_uses", err_watch_uses);
+    if (err_watch_other == 0 || err_watch_same == 0)
+      tb_fail($sformatf("merge slot %0d given again %0d times to tenant 0 and %0d to others, expected both",
+                        err_watch_hdr.merge_slot, err_watch_same, err_watch_other));
+    err_release_held(stale_before);
 
+    foreach (tenants[t]) err_finish_tenant(t, 400000);
+    err_expect_quiet(tenants);
     phase = "error logs";
-    foreach (tenants[t])
-      err_expect_log(t, tenant_timeouts[t], tenant_timeouts[t] != 0 ? 16'(1 << CAUSE_TIMEOUT) : 16'h0,
-                     tenant_timeouts[t] != 0 ? CAUSE_TIMEOUT : -1);
+    err_expect_log(0, 1, 16'(1 << CAUSE_TIMEOUT), CAUSE_TIMEOUT, 1);
+    for (int t = 1; t < 4; t++) err_expect_log(t, 0, '0);
     reg_write(CNMP_TIMEOUT, 0);
-    g_chan[0].u_ctl.window_open_cycles = 0;
-    err_check_ranks("after the timeouts");
-    err_fresh_round(tenants, 16'h6580);
+    err_check_ranks("after the reuse");
+    err_fresh_round(tenants, tag);
     err_report();
   endtask
 
-  // Design review R9. At a merge quota of 1, bag 2 reads past the table on rank 0 while its rank 1
-  // part is held behind a closed window. Then 20 more bags run over both ranks, so the 4-bit
-  // generation of the slot wraps, and every vector must be exact.
+  // Design review R9. At a merge quota of 1, bag 1 of tenant 0 reads past its table on rank 0
+  // while its rank 1 part waits behind a window held closed. With rank 1 still held, one-index bags
+  // run on rank 0 until the bag's merge slot has been given out 16 more times, the last time to
+  // tenant 0 again, so tenant, slot and generation all match the old part. Then rank 1 opens, no
+  // chunk of the old part may come back, and every vector is exact.
   task automatic test_sys_err_gen_wrap();
-    localparam int BAD_BAG = 2;
-    int unsigned both[$] = '{0, 1};
-    int unsigned tenants[$] = '{0};
-    int unsigned lengths[$];
-    logic [31:0] indices[$];
-    logic [31:0] none[$];
-    int unsigned bad_start;
-    watchdog_cycles = 300000;
-    bring_up(12'h001, SECOND_RANK);
-    setup_tenant(0, 1, 4, 8, 1, 32);
-    err_add_table(0, 36, FMT_FP16, 32, both, 64);
+    int unsigned tenants[$] = '{0, 1, 2, 3};
+    int unsigned mixed[$] = '{12, 12, 96, 96};
+    int unsigned only0[$] = '{0};
+    int unsigned serial[$] = '{64};
+    logic [15:0] tag = 16'h6600;
+    logic [31:0] stale_before;
+    int unsigned rounds = 0;
+    watchdog_cycles = 3000000;
+    err_slot_tenants();
+    err_held_bag(1, tag);
+    tag++;
+    reg_read(CNMP_STALE_DROPS, stale_before);
 
-    phase = "hold rank 1";
-    err_hold_window(1, 1);
-    err_bags(5, 6, 64, none, lengths, indices, 2, 2);
-    bad_start = lengths[0] + lengths[1];
-    indices[bad_start] = 64 + 2 * $urandom_range(15, 0);
-    indices[bad_start+1] = 2 * $urandom_range(31, 0) + 1;
-    queue_desc(0, build_desc(OP_WSUM, FMT_FP16, 0, 36, 32, 16'h6600, lengths, indices));
-    ring(0);
-    if (!model.expected[0][0].bags[BAD_BAG].aborted) tb_fail("model: the bounds bag does not abort");
-    err_finish_tenant(0, 100000);
-    err_hold_window(1, 0);
-
-    phase = "twenty bags";
-    for (int d = 0; d < 4; d++) begin
-      err_bags(5, 8, 64, none, lengths, indices);
-      queue_desc(0, build_desc(d % 2 ? OP_SUM : OP_WSUM, FMT_FP16, d == 3, 36, 32, 16'(16'h6601 + d), lengths, indices));
+    // Each round hands out fewer than 256 slots, so the slot comes round at most once per round
+    phase = "fifteen rounds of the merge slots";
+    while (err_watch_uses < 15 && err_watch_same_gen == 0 && rounds < 40) begin
+      err_flood(tenants, mixed, tag);
+      rounds++;
     end
-    ring(0);
-    err_finish_tenant(0, 200000);
+    phase = "merge slot back to tenant 0";
+    while (err_watch_same_gen == 0 && rounds < 56) begin
+      err_flood(only0, serial, tag);
+      rounds++;
+    end
+    tb_measure_int("sys_err_flood_rounds", rounds);
+    tb_measure_int("sys_err_held_slot_uses", err_watch_uses);
+    tb_measure_int("sys_err_held_slot_same_tag", err_watch_same_tag);
+    if (err_watch_same_tag == 0 || err_watch_other == 0)
+      tb_fail($sformatf("merge slot %0d: %0d uses, %0d by other tenants, %0d back at tenant 0 with generation %0d",
+                        err_watch_hdr.merge_slot, err_watch_uses, err_watch_other, err_watch_same_tag,
+                        err_watch_hdr.gen));
+    err_release_held(stale_before);
+
+    foreach (tenants[t]) err_finish_tenant(t, 400000);
     err_expect_quiet(tenants);
-    tb_measure_int("sys_err_gen_wrap_reuse_same", err_reuse_same);
-    if (err_gen_wraps == 0)
-      tb_fail($sformatf("the generation of no merge slot wrapped (%0d reuses by the same tenant)", err_reuse_same));
-    err_expect_log(0, 1, 16'(1 << CAUSE_BOUNDS), CAUSE_BOUNDS, BAD_BAG);
+    phase = "error logs";
+    err_expect_log(0, 1, 16'(1 << CAUSE_BOUNDS), CAUSE_BOUNDS, 1);
+    for (int t = 1; t < 4; t++) err_expect_log(t, 0, '0);
     err_check_ranks("after the generation wrap");
+    err_fresh_round(tenants, tag);
     err_report();
   endtask
 

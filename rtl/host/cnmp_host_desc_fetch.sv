@@ -65,7 +65,6 @@ module cnmp_host_desc_fetch
   df_desc_t [NUM_TENANTS-1:0] rings_items_desc;
   logic items_rings_retire_valid;
   logic [TENANT_W-1:0] items_rings_retire_tenant;
-  logic items_rings_retire_drop;
   logic [NUM_TENANTS-1:0] rings_tenant_busy;
 
   // STREAMS
@@ -115,7 +114,6 @@ module cnmp_host_desc_fetch
       .rings_items_desc         (rings_items_desc),
       .items_rings_retire_valid (items_rings_retire_valid),
       .items_rings_retire_tenant(items_rings_retire_tenant),
-      .items_rings_retire_drop  (items_rings_retire_drop),
       .mg_df_cpl_valid          (mg_df_cpl_valid),
       .mg_df_cpl_tenant         (mg_df_cpl_tenant),
       .rings_tenant_busy        (rings_tenant_busy)
@@ -222,7 +220,6 @@ module cnmp_host_desc_fetch
       .rings_items_desc         (rings_items_desc),
       .items_rings_retire_valid (items_rings_retire_valid),
       .items_rings_retire_tenant(items_rings_retire_tenant),
-      .items_rings_retire_drop  (items_rings_retire_drop),
       .pf_items_ready           (pf_items_ready),
       .pf_items_error           (pf_items_error),
       .pf_items_row             (pf_items_row),

@@ -13,7 +13,6 @@ module cnmp_host_df_items
     input  df_desc_t [NUM_TENANTS-1:0] rings_items_desc,
     output logic                       items_rings_retire_valid,
     output logic     [   TENANT_W-1:0] items_rings_retire_tenant,
-    output logic                       items_rings_retire_drop,
 
     // STREAMS
     input  logic [NUM_TENANTS-1:0][DF_STREAMS-1:0]               pf_items_ready,
@@ -61,13 +60,12 @@ module cnmp_host_df_items
   typedef enum logic [3:0] {
     OP_NONE      = 4'd0,
     OP_DESC      = 4'd1,
-    OP_DROP      = 4'd2,  // teardown: a descriptor that was never announced is dropped
-    OP_PRIME     = 4'd3,
-    OP_BAG       = 4'd4,
-    OP_IDX       = 4'd5,
-    OP_END       = 4'd6,
-    OP_ABORT_BAG = 4'd7,
-    OP_ABORT_IDX = 4'd8
+    OP_PRIME     = 4'd2,
+    OP_BAG       = 4'd3,
+    OP_IDX       = 4'd4,
+    OP_END       = 4'd5,
+    OP_ABORT_BAG = 4'd6,
+    OP_ABORT_IDX = 4'd7
   } op_kind_e;
 
   localparam int LenW = 17;
@@ -142,7 +140,7 @@ module cnmp_host_df_items
       case (phase_q[t])
         PH_IDLE: begin
           if (rings_items_valid[t]) begin
-            op[t] = teardown ? OP_DROP : OP_DESC;
+            op[t] = OP_DESC;
           end
         end
         PH_PRIME, PH_BAG: begin
@@ -178,7 +176,7 @@ module cnmp_host_df_items
       idx_count[t] = 3'(count);
       idx_last[t] = remaining_q[t] == count;
 
-      produce[t] = op[t] != OP_NONE && op[t] != OP_DROP && op[t] != OP_PRIME;
+      produce[t] = op[t] != OP_NONE && op[t] != OP_PRIME;
       inflight = g1_valid_q && g1_produce_q && g1_tenant_q == TENANT_W'(t);
       room = (32'(count_q[t]) + 32'(inflight)) < DF_QUEUE_DEPTH;
       cand[t] = op[t] != OP_NONE && !busy_q[t] && (!produce[t] || room);
@@ -289,14 +287,12 @@ module cnmp_host_df_items
 
   assign items_pf_consume_tenant = sel;
   assign items_pf_start_valid = sel_op == OP_DESC && !sel_desc.refused && !sel_desc.axi_error &&
-      sel_desc.bags != '0;
+      sel_desc.bags != '0 && !regs_tenant_cfg[sel].teardown;
   assign items_pf_start_tenant = sel;
   assign items_pf_stop_valid = sel_op == OP_END;
   assign items_pf_stop_tenant = sel;
-  assign items_rings_retire_valid = sel_op == OP_END || sel_op == OP_DROP ||
-      (sel_op == OP_DESC && sel_desc.refused);
+  assign items_rings_retire_valid = sel_op == OP_END || (sel_op == OP_DESC && sel_desc.refused);
   assign items_rings_retire_tenant = sel;
-  assign items_rings_retire_drop = sel_op == OP_DROP;
   assign items_pf_bag_end = bag_end_q;
 
   // ERROR LOG
@@ -441,7 +437,8 @@ module cnmp_host_df_items
         // verilator lint_on UNUSEDSIGNAL
         desc = rings_items_desc[t];
 
-        // First stage
+        // First stage. A descriptor that arrives under teardown is still announced and ended
+        // at once, so that it gets its completion entry.
         if (sel_valid && int'(sel) == t) begin
           case (op[t])
             OP_DESC: begin
@@ -451,13 +448,12 @@ module cnmp_host_df_items
               off_word_q[t] <= desc.off_ptr[5:2];
               if (desc.refused) begin
                 phase_q[t] <= PH_IDLE;
-              end else if (desc.axi_error || desc.bags == '0) begin
+              end else if (desc.axi_error || desc.bags == '0 || regs_tenant_cfg[t].teardown) begin
                 phase_q[t] <= PH_END;
               end else begin
                 phase_q[t] <= PH_PRIME;
               end
             end
-            OP_DROP: phase_q[t] <= PH_IDLE;
             OP_PRIME, OP_BAG: begin
               busy_q[t] <= 1'b1;
               off_word_q[t] <= off_word_q[t] + 1'b1;
@@ -472,7 +468,7 @@ module cnmp_host_df_items
                 phase_q[t] <= (bag_q[t] + 1'b1 == desc.bags) ? PH_END : PH_BAG;
               end
             end
-            OP_END:  phase_q[t] <= PH_IDLE;
+            OP_END: phase_q[t] <= PH_IDLE;
             OP_ABORT_BAG: begin
               phase_q[t] <= PH_END;
               end_error_q[t] <= 1'b1;

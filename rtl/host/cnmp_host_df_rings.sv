@@ -36,7 +36,6 @@ module cnmp_host_df_rings
     output df_desc_t [NUM_TENANTS-1:0] rings_items_desc,
     input  logic                       items_rings_retire_valid,
     input  logic     [   TENANT_W-1:0] items_rings_retire_tenant,
-    input  logic                       items_rings_retire_drop,
 
     // COMPLETIONS
     input logic                mg_df_cpl_valid,
@@ -191,14 +190,12 @@ module cnmp_host_df_rings
       for (int t = 0; t < NUM_TENANTS; t++) begin
         logic issue_here;
         logic retire_here;
-        logic release_here;
         logic posted_here;
         logic [31:0] mask;
         mask = ~(32'hFFFF_FFFF << regs_tenant_cfg[t].sq_log2);
         issue_here = axi_issue_valid && int'(axi_issue_tenant) == t &&
             axi_issue_req.stream == STREAM_DESC;
         retire_here = items_rings_retire_valid && int'(items_rings_retire_tenant) == t;
-        release_here = retire_here && items_rings_retire_drop;
         posted_here = mg_df_cpl_valid && int'(mg_df_cpl_tenant) == t;
         if (issue_here) begin
           head_q[t] <= head_q[t] + 1'b1;
@@ -224,13 +221,12 @@ module cnmp_host_df_rings
           returned_q[t][axi_rings_desc_slot] <= 1'b1;
         end
         // A descriptor keeps its allocation until its completion entry has posted, so no more
-        // than two of a tenant are in progress anywhere in the host. Only a descriptor dropped
-        // by teardown, which never reaches the merge, gives it back at retire.
+        // than two of a tenant are in progress anywhere in the host.
         if (issue_here || retire_here) begin
           open_q[t] <= open_q[t] + 2'(issue_here) - 2'(retire_here);
         end
-        if (issue_here || release_here || posted_here) begin
-          alloc_q[t] <= alloc_q[t] + 2'(issue_here) - 2'(release_here) - 2'(posted_here);
+        if (issue_here || posted_here) begin
+          alloc_q[t] <= alloc_q[t] + 2'(issue_here) - 2'(posted_here);
         end
       end
     end

@@ -24,6 +24,10 @@ module cnmp_host_merge
     output logic                                     mg_regs_bag_done_valid,
     output logic                                     mg_regs_bag_abort_valid,
     output logic             [   TENANT_W-1:0]       mg_regs_bag_tenant,
+    output logic                                     mg_regs_unsent_valid,
+    output logic             [   TENANT_W-1:0]       mg_regs_unsent_tenant,
+    output logic             [           31:0]       mg_regs_unsent_bags,
+    output cause_e                                   mg_regs_unsent_cause,
     output logic             [            2:0]       mg_regs_stale_drop,
     output logic             [NUM_TENANTS-1:0]       mg_regs_tenant_idle,
 
@@ -366,22 +370,26 @@ module cnmp_host_merge
   assign mg_cpl_bag = wr_bag_valid ? wr_bag : ab_bag;
 
   cnmp_host_mg_cpl u_cpl (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .regs_tenant_cfg   (regs_tenant_cfg),
-      .sp_mg_desc_valid  (sp_mg_desc_valid),
-      .sp_mg_desc        (sp_mg_desc),
-      .mg_cpl_bag_valid  (mg_cpl_bag_valid),
-      .mg_cpl_bag        (mg_cpl_bag),
-      .cpl_wr_valid      (cpl_wr_valid),
-      .cpl_wr_req        (cpl_wr_req),
-      .wr_cpl_take       (wr_cpl_take),
-      .wr_cpl_done_valid (wr_cpl_done_valid),
-      .wr_cpl_done_tenant(wr_cpl_done_tenant),
-      .mg_regs_cq_tail   (mg_regs_cq_tail),
-      .mg_regs_cpl_valid (mg_regs_cpl_valid),
-      .mg_regs_cpl_tenant(mg_regs_cpl_tenant),
-      .cpl_tenant_busy   (cpl_tenant_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_tenant_cfg      (regs_tenant_cfg),
+      .sp_mg_desc_valid     (sp_mg_desc_valid),
+      .sp_mg_desc           (sp_mg_desc),
+      .mg_cpl_bag_valid     (mg_cpl_bag_valid),
+      .mg_cpl_bag           (mg_cpl_bag),
+      .cpl_wr_valid         (cpl_wr_valid),
+      .cpl_wr_req           (cpl_wr_req),
+      .wr_cpl_take          (wr_cpl_take),
+      .wr_cpl_done_valid    (wr_cpl_done_valid),
+      .wr_cpl_done_tenant   (wr_cpl_done_tenant),
+      .mg_regs_cq_tail      (mg_regs_cq_tail),
+      .mg_regs_cpl_valid    (mg_regs_cpl_valid),
+      .mg_regs_cpl_tenant   (mg_regs_cpl_tenant),
+      .mg_regs_unsent_valid (mg_regs_unsent_valid),
+      .mg_regs_unsent_tenant(mg_regs_unsent_tenant),
+      .mg_regs_unsent_bags  (mg_regs_unsent_bags),
+      .mg_regs_unsent_cause (mg_regs_unsent_cause),
+      .cpl_tenant_busy      (cpl_tenant_busy)
   );
 
   // REGISTER EVENTS

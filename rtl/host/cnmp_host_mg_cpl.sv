@@ -31,10 +31,14 @@ module cnmp_host_mg_cpl
     input  logic        [TENANT_W-1:0] wr_cpl_done_tenant,
 
     // STATUS
-    output logic [NUM_TENANTS-1:0][31:0] mg_regs_cq_tail,
-    output logic                         mg_regs_cpl_valid,
-    output logic [   TENANT_W-1:0]       mg_regs_cpl_tenant,
-    output logic [NUM_TENANTS-1:0]       cpl_tenant_busy
+    output logic   [NUM_TENANTS-1:0][31:0] mg_regs_cq_tail,
+    output logic                           mg_regs_cpl_valid,
+    output logic   [   TENANT_W-1:0]       mg_regs_cpl_tenant,
+    output logic                           mg_regs_unsent_valid,
+    output logic   [   TENANT_W-1:0]       mg_regs_unsent_tenant,
+    output logic   [           31:0]       mg_regs_unsent_bags,
+    output cause_e                         mg_regs_unsent_cause,
+    output logic   [NUM_TENANTS-1:0]       cpl_tenant_busy
 );
 
   // TRACKERS
@@ -200,6 +204,9 @@ module cnmp_host_mg_cpl
   logic [31:0] pick_tail;
   logic [31:0] pick_index;
   logic [31:0] pick_aborted;
+  logic pick_stopped;
+  logic pick_short;
+  cause_e pick_first_cause;
 
   assign pick_desc = desc_q[pick_tenant_q][head[pick_tenant_q]];
   assign pick_count = count_q[pick_tenant_q][head[pick_tenant_q]];
@@ -208,10 +215,23 @@ module cnmp_host_mg_cpl
   assign pick_tail = tail_q[pick_tenant_q];
   assign pick_index = pick_tail & ((32'h1 << pick_cq_log2) - 1'b1);
 
-  // Bags of a refused descriptor, or after an AXI read error, are never dispatched and count
-  // as aborted.
-  assign pick_aborted = (pick_desc.status != CPL_OK) ? pick_desc.total - pick_count.written
-      : pick_count.aborted;
+  // Every bag of the descriptor that was not written counts as aborted, including bags that a
+  // refusal, an AXI read error or a teardown kept from being dispatched.
+  assign pick_stopped = pick_desc.status == CPL_DESC || pick_desc.status == CPL_AXI;
+  assign pick_short = pick_desc.total != pick_count.written;
+  assign pick_aborted = pick_desc.total - pick_count.written;
+
+  always_comb begin
+    if (pick_stopped) begin
+      pick_first_cause = pick_desc.cause;
+    end else if (pick_count.aborted != '0) begin
+      pick_first_cause = pick_count.first_cause;
+    end else if (pick_short) begin
+      pick_first_cause = pick_desc.cause;
+    end else begin
+      pick_first_cause = CAUSE_NONE;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (build) begin
@@ -224,20 +244,28 @@ module cnmp_host_mg_cpl
           bags_written: pick_count.written,
           desc_index: pick_desc.desc_index,
           reserved_lo: '0,
-          first_cause: (pick_desc.status != CPL_OK) ? pick_desc.cause : pick_count.first_cause,
-          status:
-          (
-          pick_desc.status != CPL_OK
-          ) ?
-          pick_desc.status
-          : (
-          pick_count.aborted != '0
-          ) ?
-          CPL_ABORTED
-          :
-          CPL_OK,
+          first_cause: pick_first_cause,
+          status: pick_stopped ? pick_desc.status : pick_short ? CPL_ABORTED : CPL_OK,
           tag: pick_desc.tag
       };
+    end
+  end
+
+  // UNSENT BAGS
+  // Bags never dispatched reach no merge slot, so they are counted here, once per descriptor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mg_regs_unsent_valid  <= 1'b0;
+      mg_regs_unsent_tenant <= '0;
+      mg_regs_unsent_bags   <= '0;
+      mg_regs_unsent_cause  <= CAUSE_NONE;
+    end else begin
+      mg_regs_unsent_valid <= build && pick_desc.total != pick_desc.bags;
+      if (build) begin
+        mg_regs_unsent_tenant <= pick_tenant_q;
+        mg_regs_unsent_bags   <= pick_desc.total - pick_desc.bags;
+        mg_regs_unsent_cause  <= pick_desc.cause;
+      end
     end
   end
 
@@ -256,7 +284,13 @@ module cnmp_host_mg_cpl
     end
   end
 
+  // A tenant with a descriptor record is busy, so teardown waits for every completion entry.
   assign mg_regs_cq_tail = tail_q;
-  assign cpl_tenant_busy = busy_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      cpl_tenant_busy[t] = busy_q[t] || order_count_q[t] != '0;
+    end
+  end
 
 endmodule

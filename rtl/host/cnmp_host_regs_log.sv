@@ -25,12 +25,16 @@ module cnmp_host_regs_log
     input logic      [        31:0] sp_regs_desc_index,
 
     // COUNTERS
-    input logic                mg_regs_cpl_valid,
-    input logic [TENANT_W-1:0] mg_regs_cpl_tenant,
-    input logic                mg_regs_bag_done_valid,
-    input logic                mg_regs_bag_abort_valid,
-    input logic [TENANT_W-1:0] mg_regs_bag_tenant,
-    input logic [         2:0] mg_regs_stale_drop,
+    input logic                  mg_regs_cpl_valid,
+    input logic   [TENANT_W-1:0] mg_regs_cpl_tenant,
+    input logic                  mg_regs_bag_done_valid,
+    input logic                  mg_regs_bag_abort_valid,
+    input logic   [TENANT_W-1:0] mg_regs_bag_tenant,
+    input logic                  mg_regs_unsent_valid,
+    input logic   [TENANT_W-1:0] mg_regs_unsent_tenant,
+    input logic   [        31:0] mg_regs_unsent_bags,
+    input cause_e                mg_regs_unsent_cause,
+    input logic   [         2:0] mg_regs_stale_drop,
 
     // STATE
     output hreg_log_t [NUM_TENANTS-1:0] log_tenant,
@@ -65,16 +69,21 @@ module cnmp_host_regs_log
     for (int t = 0; t < NUM_TENANTS; t++) begin
       logic df_hit;
       logic mg_hit;
+      logic unsent_hit;
+      logic [31:0] unsent;
       // verilator lint_off UNUSEDSIGNAL
       // The tenant is known from the loop.
       host_err_t err;
       // verilator lint_on UNUSEDSIGNAL
       df_hit = df_regs_err_valid && int'(df_regs_err.tenant) == t;
       mg_hit = mg_regs_err_valid && int'(mg_regs_err.tenant) == t;
+      unsent_hit = mg_regs_unsent_valid && int'(mg_regs_unsent_tenant) == t;
+      unsent = unsent_hit ? mg_regs_unsent_bags : '0;
       log_next[t] = log_q[t];
 
-      // Both errors of one cycle are counted, and the record keeps the merge one.
-      log_next[t].count = log_q[t].count + 32'(df_hit) + 32'(mg_hit);
+      // Both errors of one cycle are counted, and the record keeps the merge one. Bags that
+      // were never dispatched are counted as errors together and leave the record as it was.
+      log_next[t].count = log_q[t].count + unsent + 32'(df_hit) + 32'(mg_hit);
       if (log_causes_clear_valid && int'(log_causes_clear_tenant) == t) begin
         log_next[t].causes = log_q[t].causes & ~log_causes_clear;
       end
@@ -83,6 +92,9 @@ module cnmp_host_regs_log
       end
       if (mg_hit) begin
         log_next[t].causes[mg_regs_err.cause] = 1'b1;
+      end
+      if (unsent_hit) begin
+        log_next[t].causes[mg_regs_unsent_cause] = 1'b1;
       end
 
       err = mg_hit ? mg_regs_err : df_regs_err;
@@ -101,8 +113,9 @@ module cnmp_host_regs_log
       if (mg_regs_bag_done_valid && int'(mg_regs_bag_tenant) == t) begin
         log_next[t].bags_done = log_q[t].bags_done + 1'b1;
       end
-      if (mg_regs_bag_abort_valid && int'(mg_regs_bag_tenant) == t) begin
-        log_next[t].bags_aborted = log_q[t].bags_aborted + 1'b1;
+      if ((mg_regs_bag_abort_valid && int'(mg_regs_bag_tenant) == t) || unsent_hit) begin
+        log_next[t].bags_aborted = log_q[t].bags_aborted + unsent +
+            32'(mg_regs_bag_abort_valid && int'(mg_regs_bag_tenant) == t);
       end
     end
   end
@@ -138,6 +151,9 @@ module cnmp_host_regs_log
     end
     if (mg_regs_err_valid) begin
       irq_set[HREG_IRQ_ERR_LSB+int'(mg_regs_err.tenant)] = 1'b1;
+    end
+    if (mg_regs_unsent_valid) begin
+      irq_set[HREG_IRQ_ERR_LSB+int'(mg_regs_unsent_tenant)] = 1'b1;
     end
   end
 

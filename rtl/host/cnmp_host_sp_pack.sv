@@ -552,9 +552,13 @@ module cnmp_host_sp_pack
       sp_mg_desc.desc_index = desc.desc_index;
       sp_mg_desc.bags = bags_q[tenant];
       sp_mg_desc.total = desc.total;
+      // Without a read error, only a teardown ends a descriptor before its last bag.
       if (item.ctrl.error) begin
         sp_mg_desc.status = CPL_AXI;
         sp_mg_desc.cause  = item.ctrl.cause;
+      end else if (bags_q[tenant] != desc.total) begin
+        sp_mg_desc.status = CPL_ABORTED;
+        sp_mg_desc.cause  = CAUSE_TEARDOWN;
       end
     end
   end

@@ -125,6 +125,10 @@ module cnmp_host_top
   logic mg_regs_bag_done_valid;
   logic mg_regs_bag_abort_valid;
   logic [TENANT_W-1:0] mg_regs_bag_tenant;
+  logic mg_regs_unsent_valid;
+  logic [TENANT_W-1:0] mg_regs_unsent_tenant;
+  logic [31:0] mg_regs_unsent_bags;
+  cause_e mg_regs_unsent_cause;
   logic [2:0] mg_regs_stale_drop;
   logic sp_regs_desc_valid;
   logic [TENANT_W-1:0] sp_regs_desc_tenant;
@@ -276,6 +280,10 @@ module cnmp_host_top
       .mg_regs_bag_done_valid (mg_regs_bag_done_valid),
       .mg_regs_bag_abort_valid(mg_regs_bag_abort_valid),
       .mg_regs_bag_tenant     (mg_regs_bag_tenant),
+      .mg_regs_unsent_valid   (mg_regs_unsent_valid),
+      .mg_regs_unsent_tenant  (mg_regs_unsent_tenant),
+      .mg_regs_unsent_bags    (mg_regs_unsent_bags),
+      .mg_regs_unsent_cause   (mg_regs_unsent_cause),
       .mg_regs_stale_drop     (mg_regs_stale_drop),
       .sp_regs_desc_valid     (sp_regs_desc_valid),
       .sp_regs_desc_tenant    (sp_regs_desc_tenant),
@@ -474,6 +482,10 @@ module cnmp_host_top
       .mg_regs_bag_done_valid (mg_regs_bag_done_valid),
       .mg_regs_bag_abort_valid(mg_regs_bag_abort_valid),
       .mg_regs_bag_tenant     (mg_regs_bag_tenant),
+      .mg_regs_unsent_valid   (mg_regs_unsent_valid),
+      .mg_regs_unsent_tenant  (mg_regs_unsent_tenant),
+      .mg_regs_unsent_bags    (mg_regs_unsent_bags),
+      .mg_regs_unsent_cause   (mg_regs_unsent_cause),
       .mg_regs_stale_drop     (mg_regs_stale_drop),
       .mg_regs_tenant_idle    (mg_regs_tenant_idle),
       .mg_sp_slot_valid       (mg_sp_slot_valid),

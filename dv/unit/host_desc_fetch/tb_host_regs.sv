@@ -65,6 +65,10 @@ module tb_host_regs;
   logic mg_regs_bag_done_valid;
   logic mg_regs_bag_abort_valid;
   logic [TENANT_W-1:0] mg_regs_bag_tenant;
+  logic mg_regs_unsent_valid;
+  logic [TENANT_W-1:0] mg_regs_unsent_tenant;
+  logic [31:0] mg_regs_unsent_bags;
+  cause_e mg_regs_unsent_cause;
   logic [2:0] mg_regs_stale_drop;
   logic sp_regs_desc_valid;
   logic [TENANT_W-1:0] sp_regs_desc_tenant;
@@ -142,6 +146,10 @@ module tb_host_regs;
       .mg_regs_bag_done_valid (mg_regs_bag_done_valid),
       .mg_regs_bag_abort_valid(mg_regs_bag_abort_valid),
       .mg_regs_bag_tenant     (mg_regs_bag_tenant),
+      .mg_regs_unsent_valid   (mg_regs_unsent_valid),
+      .mg_regs_unsent_tenant  (mg_regs_unsent_tenant),
+      .mg_regs_unsent_bags    (mg_regs_unsent_bags),
+      .mg_regs_unsent_cause   (mg_regs_unsent_cause),
       .mg_regs_stale_drop     (mg_regs_stale_drop),
       .sp_regs_desc_valid     (sp_regs_desc_valid),
       .sp_regs_desc_tenant    (sp_regs_desc_tenant),
@@ -391,6 +399,12 @@ module tb_host_regs;
       if (mg_regs_cpl_valid) set[mg_regs_cpl_tenant] = 1'b1;
       if (mg_regs_bag_done_valid) model_log[mg_regs_bag_tenant].bags_done++;
       if (mg_regs_bag_abort_valid) model_log[mg_regs_bag_tenant].bags_aborted++;
+      if (mg_regs_unsent_valid) begin
+        model_log[mg_regs_unsent_tenant].bags_aborted += mg_regs_unsent_bags;
+        model_log[mg_regs_unsent_tenant].count += mg_regs_unsent_bags;
+        model_log[mg_regs_unsent_tenant].causes[mg_regs_unsent_cause] = 1'b1;
+        set[16+mg_regs_unsent_tenant] = 1'b1;
+      end
       model_stale += mg_regs_stale_drop;
       model_irq_status |= set;
     end
@@ -468,6 +482,10 @@ module tb_host_regs;
       mg_regs_bag_done_valid <= $urandom_range(99) < 30;
       mg_regs_bag_abort_valid <= $urandom_range(99) < 10;
       mg_regs_bag_tenant <= TENANT_W'(random_tenant());
+      mg_regs_unsent_valid <= $urandom_range(99) < 5;
+      mg_regs_unsent_tenant <= TENANT_W'(random_tenant());
+      mg_regs_unsent_bags <= $urandom_range(99) < 10 ? $urandom : 32'($urandom_range(40, 1));
+      mg_regs_unsent_cause <= cause_e'($urandom_range(10, 5));
       mg_regs_stale_drop <= $urandom_range(99) < 10 ? 3'($urandom_range(4, 1)) : 3'd0;
       @(posedge clk);
     end
@@ -478,6 +496,7 @@ module tb_host_regs;
     mg_regs_cpl_valid <= 1'b0;
     mg_regs_bag_done_valid <= 1'b0;
     mg_regs_bag_abort_valid <= 1'b0;
+    mg_regs_unsent_valid <= 1'b0;
     mg_regs_stale_drop <= 3'd0;
     @(posedge clk);
   endtask
@@ -1586,6 +1605,10 @@ module tb_host_regs;
     mg_regs_bag_done_valid = 1'b0;
     mg_regs_bag_abort_valid = 1'b0;
     mg_regs_bag_tenant = '0;
+    mg_regs_unsent_valid = 1'b0;
+    mg_regs_unsent_tenant = '0;
+    mg_regs_unsent_bags = '0;
+    mg_regs_unsent_cause = CAUSE_NONE;
     mg_regs_stale_drop = '0;
     cp_regs_rreg_done = '0;
     cp_regs_rreg_rdata = '0;

@@ -1,4 +1,4 @@
-// Binds the merge reducer checker.
+// Binds the merge reducer checkers.
 bind cnmp_host_merge cnmp_host_merge_chk u_merge_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -49,4 +49,14 @@ bind cnmp_host_merge cnmp_host_merge_chk u_merge_chk (
     .m_axi_wlast          (m_axi_wlast),
     .m_axi_wvalid         (m_axi_wvalid),
     .m_axi_wready         (m_axi_wready)
+);
+
+bind cnmp_host_mg_cpl cnmp_host_mg_cpl_chk u_cpl_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sp_mg_desc_valid  (sp_mg_desc_valid),
+    .sp_mg_desc        (sp_mg_desc),
+    .wr_cpl_done_valid (wr_cpl_done_valid),
+    .wr_cpl_done_tenant(wr_cpl_done_tenant),
+    .desc_valid_q      (desc_valid_q)
 );
