@@ -215,7 +215,7 @@ module cnmp_host_chan_port
   logic [31:0] now_q;
   logic [4:0] timer_shift;
   logic [31:0] timer_mask;
-  logic [31:0] timer_steps;
+  logic [CP_TIMER_W-1:0] timer_steps;
   logic [31:0] timer_mask_q;
   logic [CP_TIMER_W-1:0] timer_limit_q;
   logic timer_enable_q;
@@ -338,7 +338,7 @@ module cnmp_host_chan_port
       end
     end
     timer_mask  = ~(32'hFFFF_FFFF << timer_shift);
-    timer_steps = regs_cfg.timeout >> timer_shift;
+    timer_steps = CP_TIMER_W'(regs_cfg.timeout >> timer_shift);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,8 +351,7 @@ module cnmp_host_chan_port
       now_q <= now_q + 1'b1;
       timer_enable_q <= regs_cfg.timeout != '0;
       timer_mask_q <= timer_mask;
-      timer_limit_q <= CP_TIMER_W'(timer_steps)
-          + CP_TIMER_W'((regs_cfg.timeout & timer_mask) != '0);
+      timer_limit_q <= timer_steps + CP_TIMER_W'((regs_cfg.timeout & timer_mask) != '0);
     end
   end
 
