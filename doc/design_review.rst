@@ -31,9 +31,8 @@ that none exists yet.
        format run bit-exact end to end in ``sys_formats`` and
        ``sys_long_bag``, and random deterministic rank traffic in
        ``rank_det_random_5`` to ``rank_det_random_7``. ``sys_det_r1`` runs
-       exactly this bag end to end, on one rank and over two ranks. It passed
-       once and is a known issue, because on a later build the host stops
-       reading the terms of its last bag.
+       exactly this bag end to end, on one rank and over two ranks, and
+       passes.
    * - R2
      - A bag's last row is still in the address generator, or its later
        bursts wait for a full read queue, when every burst counted so far has
@@ -195,8 +194,7 @@ each case that held, with the change made and the test that covers it.
        bag while it is split, next to a second tenant at a merge quota of 4,
        and passes. ``sys_det_ecc_first_split`` does the same to a
        5,000-index bag next to a tenant at a merge quota of 1. The poisoned
-       bag aborts alone, but the test is a known issue because on some
-       builds a later bag of the second tenant is never read.
+       bag aborts alone and the test passes.
    * - S2
      - Fifteen tenants with 64-byte rows keep both read queues full down to
        the reserved entries, and a tenant with 1 KiB rows never finds the 16

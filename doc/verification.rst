@@ -530,9 +530,7 @@ last term or, after an abort, until a later status shows it free.
        SUM, on one rank and with its rows interleaved over both ranks, next to
        two reorderings of it; bit-exact against the model and element 0 equal
        to 0x3F800000, with the model's fold checked to differ (R1)
-     - known issue: passed on one build, and on a later one stops on the
-       stall watchdog with the last bag's terms ready at both ranks and never
-       read
+     - passes (216 seeds)
    * - ``sys_det_long_spread``
      - a 3,000-index deterministic WSUM bag of FP16 rows over every populated
        rank between two short bags, bit-exact
@@ -546,8 +544,7 @@ last term or, after an abort, until a later status shows it free.
        rows with four term places, mixing empty bags, one-row bags, bags that
        repeat one row up to 12 times or alternate two rows on the two ranks,
        and descriptors of only empty bags; bit-exact, every empty bag +0.0
-     - known issue (rank slot given to a second bag while the rank still
-       holds the first)
+     - passes
    * - ``sys_det_ecc_last``
      - two flipped bits in the last burst of the last row of one
        deterministic bag and one flipped bit in a row of another bag of the
@@ -560,8 +557,7 @@ last term or, after an abort, until a later status shows it free.
        deterministic bag, which is still being split when its term returns,
        while a second tenant with a merge quota of 1 keeps asking for merge
        slots (S1); only that bag aborts and the second tenant stays exact
-     - known issue: stopped on the stall watchdog on one build (a later bag
-       of the second tenant is never read) and passed on a later one
+     - passes (45 seeds)
    * - ``sys_det_slow_reader``
      - a deterministic tenant whose chunk reads the controller model holds
        for 48 cycles each, sharing rank 0 at equal weight with a backlogged

@@ -33,9 +33,5 @@ sys_det_formats_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_det_formats_all +
 	+verilator+seed+68 +verilator+quiet
 
 # Known issues, one reason each
-# sys_det_r1: on some builds the host stops reading the ready terms of the descriptor's last
-#   deterministic bag, and the test stops on the stall watchdog.
-# sys_det_ecc_first_split: on some builds, after the long bag aborts, a later deterministic bag of
-#   the second tenant is never read, and the test stops on the stall watchdog.
 # sys_det_formats_all: needs its own build with every channel, which has not yet been run.
-KNOWN_FAIL += sys_det_r1 sys_det_ecc_first_split sys_det_formats_all
+KNOWN_FAIL += sys_det_formats_all

@@ -83,7 +83,19 @@ This list names only what runs in the tests listed under Testing.
   bags (`sys_det_repeat_empty`), an uncorrectable error in a
   bag's last burst aborting only that bag (`sys_det_ecc_last`), and a
   deterministic tenant whose terms are read slowly next to a default-mode
-  tenant that keeps its burst share (`sys_det_slow_reader`).
+  tenant that keeps its burst share (`sys_det_slow_reader`). The first case
+  of the design review gives 0x3F800000 on one rank and over two ranks
+  (`sys_det_r1`), and an uncorrectable error in the first burst of a
+  5,000-index bag that is still being split aborts only that bag while a
+  tenant at a merge quota of 1 runs on (`sys_det_ecc_first_split`). The stall
+  watchdog stops that these two showed on earlier builds match a rank fault
+  fixed since then, by which a rank showed the slot of a one-packet
+  deterministic bag free to a status read in the cycle after the packet and
+  the port dropped the slot with its terms unread. Both tests pass with `+seed`
+  and `+verilator+seed` equal on seeds 61, 101 to 107, 161 and 1000 to 1199
+  (`sys_det_r1`) and on 66, 201 to 203, 266 and 300 to 339
+  (`sys_det_ecc_first_split`), and with seeds 61 and 66 under
+  `+verilator+seed` 1 to 7 and 1 to 3.
 - Registers at system level (`sys_reg_` tests): every host register's reset
   value from random initial state, every field written and read back with
   byte strobes, read-only and unmapped addresses, write-1-to-clear bits and a
@@ -210,13 +222,6 @@ fail CI.
 - A tenant's deterministic bags are merged one after another with one term in
   flight per bag, so one tenant's deterministic throughput is low
   (`sys_det_long_spread` takes about 24 cycles per index).
-- `sys_det_r1` and `sys_det_ecc_first_split` stop on the stall watchdog on
-  some builds and pass on others, because the random initial state and
-  timing differ between builds. When they stop, a deterministic bag's terms
-  are ready at the rank (status shows them) and the host never reads them.
-  Both passed in the last two full runs of this tree, and `sys_det_r1` gave
-  0x3F800000 for the first case of the design review on one rank and over
-  two ranks.
 - The splitter reaches 3.56 indices per cycle against its design point of 4
   in `host_splitter_rate`. Most of the loss comes from the test's interleave
   (a full channel queue) and rank slot quota, and about 3% from the
