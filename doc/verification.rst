@@ -595,10 +595,8 @@ last term or, after an abort, until a later status shows it free.
        unfetched descriptors never completed, ``CQ_TAIL``, ``BAGS_DONE`` and
        ``BAGS_ABORTED`` exact, every slot free and every credit back, and the
        other tenants exact with no error logged
-     - known issue: the completion entry counts only the dispatched bags as
-       aborted (3 where 15 were not written), and the second fetched
-       descriptor has no completion entry at teardown done. Tenants 1 and 2
-       finish exact, and every credit and slot comes back
+     - passes (2 of 4 descriptors fetched, 1 bag written and 31 aborted,
+       6,100 cycles)
    * - ``sys_teardown_all``
      - ``sys_teardown`` on the all-channel build with six tenants over 24
        ranks; runs by name only
@@ -687,10 +685,7 @@ last term or, after an abort, until a later status shows it free.
        and a teardown; ``ERR_COUNT``, ``ERR_CAUSES``, ``ERR_LAST``,
        ``ERR_DESC``, ``ERR_INFO``, ``IRQ_STATUS``, the bag counters of every
        tenant and ``irq`` under every single enable bit
-     - known issue: the teardown completion, ``BAGS_ABORTED`` and the log
-       leave out bags not yet dispatched, and ``BAGS_ABORTED`` differs from
-       the completion after an AXI read error and a refused descriptor
-       (every other check passes)
+     - passes (25,300 cycles)
    * - ``sys_reg_counters``
      - three tenants mixing formats, ops and modes with corrected and
        uncorrectable ECC rows and a bounds error, then ``BAGS_DONE``,
@@ -728,8 +723,7 @@ last term or, after an abort, until a later status shows it free.
        the vectors written, cause 5 logged, every rank slot free and every
        credit returned (status read after an indirect register read), and a
        fresh descriptor per tenant exact
-     - known issue (``bags_written + bags_aborted`` leaves out the bags that
-       were never dispatched)
+     - passes (5,900 cycles)
    * - ``sys_err_axi_write``
      - a write error on one output line of a dim 16 descriptor and on one
        completion entry of another tenant, under random backpressure; only

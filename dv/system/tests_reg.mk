@@ -14,7 +14,3 @@ TESTS += sys_reg_counters
 sys_reg_counters_DEPS := $(SYS_TB)
 sys_reg_counters_CMD := $(call sys_run,sys_reg_counters,94)
 
-# Known issues, one reason each
-# sys_reg_error_log: a teardown completion, BAGS_ABORTED and the error log leave out bags not yet
-#   dispatched, and BAGS_ABORTED leaves out the bags of an AXI read error and of a refused descriptor.
-KNOWN_FAIL += sys_reg_error_log

@@ -36,9 +36,5 @@ sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=7
 # sys_rst_rank: after rank 0's rst_n clears its table descriptors, chunk reads of the slots
 #   whose table is no longer valid return empty although status shows them complete, so those
 #   bags never end and the test stops on the stall watchdog.
-# sys_teardown: the torn-down tenant's completion entry counts only the dispatched bags as
-#   aborted, and its second fetched descriptor has no completion entry at teardown done.
 # sys_teardown_all: needs the all-channel build, which has not been run.
-KNOWN_FAIL += sys_rst_rank sys_teardown sys_teardown_all
-# sys_rst_host, sys_window_mid_row: passed after the last testbench fix, which no CI run has seen yet.
-KNOWN_FAIL += sys_rst_host sys_window_mid_row
+KNOWN_FAIL += sys_rst_rank sys_teardown_all

@@ -90,14 +90,19 @@ This list names only what runs in the tests listed under Testing.
   second reset (`sys_reg_map`); every rank register of both ranks through the
   host's indirect access while traffic runs (`sys_reg_rank_indirect`); host
   and rank counters after a mixed run, and a completion ring of two entries
-  holding only its own tenant back (`sys_reg_counters`). The testbench takes
-  register names from `dv/system/cnmp_tb_regs_pkg.sv`, which is checked
-  against `include/cnmp_regs.h` through DPI-C.
+  holding only its own tenant back (`sys_reg_counters`); and the error log,
+  `BAGS_ABORTED` and the interrupt for every cause, with every bag that was
+  not written counted once, dispatched or not (`sys_reg_error_log`). The
+  testbench takes register names from `dv/system/cnmp_tb_regs_pkg.sv`, which
+  is checked against `include/cnmp_regs.h` through DPI-C.
 - Error isolation end to end (`sys_err_` tests): 16 tenants at once where a
   bounds error, an uncorrectable ECC error and a timeout each abort only
   their own bag and log one error (`sys_err_isolation`), corrected single-bit
   errors counted per tenant at each rank (`sys_err_ecc_single`), AXI write
-  errors on an output line and a completion entry (`sys_err_axi_write`), a
+  errors on an output line and a completion entry (`sys_err_axi_write`), AXI
+  read errors on a descriptor line and on offset, index and weight lines,
+  one of them inside a 3,000-index bag split over both ranks, each stopping
+  only its own descriptor (`sys_err_axi_read`), a
   term poisoned while its 2,000-index deterministic bag is split
   (`sys_err_poison_splitting`) and one-row bags split across subchannels
   (`sys_err_r2`).
@@ -108,7 +113,10 @@ This list names only what runs in the tests listed under Testing.
   rank reset together (`sys_rst_both`), windows closing inside 1 KiB rows
   with results exact (`sys_window_mid_row`), a
   mid-bag tenant switch closing the open packet while a second tenant runs
-  on the same channel (`sys_mid_bag_switch`), and merge and rank slot quotas
+  on the same channel (`sys_mid_bag_switch`), a teardown of a tenant holding
+  slots at both ranks, with every fetched descriptor completed and every
+  unwritten bag counted as aborted while two other tenants finish exact
+  (`sys_teardown`), and merge and rank slot quotas
   held at both ends with small quotas (`sys_rank_quota`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
@@ -225,17 +233,6 @@ fail CI.
   (every format and op in deterministic mode over 24 ranks) have not been
   run, so the all-channel figures of indices, chunks and bursts per cycle are
   not measured.
-- `sys_reg_error_log` fails on the bag counts. A teardown's completion entry,
-  `BAGS_ABORTED` and the error log leave out the bags that were not yet
-  dispatched (4 of 6 counted), and `BAGS_ABORTED` moves by 1 after an AXI
-  read error on a descriptor's first offsets line and by 0 after a refused
-  descriptor, where the completion entries count 4 and 3 aborted bags. Every
-  other check of the test passes (count, causes, last record, descriptor,
-  destination and interrupt for each cause).
-- `sys_err_axi_read` fails: after an AXI read error the tenant's
-  `BAGS_ABORTED` register moves by 1, where the specification counts every
-  bag of the descriptor that was not written. The completion entry counts
-  them.
 - `sys_err_gen_wrap` and `sys_err_stale_reuse` fail because their stimulus
   does not reach the case. The merge hands out its 256 slots in turn, so at a
   merge quota of 1 no slot generation wraps in 25 bags, and a freed slot is
@@ -247,12 +244,9 @@ fail CI.
   longer valid returns an empty response although status shows the slot
   complete, so bags that reach that rank before software writes its tables
   again never end.
-- `sys_teardown` fails on the torn-down tenant's completion entries. They
-  count only the dispatched bags as aborted (3 where 15 were not written),
-  and the second fetched descriptor has no entry when `TSTATUS` shows
-  teardown done. Every slot and credit comes back and the other tenants
-  finish exact. `sys_teardown_all` (24 ranks) has not been run, because the
-  all-channel build ran out of memory on the shared machine.
+- `sys_teardown_all` (a teardown with bags in flight at all 24 ranks) has not
+  been run, because the all-channel build ran out of memory on the shared
+  machine.
 - CI misses its ten-minute aim. The last `.ci/run`, on a clean clone of
   this tree, passed (135 checks) in 45 minutes on this machine's 8 cores
   while two other testbench builds and a synthesis run shared the machine
