@@ -145,9 +145,10 @@ that none exists yet.
        tenant as well.
      - Protocol model (``make model``) and the channel port unit tests
        ``host_chan_abort`` and ``host_chan_timeout``. ``sys_err_gen_wrap``
-       runs this case at a merge quota of 1 with every vector exact, but the
-       merge hands out its 256 slots in turn, so the generation does not
-       wrap in its 25 bags and the test is a known issue.
+       runs this case at a merge quota of 1 until the aborted part's slot
+       comes back to its tenant with its generation, and
+       ``sys_err_stale_reuse`` after a timeout, both with every vector
+       exact.
    * - R10
      - The host is reset while ranks keep their state, so credits, slots and
        generations disagree and an old partial can pass the generation check.

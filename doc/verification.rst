@@ -746,7 +746,9 @@ last term or, after an abort, until a later status shows it free.
        No chunk with the old part's tag may come back, ``STALE_DROPS`` must
        not move after the abort, every vector is exact, tenant 0 logs one
        timeout, and every slot and credit comes back
-     - RESULT_STALE
+     - passes (27,000 cycles). In four rounds the slot went once to another
+       tenant and once back to tenant 0, one abort slot reached rank 1, and
+       no chunk of the old part came back
    * - ``sys_err_gen_wrap``
      - the same tenants; bag 1 of tenant 0 reads past its table on rank 0
        while its rank 1 part waits behind a window held closed (R9). With
@@ -756,7 +758,9 @@ last term or, after an abort, until a later status shows it free.
        generation, so tenant, slot and generation match the aborted part.
        Rank 1 then opens, with the checks of ``sys_err_stale_reuse`` and one
        bounds error logged
-     - RESULT_WRAP
+     - passes (61,300 cycles). The slot was given out 16 more times in 22
+       rounds, the last time to tenant 0 with the old generation, and no
+       chunk of the old part came back
    * - ``sys_err_poison_splitting``
      - an uncorrectable beat in the first row of a 2,000-index deterministic
        bag, poisoned while the bag is still being split, next to three
@@ -791,7 +795,7 @@ Corner cases and design review rows
    * - Uncorrectable error in a bag's last burst in deterministic mode
      - golden case ``ecc_last_burst_det``, ``rank_ecc``, ``sys_det_ecc_last``
    * - Partial of a timed-out generation arriving after its slot is reused
-     - ``sys_err_stale_reuse`` (known issue, the case is not reached)
+     - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``
    * - Tenant torn down with bags in flight on every channel
      - ``sys_teardown`` (both ranks of one channel), ``sys_teardown_all``
    * - R1
@@ -811,7 +815,7 @@ Corner cases and design review rows
    * - R8
      - ``sys_err_axi_read``, ``sys_teardown``
    * - R9
-     - ``sys_err_gen_wrap`` (known issue, no wrap reached), protocol model
+     - ``sys_err_gen_wrap``, ``sys_err_stale_reuse``, protocol model
    * - R10
      - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``, ``rank_reset``, protocol model
 

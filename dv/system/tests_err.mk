@@ -33,8 +33,4 @@ sys_err_r2_CMD := $(call sys_run,sys_err_r2,87)
 # Known issues, one reason each
 # sys_err_axi_read: after an AXI read error BAGS_ABORTED moves by 1, where the model counts every
 #   bag of the descriptor that was never dispatched (the completion entry now counts them).
-# sys_err_gen_wrap: the merge hands out its 256 slots in turn, so at a merge quota of 1 no slot
-#   generation wraps within the test's 25 bags and design review R9's case is not reached.
-# sys_err_stale_reuse: for the same reason a freed merge slot is given out again only about 256
-#   bags later, so no chunk of a timed-out bag reaches the host after its slot is reused.
-KNOWN_FAIL += sys_err_axi_read sys_err_gen_wrap sys_err_stale_reuse
+KNOWN_FAIL += sys_err_axi_read

@@ -99,8 +99,11 @@ This list names only what runs in the tests listed under Testing.
   errors counted per tenant at each rank (`sys_err_ecc_single`), AXI write
   errors on an output line and a completion entry (`sys_err_axi_write`), a
   term poisoned while its 2,000-index deterministic bag is split
-  (`sys_err_poison_splitting`) and one-row bags split across subchannels
-  (`sys_err_r2`).
+  (`sys_err_poison_splitting`), one-row bags split across subchannels
+  (`sys_err_r2`), and the part of an aborted bag held at a closed rank while
+  its merge slot goes to other bags, to another tenant and, at a merge quota
+  of 1, back to its own tenant with its old generation, with nothing of the
+  old part coming back (`sys_err_stale_reuse`, `sys_err_gen_wrap`).
 - Resets and packet boundaries end to end: a host reset under traffic with
   the ranks keeping their state, link start checked at the ports (nonzero
   link tag, no instruction before a clean status, credits from that
@@ -236,12 +239,6 @@ fail CI.
   `BAGS_ABORTED` register moves by 1, where the specification counts every
   bag of the descriptor that was not written. The completion entry counts
   them.
-- `sys_err_gen_wrap` and `sys_err_stale_reuse` fail because their stimulus
-  does not reach the case. The merge hands out its 256 slots in turn, so at a
-  merge quota of 1 no slot generation wraps in 25 bags, and a freed slot is
-  given out again only about 256 bags later, after any chunk of its timed-out
-  bag has been dropped (`STALE_DROPS` counts 25 in `sys_err_stale_reuse`).
-  Every vector the two tests check is exact.
 - `sys_rst_rank` stops on the stall watchdog. Once a rank's `rst_n` has
   cleared its table descriptors, a chunk read of a slot whose table is no
   longer valid returns an empty response although status shows the slot
