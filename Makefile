@@ -216,10 +216,11 @@ planted:
 # One-line faults drawn at random, each applied to its own copy of the design under
 # BUILD_DIR/mutants/copies and run against the test named in its row of the table. A mutant
 # passes when that test fails on a check, when eqy proves it equivalent or when its row waives
-# it. Each copy builds alone in one job of the pool, at -O0 because one short test runs on it.
+# it. Each copy builds only its one testbench, alone in one job of the pool and at -O0, because
+# one short test runs on it.
 MUTANT_TABLE := dv/mutants/mutants.tsv
-# Units whose testbench is too large to build once per mutant inside the CI budget
-MUTANT_UNITS_LATER ?= host_merge host_chan_port rank_mailbox rank_addr_gen rank_result
+# Units that only the rank or system testbench exercises, too large to build once per mutant in CI
+MUTANT_UNITS_LATER ?= host_merge rank_mailbox rank_addr_gen rank_result
 MUTANT_TIMEOUT ?= 3600
 MUTANT_CXX_FLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
@@ -231,18 +232,25 @@ MUTANT_RUN := $(foreach r,$(MUTANT_ROWS),$(if $(filter $(call mutant_field,$(r),
 mutant_large = $(filter $(LARGE_BINS),$($(call mutant_field,$(1),3)_DEPS))
 MUTANT_IDS := $(foreach r,$(MUTANT_RUN),$(if $(call mutant_large,$(r)),$(call mutant_field,$(r),1))) \
 	$(foreach r,$(MUTANT_RUN),$(if $(call mutant_large,$(r)),,$(call mutant_field,$(r),1)))
+MUTANT_NAMES := $(addprefix mutant-,$(MUTANT_IDS))
 
 mutant_cmd = MUTANT_CXX_FLAGS="$(MUTANT_CXX_FLAGS)" MUTANT_TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	bash dv/mutants/run_mutant.sh $(1) $(BUILD_DIR)/mutants/copies
 MUTANT_LINES = $(foreach m,$(MUTANT_IDS),$(call manifest_line,mutant-$(m),,,$(call mutant_cmd,$(m))))
+MUTANT_MANIFEST = $(call manifest,mutants,mutants)
 
 run-mutants/%:
 	@TEST_TIMEOUT=$(MUTANT_TIMEOUT) bash dv/scripts/run_tests.sh $(BUILD_DIR)/mutants $(RUN_MANIFEST) $*
 
+# The verdict counts go just above the closing line of passes and failures.
 .PHONY: mutants
 mutants:
-	$(file >$(call manifest,mutants,mutants),$(MUTANT_LINES))
-	@$(call run_checks,mutants,$(call manifest,mutants,mutants),$(addprefix mutant-,$(MUTANT_IDS)))
+	$(file >$(MUTANT_MANIFEST),$(MUTANT_LINES))
+	@rm -f $(patsubst %,$(BUILD_DIR)/mutants/%.status,$(MUTANT_NAMES)) && \
+	$(MAKE) --no-print-directory -k $(JOBS_FLAG) RUN_MANIFEST=$(MUTANT_MANIFEST) \
+		$(addprefix run-mutants/,$(MUTANT_NAMES)) || echo "build of some prerequisites failed"; \
+	bash dv/mutants/run_mutant.sh --counts $(BUILD_DIR)/mutants "$(MUTANT_UNITS_LATER)"; \
+	$(RUN_CHECKS) --summary $(BUILD_DIR)/mutants $(MUTANT_MANIFEST)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,12 +1,45 @@
 #!/usr/bin/env bash
 # Deliberate test bugs: one row of mutants.tsv is applied to its own copy of the design taken by
 # git archive, never to the checkout, and the row's test or equivalence check is run there.
-# Usage: run_mutant.sh <id> <output folder>
+# Usage: run_mutant.sh <id> <output folder>, or run_mutant.sh --counts <results> "<units left out>"
+# to count the verdicts of a make mutants run.
 set -u
-id=$1
-out=$(mkdir -p "$2" && cd "$2" && pwd)
 root=$(git rev-parse --show-toplevel)
 table=$root/dv/mutants/mutants.tsv
+
+# COUNTS
+# A row of a unit left out counts as not run and still to come. A row that was run but left no
+# verdict, or could not run, counts as not run too, and its own entry has failed already.
+if [[ ${1:-} == --counts ]]; then
+  awk -F'\t' -v results="$2" -v later=" $3 " '
+    $1 ~ /^#/ || $1 == "id" || NF < 8 { next }
+    index(later, " " $2 " ") { later_rows++; later_units[$2]; next }
+    {
+      verdict = ""
+      log_file = results "/mutant-" $1 ".log"
+      while ((getline text < log_file) > 0) {
+        if (text ~ /^MUTANT /) verdict = text
+      }
+      close(log_file)
+      if (verdict ~ /^MUTANT KILLED/) killed++
+      else if (verdict ~ /^MUTANT EQUIVALENT/) equivalent++
+      else if (verdict ~ /^MUTANT WAIVED/) waived++
+      else if (verdict ~ /^MUTANT SURVIVED/) survived++
+      else { failed_rows++; failed_ids = failed_ids " " $1 }
+    }
+    END {
+      printf "mutants: %d killed, %d equivalent, %d waived, %d survived, %d not run\n",
+        killed, equivalent, waived, survived, later_rows + failed_rows
+      units = ""
+      for (unit in later_units) units = units " " unit
+      if (later_rows) printf "mutants still to come: %d of units%s\n", later_rows, units
+      if (failed_rows) printf "mutants that could not run:%s\n", failed_ids
+    }' "$table"
+  exit 0
+fi
+
+id=$1
+out=$(mkdir -p "$2" && cd "$2" && pwd)
 jobs=${MUTANT_JOBS:-1}
 test_timeout=${MUTANT_TEST_TIMEOUT:-600}
 cxx_flags=${MUTANT_CXX_FLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
@@ -106,7 +139,11 @@ else
   result="SURVIVED: $test passed"
 fi
 
-if [[ -n $waiver && $waiver != - ]]; then
+waivers=$(awk -F'\t' '$1 !~ /^#/ && $1 != "id" && NF >= 9 && $9 != "-" && $9 != ""' "$table" | wc -l)
+if [[ -n $waiver && $waiver != - ]] && (( waivers > 2 )); then
+  verdict "$result, and its waiver does not count because the table waives $waivers rows"
+  exit 1
+elif [[ -n $waiver && $waiver != - ]]; then
   verdict "WAIVED ($result): $waiver"
   exit 0
 fi
