@@ -13,7 +13,12 @@ table=$root/dv/mutants/mutants.tsv
 if [[ ${1:-} == --counts ]]; then
   awk -F'\t' -v results="$2" -v later=" $3 " '
     $1 ~ /^#/ || $1 == "id" || NF < 8 { next }
-    index(later, " " $2 " ") { later_rows++; later_units[$2]; next }
+    index(later, " " $2 " ") {
+      later_rows++
+      if (!($2 in later_seen)) units = units " " $2
+      later_seen[$2]
+      next
+    }
     {
       verdict = ""
       log_file = results "/mutant-" $1 ".log"
@@ -30,9 +35,7 @@ if [[ ${1:-} == --counts ]]; then
     END {
       printf "mutants: %d killed, %d equivalent, %d waived, %d survived, %d not run\n",
         killed, equivalent, waived, survived, later_rows + failed_rows
-      units = ""
-      for (unit in later_units) units = units " " unit
-      if (later_rows) printf "mutants still to come: %d of units%s\n", later_rows, units
+      if (later_rows) printf "mutants still to come: %d, in%s\n", later_rows, units
       if (failed_rows) printf "mutants that could not run:%s\n", failed_ids
     }' "$table"
   exit 0
