@@ -246,7 +246,7 @@ run-mutants/%:
 .PHONY: mutants
 mutants:
 	$(file >$(MUTANT_MANIFEST),$(MUTANT_LINES))
-	@rm -f $(patsubst %,$(BUILD_DIR)/mutants/%.status,$(MUTANT_NAMES)) && \
+	@rm -f $(foreach n,$(MUTANT_NAMES),$(BUILD_DIR)/mutants/$(n).status $(BUILD_DIR)/mutants/$(n).log) && \
 	$(MAKE) --no-print-directory -k $(JOBS_FLAG) RUN_MANIFEST=$(MUTANT_MANIFEST) \
 		$(addprefix run-mutants/,$(MUTANT_NAMES)) || echo "build of some prerequisites failed"; \
 	bash dv/mutants/run_mutant.sh --counts $(BUILD_DIR)/mutants "$(MUTANT_UNITS_LATER)"; \
