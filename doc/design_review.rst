@@ -104,7 +104,10 @@ that none exists yet.
        one-word staging register that serves the word's second chunk, and the
        write-back goes through a buffer with forwarding.
      - ``rank_bus_busy`` measures the bus with partials read concurrently,
-       on four-row bags. The one- and two-row bag variant does not exist yet.
+       on four-row bags, and passes. ``rank_full_rate`` runs one- and
+       two-row BF16 bags and is a known issue at 37% per data bus, because
+       the host's chunk reads of each bag's FP32 partial, eight in flight per
+       rank, bound the rate before the accumulator banks do.
    * - R7
      - A mid-bag tenant switch leaves an open packet of tenant 3 in channel
        queue 6 with tenant 9's entry behind it, and channel 6 stops for every

@@ -382,7 +382,12 @@ Rank level
    * - ``rank_full_rate``
      - both subchannels at full bus rate with one- and two-row bags and
        concurrent chunk reads (R3, R6); no beat dropped, 70% target held
-     - covered in part by ``rank_bus_busy`` (four-row bags)
+     - known issue. Each data bus is busy 37.4% and 37.2% of 200,000 cycles
+       (seed 58) with 13,968 bags done and 112,350 chunk reads, so the host
+       reads 0.56 chunks per cycle. The partial of a dim-128 bag is eight
+       chunks, twice the size of its 1.5 BF16 rows, and eight reads in
+       flight per rank at a read latency of up to 13 cycles carry no more.
+       Bank use of the accumulator has not been measured on its own
    * - ``rank_window``
      - random grant and close, close in the middle of a 1 KiB row, close
        with banks open and with none; last command within 48 cycles, every

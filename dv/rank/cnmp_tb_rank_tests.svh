@@ -992,6 +992,38 @@
     end
   endtask
 
+  // Design review R6: one- and two-row bags keep the accumulator banks busiest, because every
+  // bag is folded and read back by the host while the next bursts are added.
+  task automatic test_full_rate();
+    int unsigned tables[NUM_TENANTS][$];
+    real busy[NUM_SUBCH];
+    watchdog_cycles = 300000;
+    start_rank();
+    plain_tenants(4, 8, 32);
+    for (int n = 0; n < 16; n++) begin
+      add_table_auto(n + 1, n / 4, FMT_BF16, 128, 4, 16384);
+      tables[n/4].push_back(n + 1);
+    end
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 8;
+    reread_chunks = 0;
+    u_ctl.window_open();
+    for (int t = 0; t < 4; t++) stream_tenant(t, tables[t], t < 2 ? 1 : 2);
+    repeat (3000) @(posedge clk);
+    u_mon.busy_start();
+    repeat (200000) @(posedge clk);
+    u_mon.busy_stop();
+    stop_traffic = 1;
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      busy[s] = u_mon.busy_fraction(s);
+      tb_measure($sformatf("rank_full_rate_subch%0d", s), busy[s]);
+      require(busy[s] >= 0.70, $sformatf("subchannel %0d data bus busy %0.3f, target 0.70", s, busy[s]));
+    end
+  endtask
+
   // Four tenants at weights 1, 2, 4 and 8, each streaming 48-row bags of 256-byte BF16 rows.
   task automatic start_weighted_streams(int unsigned weights[4]);
     int unsigned tables[NUM_TENANTS][$];
@@ -1476,6 +1508,7 @@
       "rank_errors",
       "rank_random",
       "rank_bus_busy",
+      "rank_full_rate",
       "rank_fairness",
       "rank_first_burst",
       "rank_first_burst_int4",
@@ -1647,6 +1680,12 @@
   initial
     if (test_selected("rank_bus_busy")) begin
       test_bus_busy();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_full_rate")) begin
+      test_full_rate();
       end_test();
     end
 

@@ -155,6 +155,14 @@ TESTS += rank_bus_busy
 rank_bus_busy_DEPS := $(RANK_TB)
 rank_bus_busy_CMD := $(call rank_run,rank_bus_busy,32)
 
+TESTS += rank_full_rate
+rank_full_rate_DEPS := $(RANK_TB)
+rank_full_rate_CMD := $(call rank_run,rank_full_rate,58)
+# rank_full_rate: one- and two-row BF16 bags need eight chunk reads of their FP32 partial per
+#   1.5 rows, and the host's eight reads in flight per rank at the result unit's read latency
+#   carry about 0.56 reads per cycle, so each data bus is busy only about 37% of the time.
+KNOWN_FAIL += rank_full_rate
+
 TESTS += rank_fairness
 rank_fairness_DEPS := $(RANK_TB)
 rank_fairness_CMD := $(call rank_run,rank_fairness,33)

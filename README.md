@@ -228,6 +228,11 @@ fail CI.
   Both passed in the last two full runs of this tree, and `sys_det_r1` gave
   0x3F800000 for the first case of the design review on one rank and over
   two ranks.
+- `rank_full_rate` (design review R6) misses the 70% bus target with one-
+  and two-row BF16 bags of dim 128 and concurrent chunk reads, at 37.4% and
+  37.2%. Each bag's FP32 partial is eight chunks, and the host's eight reads
+  in flight per rank carry about 0.56 chunk reads per cycle at the result
+  unit's read latency, which bounds the rate before the accumulator banks.
 - The splitter reaches 3.56 indices per cycle against its design point of 4
   in `host_splitter_rate`. Most of the loss comes from the test's interleave
   (a full channel queue) and rank slot quota, and about 3% from the
