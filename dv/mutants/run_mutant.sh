@@ -121,8 +121,11 @@ log=$copy/tree/build/results/$test.log
 status=$(cat "$copy/tree/build/results/$test.status" 2> /dev/null)
 message=$(grep -m1 -E '%Error|%Fatal|^ERROR|TEST FAILED|Assertion failed|watchdog' "$log" 2> /dev/null)
 
-# The logs stay and the objects go, as every copy holds a whole testbench build.
-rm -rf "$copy/tree/build/sim"
+# The logs stay and the objects go, as every copy holds a whole testbench build. A survivor
+# keeps its build, so that other tests can be run on it by hand.
+if [[ $status != PASS ]]; then
+  rm -rf "$copy/tree/build/sim"
+fi
 
 # VERDICT
 # A build failure or the wall-clock limit is never a kill. A kill is a failed check, an
