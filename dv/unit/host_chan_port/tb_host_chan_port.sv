@@ -174,6 +174,8 @@ module tb_host_chan_port;
   logic [Ranks-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] terms_d1;
   logic [Ranks-1:0][RANK_SLOTS-1:0][TERM_COUNT_W-1:0] terms_d2;
   int unsigned link_reports;
+  bit read_reset_armed;  // reset rank 1 at the next chunk 0 read of a dim-256 slot there
+  bit read_reset_hit;
   int unsigned terms_taken;
   tb_bag lost_queue[$];
 
@@ -346,6 +348,20 @@ module tb_host_chan_port;
     if (r == 0) return g_rank[0].u_rank.u_slots.state_q[s].active;
     return g_rank[1].u_rank.u_slots.state_q[s].active;
   endfunction
+
+  // READ-OUT RESET TRIGGER
+  always @(posedge clk) begin
+    if (read_reset_armed && host_ctl_req_valid && ctl_host_req_ready && !host_ctl_req.write
+        && host_ctl_req.rank == 1'b1 && host_ctl_req.rd_req.kind == RD_CHUNK
+        && host_ctl_req.rd_req.chunk == '0) begin
+      tb_bag b;
+      b = slot_owner[1][host_ctl_req.rd_req.rank_slot];
+      if (b != null && !b.det && dims[b.table_id] == 256) begin
+        read_reset_armed = 0;
+        read_reset_hit = 1;
+      end
+    end
+  end
 
   function automatic bit all_finished();
     foreach (bags[i]) begin
@@ -1336,6 +1352,49 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
+  // Rank 1 is reset while the port reads out a complete dim-256 slot there. Requests are
+  // slow and polls far apart, so that the later chunk reads of the slot are answered empty
+  // before a status shows the reset, and the bag must still end with a link report.
+  task automatic scenario_rank_reset_read();
+    logic [REG_DATA_W-1:0] rdata;
+    bit generated;
+    generated = 0;
+    start(1);
+    fork
+      begin
+        run_bags(120, -1, 24);
+        generated = 1;
+      end
+      forever begin
+        @(negedge clk);
+        if (lost_queue.size() > 0) begin
+          abort_bag(lost_queue.pop_front());
+        end
+      end
+    join_none
+    repeat (500) @(negedge clk);
+    read_reset_armed = 1;
+    wait (read_reset_hit);
+    @(negedge clk);
+    push_hold[1] = 1;
+    rank_rst_n[1] = 1'b0;
+    repeat (3) @(negedge clk);
+    rank_rst_n[1] = 1'b1;
+    repeat (10) @(negedge clk);
+    rreg(1, 0, RegRankId, '0, rdata);
+    wait_link(2'b11);
+    if (link_drops[1] != 1 || link_drops[0] != 0) begin
+      fail($sformatf("link drops %0d and %0d after a reset of rank 1", link_drops[0], link_drops[1]
+           ));
+    end
+    configure_rank(1);
+    push_hold[1] = 0;
+    wait (generated);
+    wait_finished("rank reset during read-out");
+    disable fork;
+    check_idle_state();
+  endtask
+
   task automatic scenario_host_reset_traffic();
     start(1);
     fork
@@ -1388,6 +1447,8 @@ module tb_host_chan_port;
     terms_d1 = '0;
     terms_d2 = '0;
     link_reports = 0;
+    read_reset_armed = 0;
+    read_reset_hit = 0;
     terms_taken = 0;
     mg_cp_term_grant_valid = 1'b0;
     mg_cp_term_grant_dest = '0;
@@ -1481,6 +1542,11 @@ module tb_host_chan_port;
       end
       "det_end_wait": scenario_det_end_wait();
       "rank_reset_traffic": scenario_rank_reset_traffic();
+      "rank_reset_read": begin
+        u_ctl.ready_percent = 30;
+        regs_cfg.poll_interval = 16'd100;
+        scenario_rank_reset_read();
+      end
       "host_reset_traffic": scenario_host_reset_traffic();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
