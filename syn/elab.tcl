@@ -25,7 +25,7 @@ tee -o $reports/latch.rpt select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchs
 # CHECKS
 flatten
 opt_clean
-tee -o $reports/check.rpt check -assert
+tee -o $reports/stat.rpt stat
 
 # The slang front end drives an unassigned bit with a constant X, which check does not
 # report. The RTL assigns no X to a signal, so an X bit in a module-level connection marks
@@ -45,6 +45,13 @@ file delete $reports/design.il
 if {$undriven > 0} {
   error "$undriven connections with undriven bits in $top, see $reports/undriven.rpt"
 }
+# check spends time quadratic in the width of a cell on its loop search, so the wide
+# bitwise cells and flops are split into single-bit cells first. The split keeps every
+# driver, user and bit-level path, so the check finds the same faults. Buffers, slices and
+# concatenations are left alone, because simplemap turns them into plain connections.
+simplemap r:WIDTH>=128 r:Y_WIDTH>=128 r:A_WIDTH>=128 r:B_WIDTH>=128 %u %u %u \
+  t:\$pos t:\$buf t:\$slice t:\$concat %u %u %u %d
+tee -o $reports/check.rpt check -assert
 set check_file [open $reports/check.rpt r]
 set check_report [read $check_file]
 close $check_file
@@ -52,5 +59,4 @@ if {![string match "*Found and reported 0 problems*" $check_report]} {
   error "no clean check report for $top, see $reports/check.rpt"
 }
 
-tee -o $reports/stat.rpt stat
 puts "ELAB PASSED $top"
