@@ -70,9 +70,28 @@ SIM_CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The third argument names the build folder when it is not the top.
 sim_dir = $(BUILD_DIR)/sim/$(or $(3),$(1))
 
+# A test program is an initial block with every task it calls inlined, one coroutine of up
+# to 70,000 lines, and -O1 takes six times as long as -O0 on it. A file that holds nothing
+# but initial blocks is therefore compiled like the initialization code, with its header.
+# The awk script writes the make rules for each such file. The tops below, whose test
+# programs are a third of their code, are compiled file by file for this, at about a second
+# more per file.
+SIM_PER_FILE_TOPS := cnmp_tb_system
+
+initial_only_rules = awk 'FNR == 1 { initial_only(); file = FILENAME; defs = 0; initials = 0 } \
+	/^[A-Za-z_][^;]*$$/ && /\(/ { defs++ } \
+	/^VlCoroutine [A-Za-z0-9_]*___eval_initial__[^;]*$$/ { initials++ } \
+	function initial_only() { if (defs > 0 && defs == initials) { sub(/\.cpp$$/, ".o", file); \
+	print file ": $$(VK_PCH_H).slow.gch"; \
+	print file ": override private OPT_FAST = $$(OPT_SLOW)"; \
+	print file ": private VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)" } } \
+	END { initial_only() }'
+
 define verilate
-mkdir -p $(sim_dir) && verilator $(SIM_FLAGS) --top-module $(1) -Mdir $(sim_dir) $(2)
-+$(MAKE) -s --no-print-directory -C $(sim_dir) -f V$(1).mk $(SIM_CXX_FLAGS)
+mkdir -p $(sim_dir) && verilator $(SIM_FLAGS) $(if $(filter $(1),$(SIM_PER_FILE_TOPS)),--output-groups 0) \
+	--top-module $(1) -Mdir $(sim_dir) $(2)
+cd $(sim_dir) && $(initial_only_rules) $$(ls V$(1)*.cpp | grep -v Slow) > V$(1)_initial.mk
++$(MAKE) -s --no-print-directory -C $(sim_dir) -f V$(1).mk -f V$(1)_initial.mk $(SIM_CXX_FLAGS)
 endef
 
 # The model's DPI file does the FP32 arithmetic, so it is compiled on its own at -O2 with
@@ -93,6 +112,13 @@ include $(sort $(wildcard dv/*/tests*.mk dv/*/*/tests*.mk))
 match_word = $(if $(findstring %,$(2)),$(filter $(2),$(1)),$(findstring $(2),$(1)))
 match_test = $(strip $(foreach p,$(TESTS_FILTER),$(call match_word,$(1),$(p))))
 SELECTED := $(if $(strip $(TESTS_FILTER)),$(foreach t,$(TESTS),$(if $(call match_test,$(t)),$(t))),$(TESTS))
+
+# The tests that take longest, longest first (CPU seconds of make test on 8 cores). Make starts
+# the tests whose binary is ready in the order of its goals, so these start ahead of the rest.
+LONG_TESTS := sys_long_bag sys_det_long_spread rank_fairness_sliding sys_err_gen_wrap \
+	sys_det_one_tenant_2000 rank_bus_busy sys_reg_rank_indirect rank_fairness sys_example \
+	sys_det_slow_reader host_chan_det_backpressure sys_err_stale_reuse sys_formats
+SELECTED_ORDER := $(foreach t,$(LONG_TESTS),$(filter $(t),$(SELECTED))) $(filter-out $(LONG_TESTS),$(SELECTED))
 
 tab := $(shell printf '\t')
 ensure_dir = $(shell mkdir -p $(1))$(1)
@@ -150,7 +176,7 @@ build-tests: $(SELECTED_DEPS)
 
 test:
 	$(file >$(call manifest,results,tests),$(foreach t,$(SELECTED),$(call test_line,$(t))))
-	@$(call run_checks,results,$(call manifest,results,tests),$(SELECTED),$(SELECTED_LARGE),$(if $(SELECTED_LARGE),$(MODEL_DPI)))
+	@$(call run_checks,results,$(call manifest,results,tests),$(SELECTED_ORDER),$(SELECTED_LARGE),$(if $(SELECTED_LARGE),$(MODEL_DPI)))
 
 test-%:
 	$(if $(filter $*,$(TESTS) $(TESTS_OUTSIDE_CI)),,$(error no test named $*))
