@@ -103,7 +103,10 @@ that none exists yet.
        one-word staging register that serves the word's second chunk, and the
        write-back goes through a buffer with forwarding.
      - ``rank_bus_busy`` measures the bus with partials read concurrently,
-       on four-row bags. The one- and two-row bag variant does not exist yet.
+       on four-row bags, and passes. ``rank_full_rate`` runs one- and
+       two-row BF16 bags and is a known issue at 37% per data bus, because
+       the host's chunk reads of each bag's FP32 partial, eight in flight per
+       rank, bound the rate before the accumulator banks do.
    * - R7
      - A mid-bag tenant switch leaves an open packet of tenant 3 in channel
        queue 6 with tenant 9's entry behind it, and channel 6 stops for every
@@ -144,9 +147,10 @@ that none exists yet.
        tenant as well.
      - Protocol model (``make model``) and the channel port unit tests
        ``host_chan_abort`` and ``host_chan_timeout``. ``sys_err_gen_wrap``
-       runs this case at a merge quota of 1 with every vector exact, but the
-       merge hands out its 256 slots in turn, so the generation does not
-       wrap in its 25 bags and the test is a known issue.
+       runs this case at a merge quota of 1 until the aborted part's slot
+       comes back to its tenant with its generation, and
+       ``sys_err_stale_reuse`` after a timeout, both with every vector
+       exact.
    * - R10
      - The host is reset while ranks keep their state, so credits, slots and
        generations disagree and an old partial can pass the generation check.

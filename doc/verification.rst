@@ -382,7 +382,12 @@ Rank level
    * - ``rank_full_rate``
      - both subchannels at full bus rate with one- and two-row bags and
        concurrent chunk reads (R3, R6); no beat dropped, 70% target held
-     - covered in part by ``rank_bus_busy`` (four-row bags)
+     - known issue. Each data bus is busy 37.4% and 37.2% of 200,000 cycles
+       (seed 58) with 13,968 bags done and 112,350 chunk reads, so the host
+       reads 0.56 chunks per cycle. The partial of a dim-128 bag is eight
+       chunks, twice the size of its 1.5 BF16 rows, and eight reads in
+       flight per rank at a read latency of up to 13 cycles carry no more.
+       Bank use of the accumulator has not been measured on its own
    * - ``rank_window``
      - random grant and close, close in the middle of a 1 KiB row, close
        with banks open and with none; last command within 48 cycles, every
@@ -591,10 +596,8 @@ last term or, after an abort, until a later status shows it free.
        unfetched descriptors never completed, ``CQ_TAIL``, ``BAGS_DONE`` and
        ``BAGS_ABORTED`` exact, every slot free and every credit back, and the
        other tenants exact with no error logged
-     - known issue: the completion entry counts only the dispatched bags as
-       aborted (3 where 15 were not written), and the second fetched
-       descriptor has no completion entry at teardown done. Tenants 1 and 2
-       finish exact, and every credit and slot comes back
+     - passes (2 of 4 descriptors fetched, 1 bag written and 31 aborted,
+       6,100 cycles)
    * - ``sys_teardown_all``
      - ``sys_teardown`` on the all-channel build with six tenants over 24
        ranks; runs by name only
@@ -683,10 +686,7 @@ last term or, after an abort, until a later status shows it free.
        and a teardown; ``ERR_COUNT``, ``ERR_CAUSES``, ``ERR_LAST``,
        ``ERR_DESC``, ``ERR_INFO``, ``IRQ_STATUS``, the bag counters of every
        tenant and ``irq`` under every single enable bit
-     - known issue: the teardown completion, ``BAGS_ABORTED`` and the log
-       leave out bags not yet dispatched, and ``BAGS_ABORTED`` differs from
-       the completion after an AXI read error and a refused descriptor
-       (every other check passes)
+     - passes (25,300 cycles)
    * - ``sys_reg_counters``
      - three tenants mixing formats, ops and modes with corrected and
        uncorrectable ECC rows and a bounds error, then ``BAGS_DONE``,
@@ -724,8 +724,7 @@ last term or, after an abort, until a later status shows it free.
        the vectors written, cause 5 logged, every rank slot free and every
        credit returned (status read after an indirect register read), and a
        fresh descriptor per tenant exact
-     - known issue (``bags_written + bags_aborted`` leaves out the bags that
-       were never dispatched)
+     - passes (5,900 cycles)
    * - ``sys_err_axi_write``
      - a write error on one output line of a dim 16 descriptor and on one
        completion entry of another tenant, under random backpressure; only
@@ -742,7 +741,9 @@ last term or, after an abort, until a later status shows it free.
        No chunk with the old part's tag may come back, ``STALE_DROPS`` must
        not move after the abort, every vector is exact, tenant 0 logs one
        timeout, and every slot and credit comes back
-     - RESULT_STALE
+     - passes (27,000 cycles). In four rounds the slot went once to another
+       tenant and once back to tenant 0, one abort slot reached rank 1, and
+       no chunk of the old part came back
    * - ``sys_err_gen_wrap``
      - the same tenants; bag 1 of tenant 0 reads past its table on rank 0
        while its rank 1 part waits behind a window held closed (R9). With
@@ -752,7 +753,9 @@ last term or, after an abort, until a later status shows it free.
        generation, so tenant, slot and generation match the aborted part.
        Rank 1 then opens, with the checks of ``sys_err_stale_reuse`` and one
        bounds error logged
-     - RESULT_WRAP
+     - passes (61,300 cycles). The slot was given out 16 more times in 22
+       rounds, the last time to tenant 0 with the old generation, and no
+       chunk of the old part came back
    * - ``sys_err_poison_splitting``
      - an uncorrectable beat in the first row of a 2,000-index deterministic
        bag, poisoned while the bag is still being split, next to three
@@ -787,7 +790,7 @@ Corner cases and design review rows
    * - Uncorrectable error in a bag's last burst in deterministic mode
      - golden case ``ecc_last_burst_det``, ``rank_ecc``, ``sys_det_ecc_last``
    * - Partial of a timed-out generation arriving after its slot is reused
-     - ``sys_err_stale_reuse`` (known issue, the case is not reached)
+     - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``
    * - Tenant torn down with bags in flight on every channel
      - ``sys_teardown`` (both ranks of one channel), ``sys_teardown_all``
    * - R1
@@ -807,7 +810,7 @@ Corner cases and design review rows
    * - R8
      - ``sys_err_axi_read``, ``sys_teardown``
    * - R9
-     - ``sys_err_gen_wrap`` (known issue, no wrap reached), protocol model
+     - ``sys_err_gen_wrap``, ``sys_err_stale_reuse``, protocol model
    * - R10
      - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``, ``rank_reset``, protocol model
 
