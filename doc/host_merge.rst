@@ -260,7 +260,10 @@ twice, that no address is read between an accepted read and its write (no
 lost update), that every bank has one access per cycle, that AXI AW and W are
 stable while valid and not ready, that bursts stay inside a 4 KiB page, and
 that no tenant holds more slots than its merge quota or releases one it does
-not hold.
+not hold. A granted deterministic term must also bring a chunk within 8,192
+cycles of its grant or of its previous chunk. The merge grants only terms that
+a status has shown ready at the rank, so no DRAM access lies in that path,
+and a term stuck there is reported at once instead of by a stall watchdog.
 
 We ran a smoke testbench of the merge alone, which is not part of the test
 suite, on ten seeds from random initial state with these assertions on. Each

@@ -535,7 +535,7 @@ last term or, after an abort, until a later status shows it free.
        SUM, on one rank and with its rows interleaved over both ranks, next to
        two reorderings of it; bit-exact against the model and element 0 equal
        to 0x3F800000, with the model's fold checked to differ (R1)
-     - passes (216 seeds)
+     - passes (214 seeds)
    * - ``sys_det_long_spread``
      - a 3,000-index deterministic WSUM bag of FP16 rows over every populated
        rank between two short bags, bit-exact
@@ -562,7 +562,7 @@ last term or, after an abort, until a later status shows it free.
        deterministic bag, which is still being split when its term returns,
        while a second tenant with a merge quota of 1 keeps asking for merge
        slots (S1); only that bag aborts and the second tenant stays exact
-     - passes (45 seeds)
+     - passes (49 seeds)
    * - ``sys_det_slow_reader``
      - a deterministic tenant whose chunk reads the controller model holds
        for 48 cycles each, sharing rank 0 at equal weight with a backlogged
@@ -570,6 +570,14 @@ last term or, after an abort, until a later status shows it free.
        cycles, counted by the device models per table, must not fall more
        than 3 points below its weight share, and both tenants finish exact
      - passes (share 0.90, 0.78 bursts per cycle)
+   * - ``sys_det_random``
+     - three tenants with random merge quotas (1, 2, 4 or 64) and rank slot
+       quotas (2 to 8), three deterministic descriptors and one default-mode
+       descriptor each of 4 to 16 bags of up to 24 indices (empty bags
+       included) over tables with 64, 16 and 4 term places and one on rank 1
+       alone, a random poll interval (1 to 32), channel ready rate (40% to
+       100%) and chunk read hold (up to 40 cycles) from the seed; bit-exact
+     - passes (seeds 69 and 501 to 510, 13,700 to 27,200 cycles)
    * - ``sys_det_formats_all``
      - every format with SUM, WSUM and MEAN in deterministic mode over all
        24 ranks, bit-exact; needs the all-channel build and runs by name only

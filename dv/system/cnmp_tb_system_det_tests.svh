@@ -422,6 +422,56 @@
     tb_measure_int("sys_det_slow_reader_reads_held", g_chan[0].u_ctl.reads_held);
   endtask
 
+  // Three tenants with random merge and rank slot quotas send short deterministic bags over
+  // tables of 64, 16 and 4 term places, next to one default-mode descriptor, with a random poll
+  // interval, channel ready rate and chunk read hold drawn from the seed.
+  task automatic test_sys_det_random();
+    int unsigned both[$] = '{0, 1};
+    int unsigned mixed[$] = '{0, 1, 1, 0};
+    int unsigned second[$] = '{1};
+    int unsigned merge_quotas[4] = '{1, 2, 4, 64};
+    int unsigned tag = 16'h0D80;
+    int unsigned poll;
+    watchdog_cycles = 600000;
+    bring_up(12'h001, SECOND_RANK);
+    poll = $urandom_range(32, 1);
+    reg_write(CNMP_POLL_INTERVAL, poll);
+    g_chan[0].u_ctl.ready_percent = $urandom_range(100, 40);
+    g_chan[0].u_ctl.hold_tenant = $urandom_range(2, 0);
+    g_chan[0].u_ctl.hold_cycles = $urandom_range(40, 0);
+    $display("poll interval %0d, channel ready %0d percent, chunk reads of tenant %0d held %0d cycles", poll,
+             g_chan[0].u_ctl.ready_percent, g_chan[0].u_ctl.hold_tenant, g_chan[0].u_ctl.hold_cycles);
+
+    for (int t = 0; t < 3; t++) begin
+      int unsigned merge_quota = merge_quotas[$urandom_range(3, 0)];
+      int unsigned rank_quota = $urandom_range(8, 2);
+      $display("tenant %0d: merge quota %0d, rank slot quota %0d", t, merge_quota, rank_quota);
+      setup_tenant(t, t + 1, rank_quota, 8, merge_quota, 64);
+      add_spread_table(20 + 4 * t, t, FMT_FP32, 16, both, 64);
+      add_spread_table(21 + 4 * t, t, FMT_BF16, 64, mixed, 128);
+      add_spread_table(22 + 4 * t, t, FMT_FP16, 256, both, 64);
+      add_spread_table(23 + 4 * t, t, FMT_FP32, 16, second, 32);
+    end
+
+    for (int t = 0; t < 3; t++)
+      for (int d = 0; d < 4; d++) begin
+        int unsigned kind = $urandom_range(3, 0);
+        fmt_e formats[4] = '{FMT_FP32, FMT_BF16, FMT_FP16, FMT_FP32};
+        int unsigned dims[4] = '{16, 64, 256, 16};
+        int unsigned limits[4] = '{64, 128, 64, 32};
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        random_bags($urandom_range(16, 4), $urandom_range(24, 2), limits[kind], lengths, indices, 0);
+        queue_desc(t, build_desc(op_e'($urandom_range(2, 0)), formats[kind], d != 3, 20 + 4 * t + kind, dims[kind],
+                                 16'(tag++), lengths, indices));
+      end
+    for (int t = 0; t < 3; t++) ring(t);
+    for (int t = 0; t < 3; t++) finish_tenant(t, 500000);
+    g_chan[0].u_ctl.hold_cycles = 0;
+    expect_idle(4000);
+    report_traffic();
+  endtask
+
   // Every format and op in deterministic mode over all 24 ranks. Needs the build with every
   // channel.
   task automatic test_sys_det_formats_all();
@@ -459,4 +509,5 @@
   `CNMP_SYS_TEST("sys_det_ecc_last", test_sys_det_ecc_last())
   `CNMP_SYS_TEST("sys_det_ecc_first_split", test_sys_det_ecc_first_split())
   `CNMP_SYS_TEST("sys_det_slow_reader", test_sys_det_slow_reader())
+  `CNMP_SYS_TEST("sys_det_random", test_sys_det_random())
   `CNMP_SYS_TEST("sys_det_formats_all", test_sys_det_formats_all())

@@ -26,6 +26,10 @@ TESTS += sys_det_slow_reader
 sys_det_slow_reader_DEPS := $(SYS_TB)
 sys_det_slow_reader_CMD := $(call sys_run,sys_det_slow_reader,67)
 
+TESTS += sys_det_random
+sys_det_random_DEPS := $(SYS_TB)
+sys_det_random_CMD := $(call sys_run,sys_det_random,69)
+
 # Needs the build with every channel, so it runs by name only (make test-sys_det_formats_all).
 TESTS_OUTSIDE_CI += sys_det_formats_all
 sys_det_formats_all_DEPS := $(SYS_TB_ALL)

@@ -32,6 +32,7 @@ module cnmp_host_merge_chk
     input logic                      ab_slots_free_valid,
     input logic       [ MSLOT_W-1:0] ab_slots_free_slot,
     input logic       [MERGE_SLOTS-1:0] det_hold_q,
+    input logic       [NUM_TENANTS-1:0] det_out_valid_q,
 
     // CHUNKS AND LANES
     input logic        [NUM_CHANNELS-1:0]                 cp_mg_chunk_valid,
@@ -43,6 +44,7 @@ module cnmp_host_merge_chk
     input mg_lane_t    [    MG_LANES-1:0]                 in_lane_s1,
     // verilator lint_on UNUSEDSIGNAL
     input logic        [    MG_LANES-1:0]                 slots_add_accept_s1,
+    input logic        [    MG_LANES-1:0]                 slots_det_take_s1,
     input logic                                           wr_in_rd_valid,
     input mg_addr_t                                       wr_in_rd_addr,
     input logic                                           in_wr_rd_go,
@@ -129,6 +131,45 @@ module cnmp_host_merge_chk
   a_one_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(wr_slots_free_valid && ab_slots_free_valid));
+
+  // GRANTED TERMS
+  // A term is granted only once the port shows it ready at the rank, so its chunks need no
+  // DRAM access and must arrive within a bound set by the channel alone.
+  localparam int TermWaitMax = 8192;
+  localparam int TermWaitWidth = $clog2(TermWaitMax + 1);
+
+  logic [NUM_TENANTS-1:0][TermWaitWidth-1:0] term_wait_q;
+  logic [NUM_TENANTS-1:0] term_chunk_taken;
+
+  always_comb begin
+    term_chunk_taken = '0;
+    for (int l = 0; l < MG_LANES; l++) begin
+      if (in_lane_valid_s1[l] && slots_det_take_s1[l]) begin
+        term_chunk_taken[in_lane_s1[l].chunk.hdr.tenant] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (!det_out_valid_q[t] || term_chunk_taken[t]) begin
+          term_wait_q[t] <= '0;
+        end else if (term_wait_q[t] != TermWaitWidth'(TermWaitMax)) begin
+          term_wait_q[t] <= term_wait_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_term_wait
+    a_granted_term_arrives :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        term_wait_q[t] != TermWaitWidth'(TermWaitMax))
+    else $error("tenant %0d: granted term has had no chunk for %0d cycles", t, TermWaitMax);
+  end
 
   // QUOTA
   always_ff @(posedge clk or negedge rst_n) begin

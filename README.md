@@ -92,10 +92,13 @@ This list names only what runs in the tests listed under Testing.
   fixed since then, by which a rank showed the slot of a one-packet
   deterministic bag free to a status read in the cycle after the packet and
   the port dropped the slot with its terms unread. Both tests pass with `+seed`
-  and `+verilator+seed` equal on seeds 61, 101 to 107, 161 and 1000 to 1199
-  (`sys_det_r1`) and on 66, 201 to 203, 266 and 300 to 339
+  and `+verilator+seed` equal on seeds 61, 101 to 107, 161 and 1000 to 1204
+  (`sys_det_r1`) and on 66, 201 to 203, 266 and 300 to 343
   (`sys_det_ecc_first_split`), and with seeds 61 and 66 under
-  `+verilator+seed` 1 to 7 and 1 to 3.
+  `+verilator+seed` 1 to 7 and 1 to 3. `sys_det_random` runs three tenants
+  of short deterministic bags with random merge and rank slot quotas, poll
+  interval, channel ready rate and chunk read hold, and passes on seeds 69
+  and 501 to 510.
 - Registers at system level (`sys_reg_` tests): every host register's reset
   value from random initial state, every field written and read back with
   byte strobes, read-only and unmapped addresses, write-1-to-clear bits and a
