@@ -87,11 +87,13 @@ This list names only what runs in the tests listed under Testing.
   of the design review gives 0x3F800000 on one rank and over two ranks
   (`sys_det_r1`), and an uncorrectable error in the first burst of a
   5,000-index bag that is still being split aborts only that bag while a
-  tenant at a merge quota of 1 runs on (`sys_det_ecc_first_split`). The stall
-  watchdog stops that these two showed on earlier builds match a rank fault
-  fixed since then, by which a rank showed the slot of a one-packet
-  deterministic bag free to a status read in the cycle after the packet and
-  the port dropped the slot with its terms unread. Both tests pass with `+seed`
+  tenant at a merge quota of 1 runs on (`sys_det_ecc_first_split`). On earlier
+  builds these two stopped on the stall watchdog because a rank showed the
+  slot of a one-packet deterministic bag free to a status read in the cycle
+  after the packet, and the port dropped the slot with its terms unread.
+  That rank fault has since been fixed. With the fix taken out of the
+  present tree, `sys_det_r1` stops in the same way on 2 of 10 seeds and
+  `sys_det_ecc_first_split` on 4 of 4. Both tests pass with `+seed`
   and `+verilator+seed` equal on seeds 61, 101 to 107, 161 and 1000 to 1204
   (`sys_det_r1`) and on 66, 201 to 203, 266 and 300 to 343
   (`sys_det_ecc_first_split`), and with seeds 61 and 66 under
