@@ -107,6 +107,7 @@ module cnmp_tb_system
   bit test_claimed = 1'b0;  // a test process took the name
   int unsigned seed;
   longint unsigned watchdog_cycles = 400000;  // each test sets its own
+  longint unsigned watchdog_cap;  // +watchdog=N lowers every test's budget to N, 0 for none
   longint unsigned stall_cycles = 20000;  // cycles without progress at any port
   longint unsigned last_progress;
   string phase = "reset";  // step of the test, named by the watchdog
@@ -148,12 +149,16 @@ module cnmp_tb_system
           rank_col_bits[c][r] = 3'd5;
         end
     if (reporting) end_test();
-    else if (!ended && cycle > watchdog_cycles)
-      watchdog_fire($sformatf("watchdog: test still running after %0d cycles", watchdog_cycles));
+    else if (!ended && cycle > watchdog_limit())
+      watchdog_fire($sformatf("watchdog: test still running after %0d cycles", watchdog_limit()));
     else if (!ended && cycle - last_progress > stall_cycles)
       watchdog_fire($sformatf("stall watchdog: no progress at any port for %0d cycles", stall_cycles));
     if (!ended && !reporting && fail_count >= FAIL_LIMIT) end_test();
   end
+
+  function automatic longint unsigned watchdog_limit();
+    return watchdog_cap != 0 && watchdog_cap < watchdog_cycles ? watchdog_cap : watchdog_cycles;
+  endfunction
 
   // The channel blocks print their part on the event, and the test ends one cycle later.
   function automatic void watchdog_fire(string msg);
@@ -516,6 +521,7 @@ module cnmp_tb_system
     if (!$value$plusargs("test=%s", test_name)) test_name = "sys_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("watchdog=%d", watchdog_cap)) watchdog_cap = 0;
     void'($urandom(seed));
     model = new;
     u_mem.image = model.mem;

@@ -30,6 +30,7 @@
   int unsigned err_watch_same_gen;  // given out again with the held bag's generation
   int unsigned err_watch_same_tag;  // with its generation and to its tenant
   int unsigned err_watch_chunks;  // chunks with the held part's tag from its rank
+  longint unsigned err_watch_bursts;  // bursts of the held rank when the watch was armed
 
   // Per tag of a descriptor
   int err_axi_first_bag[int unsigned];  // first bag that needs an errored line
@@ -69,6 +70,7 @@
     err_watch_same_gen = 0;
     err_watch_same_tag = 0;
     err_watch_chunks = 0;
+    err_watch_bursts = rank_bursts[dest];
     err_watch = 1;
     $display("%0d held part at rank %0d: tenant %0d rank slot %0d merge slot %0d generation %0d", cycle, dest,
              err_watch_hdr.tenant, err_watch_hdr.rank_slot, err_watch_hdr.merge_slot, err_watch_hdr.gen);
@@ -483,6 +485,12 @@
   task automatic err_release_held(logic [31:0] stale_before);
     logic [31:0] stale;
     phase = "held rank opened";
+    if (rank_bursts[err_watch_dest] != err_watch_bursts)
+      tb_fail($sformatf("rank %0d read %0d bursts while its window was held closed", err_watch_dest,
+                        rank_bursts[err_watch_dest] - err_watch_bursts));
+    if (err_abort_slot_count[err_watch_dest][err_watch_hdr.rank_slot] == 0)
+      tb_fail($sformatf("no abort slot reached rank %0d slot %0d of the aborted part", err_watch_dest,
+                        err_watch_hdr.rank_slot));
     err_hold_window(err_watch_dest, 0);
     repeat (4000) @(posedge clk);
     reg_read(CNMP_STALE_DROPS, stale);
@@ -829,7 +837,7 @@
     logic [15:0] tag = 16'h6500;
     logic [31:0] stale_before;
     int unsigned rounds = 0;
-    watchdog_cycles = 1500000;
+    watchdog_cycles = 100000;
     err_slot_tenants();
     reg_write(CNMP_TIMEOUT, 3000);
     err_held_bag(0, tag);
@@ -839,12 +847,12 @@
     reg_read(CNMP_STALE_DROPS, stale_before);
 
     phase = "merge slot to another tenant";
-    while (err_watch_other == 0 && rounds < 8) begin
+    while (err_watch_other == 0 && rounds < 4) begin
       err_flood(tenants, mixed, tag);
       rounds++;
     end
     phase = "merge slot back to tenant 0";
-    while (err_watch_same == 0 && rounds < 16) begin
+    while (err_watch_same == 0 && rounds < 10) begin
       err_flood(only0, serial, tag);
       rounds++;
     end
@@ -879,7 +887,7 @@
     logic [15:0] tag = 16'h6600;
     logic [31:0] stale_before;
     int unsigned rounds = 0;
-    watchdog_cycles = 3000000;
+    watchdog_cycles = 180000;
     err_slot_tenants();
     err_held_bag(1, tag);
     tag++;
@@ -887,12 +895,12 @@
 
     // Each round hands out fewer than 256 slots, so the slot comes round at most once per round
     phase = "fifteen rounds of the merge slots";
-    while (err_watch_uses < 15 && err_watch_same_gen == 0 && rounds < 40) begin
+    while (err_watch_uses < 15 && err_watch_same_gen == 0 && rounds < 26) begin
       err_flood(tenants, mixed, tag);
       rounds++;
     end
     phase = "merge slot back to tenant 0";
-    while (err_watch_same_gen == 0 && rounds < 56) begin
+    while (err_watch_same_gen == 0 && rounds < 34) begin
       err_flood(only0, serial, tag);
       rounds++;
     end

@@ -16,6 +16,42 @@
   logic [31:0] sq_tail[NUM_TENANTS];
   longint unsigned traffic_start;
 
+  // PEAK RATES
+  // Busiest window of RATE_WINDOW cycles since the first doorbell
+  localparam int RATE_WINDOW = 1024;
+  longint unsigned window_cycles;
+  longint unsigned window_entries;
+  longint unsigned window_chunks;
+  longint unsigned window_bursts;
+  longint unsigned peak_entries;
+  longint unsigned peak_chunks;
+  longint unsigned peak_bursts;
+
+  always @(posedge clk) begin
+    longint unsigned bursts;
+    if (traffic_start != 0) begin
+      bursts = 0;
+      for (int i = 0; i < CHANNELS * RANKS_PER_CHANNEL * NUM_SUBCH; i++) bursts += longint'(rank_rd_issued[i]);
+      window_bursts += bursts;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (host_ctl_req_valid[c] && ctl_host_req_ready[c] && host_ctl_req[c].write &&
+            host_ctl_req[c].hdr.pkt_type == PKT_INSTR)
+          window_entries += host_ctl_req[c].hdr.count;
+        if (ctl_host_rsp_valid[c] && ctl_host_rsp[c].hdr.rsp_type == RSP_CHUNK) window_chunks++;
+      end
+      window_cycles++;
+      if (window_cycles == RATE_WINDOW) begin
+        if (window_entries > peak_entries) peak_entries = window_entries;
+        if (window_chunks > peak_chunks) peak_chunks = window_chunks;
+        if (window_bursts > peak_bursts) peak_bursts = window_bursts;
+        window_cycles = 0;
+        window_entries = 0;
+        window_chunks = 0;
+        window_bursts = 0;
+      end
+    end
+  end
+
   // Worst default-mode error seen, as a fraction of the bound, by format
   real accuracy_worst[5];
   int unsigned accuracy_bags[5];
@@ -395,6 +431,11 @@
     tb_measure("sys_chunks_per_cycle", real'(chunk_responses) / cycles);
     foreach (populated[i])
       tb_measure($sformatf("sys_bursts_per_cycle_rank%0d", populated[i]), real'(rank_bursts[populated[i]]) / cycles);
+    if (peak_entries != 0 || peak_chunks != 0) begin
+      tb_measure("sys_instruction_entries_per_cycle_peak_1024", real'(peak_entries) / RATE_WINDOW);
+      tb_measure("sys_chunks_per_cycle_peak_1024", real'(peak_chunks) / RATE_WINDOW);
+      tb_measure("sys_bursts_per_cycle_all_ranks_peak_1024", real'(peak_bursts) / RATE_WINDOW);
+    end
   endtask
 
   // STIMULUS
