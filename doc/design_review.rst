@@ -93,8 +93,10 @@ that none exists yet.
        up to four chunks per cycle with the bank chosen from slot and chunk.
        Four indices per cycle stays as the host's design point.
      - The splitter rate test ``host_splitter_rate`` reports indices per
-       cycle. The all-channel system run ``sys_all_channels`` exists but has
-       not been run, because its build does not fit the CI time.
+       cycle. The all-channel system run ``sys_all_channels``, outside CI
+       because its build does not fit the CI time, passes and reports 1.52
+       indices and 2.44 chunks per cycle in its busiest 1,024 cycles, at a
+       load below the design points.
    * - R6
      - Accumulator banks asked for up to 7 accesses per cycle out of 4 by the
        read-modify-write of every burst plus a four-copy fold per chunk read
@@ -133,7 +135,7 @@ that none exists yet.
        never dispatched. ``sys_teardown`` tears a tenant down with slots
        held at both ranks of a channel and finds every slot and credit
        returned, but is a known issue on its completion entries.
-       ``sys_teardown_all`` (24 ranks) has not been run.
+       ``sys_teardown_all`` does the same over 24 ranks and passes.
    * - R9
      - A bag aborted at the merge leaves its other partials alive. With a
        merge quota of 1 the 4-bit generation wraps in 16 bags and the old

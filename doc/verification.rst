@@ -523,8 +523,14 @@ last term or, after an abort, until a later status shows it free.
      - 12 channels of two ranks, 16 tenants at weights 1 to 15, every
        format and op, random AXI backpressure; reports index words read,
        instruction entries and chunks per cycle at the host ports and
-       bursts per cycle per rank (R5)
-     - known issue, run by name only and not yet run
+       bursts per cycle per rank, over the run and in its busiest 1,024
+       cycles (R5); runs by name only
+     - passes (70,700 cycles, 32,400 of them after the first doorbell).
+       Instruction entries 0.72 and chunks 1.42 per cycle over the run,
+       1.52 and 2.44 in the busiest window, and 0.04 to 0.08 bursts per
+       cycle per rank. The load is light (1,152 bags of up to 40 indices
+       under AXI backpressure), so these are not figures at the design
+       points
    * - ``sys_det_r1``
      - the R1 bag (element 0 is 1.0 and four times 2^-24) in deterministic
        SUM, on one rank and with its rows interleaved over both ranks, next to
@@ -601,9 +607,11 @@ last term or, after an abort, until a later status shows it free.
        finish exact, and every credit and slot comes back
    * - ``sys_teardown_all``
      - ``sys_teardown`` on the all-channel build with six tenants over 24
-       ranks; runs by name only
-     - not run, because the all-channel build ran out of memory on the
-       shared machine
+       ranks, their tables on an interleave region of 32 entries; runs by
+       name only
+     - passes (29,900 cycles). Tenant 0 was torn down with 2 of its 4
+       descriptors fetched and all 32 of their bags aborted, and the five
+       other tenants finished exact
    * - ``sys_stale_partial``
      - merge quota 1, an out-of-range index in a bag whose other rank has its
        window held closed, then 20 more bags; a partial from a timed-out
@@ -742,10 +750,12 @@ last term or, after an abort, until a later status shows it free.
        waits behind a window held closed past ``TIMEOUT`` (3,000) and is
        aborted (R9). With rank 1 still held, one-index bags of all four
        tenants on rank 0 run until the port monitor has seen the bag's merge
-       slot given to another tenant and back to tenant 0. Rank 1 then opens.
-       No chunk with the old part's tag may come back, ``STALE_DROPS`` must
-       not move after the abort, every vector is exact, tenant 0 logs one
-       timeout, and every slot and credit comes back
+       slot given to another tenant and back to tenant 0. Rank 1 must have
+       read no burst while held and must have got abort slot for the part's
+       rank slot. Rank 1 then opens. No chunk with the old part's tag may
+       come back, ``STALE_DROPS`` must not move after the abort, every
+       vector is exact, tenant 0 logs one timeout, and every slot and credit
+       comes back. The test fails if the slot is not reused both ways
      - passes (27,000 cycles). In four rounds the slot went once to another
        tenant and once back to tenant 0, one abort slot reached rank 1, and
        no chunk of the old part came back
@@ -757,7 +767,8 @@ last term or, after an abort, until a later status shows it free.
        then tenant 0 runs alone until the slot comes back to it with the old
        generation, so tenant, slot and generation match the aborted part.
        Rank 1 then opens, with the checks of ``sys_err_stale_reuse`` and one
-       bounds error logged
+       bounds error logged. The test fails if the slot never comes back to
+       tenant 0 with the old generation
      - passes (61,300 cycles). The slot was given out 16 more times in 22
        rounds, the last time to tenant 0 with the old generation, and no
        chunk of the old part came back

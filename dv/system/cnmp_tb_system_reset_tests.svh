@@ -644,7 +644,9 @@
     link_check = 1;
     if (all_channels) bring_up(12'hFFF, 12'hFFF);
     else bring_up(12'h001, SECOND_RANK);
-    foreach (populated[i]) dests.push_back(populated[i]);
+    // An interleave region has a power of two entries, so 24 ranks take 32
+    if (all_channels) det_spread_entries(dests);
+    else foreach (populated[i]) dests.push_back(populated[i]);
     for (int t = 0; t < tenants; t++) setup_tenant(t, t % 4 + 1, 2, 8, 16, 32);
     for (int t = 0; t < tenants; t++) add_table(30 + t, t, FORMATS[(t+1)%5], 32, dests, rows);
 

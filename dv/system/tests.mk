@@ -12,9 +12,18 @@ SYS_TB_ARGS := $(SYS_SIM) +incdir+$(SYS_TB_DIR) $(SYS_TB_SRCS) $(MODEL_DPI)
 $(SYS_TB): $(sort $(HOST_SRCS) $(RANK_SRCS)) $(SYS_TB_DEPS)
 	$(call verilate,cnmp_tb_system,$(SYS_TB_ARGS))
 
-# Every channel with both ranks, for the all-channel run only.
+# Every channel with both ranks, for the all-channel runs only. Flattened, its 24 ranks and 12
+# channel ports ran the build out of memory, so modules are kept apart and the C++ is compiled
+# in smaller units.
 $(SYS_TB_ALL): $(sort $(HOST_SRCS) $(RANK_SRCS)) $(SYS_TB_DEPS)
-	$(call verilate,cnmp_tb_system,-GCHANNELS=12 -GSECOND_RANK=12\'hFFF $(SYS_TB_ARGS),cnmp_tb_system_all)
+	$(call verilate,cnmp_tb_system,-GCHANNELS=12 -GSECOND_RANK=12\'hFFF -fno-inline --output-groups 12 \
+		$(SYS_TB_ARGS),cnmp_tb_system_all)
+
+# The all-channel tests run far slower than the others and set their own time limit. Run them
+# with a TEST_TIMEOUT above it, for example make TEST_TIMEOUT=3600 test-sys_all_channels.
+SYS_ALL_TIMEOUT ?= 3000
+sys_all_run = timeout $(SYS_ALL_TIMEOUT) $(SYS_TB_ALL) +test=$(1) +seed=$(2) +verilator+rand+reset+2 \
+	+verilator+seed+$(2) +verilator+quiet
 
 # Every system test starts from random initial state on a fixed seed. The cycle watchdog of
 # each test fires well inside the wall-clock limit.
@@ -56,9 +65,4 @@ sys_bounds_abort_CMD := $(call sys_run,sys_bounds_abort,48)
 # name only (make test-sys_all_channels).
 TESTS_OUTSIDE_CI += sys_all_channels
 sys_all_channels_DEPS := $(SYS_TB_ALL)
-sys_all_channels_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_all_channels +seed=49 +verilator+rand+reset+2 \
-	+verilator+seed+49 +verilator+quiet
-
-# Known issues, one reason each
-# sys_all_channels: needs its own build with every channel, which has not yet been run.
-KNOWN_FAIL += sys_all_channels
+sys_all_channels_CMD := $(call sys_all_run,sys_all_channels,49)

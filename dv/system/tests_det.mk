@@ -29,8 +29,7 @@ sys_det_slow_reader_CMD := $(call sys_run,sys_det_slow_reader,67)
 # Needs the build with every channel, so it runs by name only (make test-sys_det_formats_all).
 TESTS_OUTSIDE_CI += sys_det_formats_all
 sys_det_formats_all_DEPS := $(SYS_TB_ALL)
-sys_det_formats_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_det_formats_all +seed=68 +verilator+rand+reset+2 \
-	+verilator+seed+68 +verilator+quiet
+sys_det_formats_all_CMD := $(call sys_all_run,sys_det_formats_all,68)
 
 # Known issues, one reason each
 # sys_det_r1: on some builds the host stops reading the ready terms of the descriptor's last

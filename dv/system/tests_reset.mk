@@ -29,8 +29,7 @@ sys_rank_quota_CMD := $(call sys_run,sys_rank_quota,77)
 # Needs the build with every channel, like sys_all_channels, so it runs by name only.
 TESTS_OUTSIDE_CI += sys_teardown_all
 sys_teardown_all_DEPS := $(SYS_TB_ALL)
-sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=78 +verilator+rand+reset+2 \
-	+verilator+seed+78 +verilator+quiet
+sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
 
 # Known issues, one reason each
 # sys_rst_rank: after rank 0's rst_n clears its table descriptors, chunk reads of the slots
@@ -38,7 +37,6 @@ sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=7
 #   bags never end and the test stops on the stall watchdog.
 # sys_teardown: the torn-down tenant's completion entry counts only the dispatched bags as
 #   aborted, and its second fetched descriptor has no completion entry at teardown done.
-# sys_teardown_all: needs the all-channel build, which has not been run.
-KNOWN_FAIL += sys_rst_rank sys_teardown sys_teardown_all
+KNOWN_FAIL += sys_rst_rank sys_teardown
 # sys_rst_host, sys_window_mid_row: passed after the last testbench fix, which no CI run has seen yet.
 KNOWN_FAIL += sys_rst_host sys_window_mid_row

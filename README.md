@@ -141,6 +141,8 @@ This list names only what runs in the tests listed under Testing.
 | Default-mode error over the bound (n+1)·2^-24·Σ\|w·x\|, worst element | at most 1 | 0.006 | `make test-sys_accuracy` |
 | Splitter indices per cycle, long bags over 24 ranks | 4 (design point) | 3.56 | `make test-host_splitter_rate` |
 | Example call, one channel of two ranks: index words and chunks per cycle | none | 0.31 and 0.55 | `make test-sys_example` |
+| All 12 channels of two ranks, 16 tenants, every format and op, AXI backpressure: instruction entries (indices) and chunks per cycle over 32,400 cycles of traffic | 4 and 4 (design points) | 0.72 and 1.42, and 1.52 and 2.44 in the busiest 1,024 cycles, at a load that does not reach the design points | `make TEST_TIMEOUT=3600 test-sys_all_channels` |
+| The same run, bursts per cycle per rank | none | 0.077 to 0.083 on the 8 ranks that own two of the 32 interleave entries, 0.037 to 0.042 on the other 16 | `make TEST_TIMEOUT=3600 test-sys_all_channels` |
 | Burst share of a default-mode tenant next to a deterministic tenant held on its term places, equal weights, 8,192 cycles | at least 0.5 less 3 points | 0.90 (0.78 bursts per cycle) | `make test-sys_det_slow_reader` |
 
 The figures were read from single runs of these targets on fixed seeds.
@@ -191,9 +193,11 @@ Yosys 0.69 (with `read_slang`) on PATH:
   Every test stops on its own cycle watchdog well before that limit.
   `make test-<name>` runs one test, and `make test TESTS_FILTER=lib_` runs the
   tests whose name contains `lib_` (a word with `%` is a make pattern, as in
-  `rank_%`). `sys_all_channels`, which needs its own build with every channel
-  populated, runs only by name (`make test-sys_all_channels`) and is not part
-  of `make test`.
+  `rank_%`). `sys_all_channels`, `sys_det_formats_all` and `sys_teardown_all`
+  need their own build with every channel populated and run only by name,
+  outside `make test`. That build runs at about 80 cycles per second, so
+  these tests get a limit of 3,000 s of their own and are run with a larger
+  `TEST_TIMEOUT` (`make TEST_TIMEOUT=3600 test-sys_all_channels`).
 - `make elab` reads each top into Yosys with the behavioral RAMs and fails on
   any latch, combinational loop, multiply driven net or undriven bit.
 - Each target prints one PASS or FAIL line per check and closes with
@@ -224,10 +228,10 @@ fail CI.
   in `host_splitter_rate`. Most of the loss comes from the test's interleave
   (a full channel queue) and rank slot quota, and about 3% from the
   splitter's own bag-end and bag-start cycles.
-- `sys_all_channels` (12 channels, 16 tenants) and `sys_det_formats_all`
-  (every format and op in deterministic mode over 24 ranks) have not been
-  run, so the all-channel figures of indices, chunks and bursts per cycle are
-  not measured.
+- The all-channel figures of indices and chunks per cycle come from
+  `sys_all_channels`, whose load is too light to reach the splitter's and
+  the merge's design point of 4 per cycle. No all-channel run at that load
+  has been made.
 - `sys_reg_error_log` fails on the bag counts. A teardown's completion entry,
   `BAGS_ABORTED` and the error log leave out the bags that were not yet
   dispatched (4 of 6 counted), and `BAGS_ABORTED` moves by 1 after an AXI
@@ -248,8 +252,7 @@ fail CI.
   count only the dispatched bags as aborted (3 where 15 were not written),
   and the second fetched descriptor has no entry when `TSTATUS` shows
   teardown done. Every slot and credit comes back and the other tenants
-  finish exact. `sys_teardown_all` (24 ranks) has not been run, because the
-  all-channel build ran out of memory on the shared machine.
+  finish exact.
 - CI misses its ten-minute aim. The last `.ci/run`, on a clean clone of
   this tree, passed (135 checks) in 45 minutes on this machine's 8 cores
   while two other testbench builds and a synthesis run shared the machine
