@@ -29,12 +29,10 @@ sys_rank_quota_CMD := $(call sys_run,sys_rank_quota,77)
 # Needs the build with every channel, like sys_all_channels, so it runs by name only.
 TESTS_OUTSIDE_CI += sys_teardown_all
 sys_teardown_all_DEPS := $(SYS_TB_ALL)
-sys_teardown_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_teardown_all +seed=78 +verilator+rand+reset+2 \
-	+verilator+seed+78 +verilator+quiet
+sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
 
 # Known issues, one reason each
 # sys_rst_rank: after rank 0's rst_n clears its table descriptors, chunk reads of the slots
 #   whose table is no longer valid return empty although status shows them complete, so those
 #   bags never end and the test stops on the stall watchdog.
-# sys_teardown_all: needs the all-channel build, which has not been run.
-KNOWN_FAIL += sys_rst_rank sys_teardown_all
+KNOWN_FAIL += sys_rst_rank
