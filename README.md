@@ -203,15 +203,37 @@ Yosys 0.69 (with `read_slang`) on PATH:
   populated, runs only by name (`make test-sys_all_channels`) and is not part
   of `make test`.
 - `make elab` reads each top into Yosys with the behavioral RAMs and fails on
-  any latch, combinational loop, multiply driven net or undriven bit.
+  any latch, combinational loop, multiply driven net or undriven bit. The
+  check runs on the flattened top, because a loop can pass through several
+  modules. Bitwise cells and flops of 128 bits or more are split into
+  single-bit cells before it, as the loop search of Yosys `check` takes time
+  quadratic in a cell's width.
 - Each target prints one PASS or FAIL line per check and closes with
   `N passed, N failed`. Tests on the known-issues list print KNOWN-FAIL or
   KNOWN-PASS and never fail the target.
 - `bash .ci/run` installs the Python packages it needs (numpy, softfloatpy,
-  ml-dtypes), runs `make -k -j$(nproc) lint test elab`, prints the ten longest
-  checks and the summed count as its last line.
+  ml-dtypes), runs `make -k -j$(nproc) lint test elab mutants`, prints the ten
+  longest checks, the wall time of its make and the summed count as its last
+  line.
 - `make model` runs the Murphi protocol models (Debian package `rumur`). It
   is not part of CI.
+
+The last full run of `make -k -j8 lint test elab` on a clean build tree was
+made on this machine's 8 cores while the other sessions on it ran their own
+builds, tests and synthesis (load average 5 to 17, this run included). It
+came before the current compile settings for the test programs.
+
+| Step | CPU s | Wall s | Make target |
+| --- | --- | --- | --- |
+| Whole run | not measured | 2,007 | `make -k -j8 lint test elab` |
+| Every check (builds excluded) | 1,681 | | `make -k -j8 lint test elab` |
+| Host elaboration, one thread | 395 | 580 | `make elab` |
+| System testbench, Verilator on one thread | 262 | 268 | `make test-sys_smoke` |
+| System tests | 689 | | `make test TESTS_FILTER=sys_` |
+| Rank tests | 324 | | `make test TESTS_FILTER=rank_` |
+
+The builds were not timed on their own, so the two-core time is not
+estimated from this run.
 
 ## Known issues
 
@@ -244,18 +266,14 @@ fail CI.
 - `sys_teardown_all` (a teardown with bags in flight at all 24 ranks) has not
   been run, because the all-channel build ran out of memory on the shared
   machine.
-- CI misses its ten-minute aim. The last `.ci/run`, on a clean clone of
-  this tree, passed (135 checks) in 45 minutes on this machine's 8 cores
-  while two other testbench builds and a synthesis run shared the machine
-  (load 13 to 18), so it is no figure for an idle machine. The longest
-  single step is the host elaboration (757 CPU-seconds, 1,828 s wall under
-  that load, most of it Yosys `check` and `opt_clean` on the flattened host,
-  whose 24 channel port slot tables are about 530,000 of its 770,000 cells).
-  The system testbench build follows (Verilator about 380 CPU-seconds on one
-  thread, then 230 MB of C++), then the rank testbench build (about 550
-  CPU-seconds). Each system test now runs in its own process, which cut the
-  system build's Verilator time from about 995 CPU-seconds. On two cores the
-  run is expected to take well over an hour.
+- CI misses its ten-minute aim, at 2,007 s for `make -k -j8 lint test elab`
+  in its last full run (see Testing). The system testbench build is the
+  critical path: its binary was ready after 1,800 s, and `sys_long_bag`
+  (136 CPU-seconds) ran last. The test programs have been compiled at -O0
+  since that run, which took one 5.3 MB file of them from 133 to 21
+  CPU-seconds, and the elaboration check now splits wide cells, which took
+  the rank check from 18 to 13 CPU-seconds. No full run has been made with
+  both changes.
 - Neither top has been synthesized whole (`make synth`). The rank top ran
   out of memory on a loaded machine in an earlier attempt, and the host, at
   about 94,000 cells per channel port, is larger than a whole-top run can
