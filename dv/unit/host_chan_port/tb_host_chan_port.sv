@@ -350,15 +350,22 @@ module tb_host_chan_port;
   endfunction
 
   // READ-OUT RESET TRIGGER
+  // A status of rank 1 that shows a default-mode dim-16 slot complete starts the reset, and
+  // requests are held until the rank answers again, so the slot's one chunk read is answered
+  // empty. An empty response carries no chunk number, so only a one-chunk slot sees it as
+  // the response to its last chunk read.
   always @(posedge clk) begin
-    if (read_reset_armed && host_ctl_req_valid && ctl_host_req_ready && !host_ctl_req.write
-        && host_ctl_req.rank == 1'b1 && host_ctl_req.rd_req.kind == RD_CHUNK
-        && host_ctl_req.rd_req.chunk == '0) begin
-      tb_bag b;
-      b = slot_owner[1][host_ctl_req.rd_req.rank_slot];
-      if (b != null && !b.det && dims[b.table_id] == 256) begin
-        read_reset_armed = 0;
-        read_reset_hit = 1;
+    if (read_reset_armed && ctl_host_rsp_valid && ctl_host_rsp.rank == 1'b1
+        && ctl_host_rsp.hdr.rsp_type == RSP_STATUS) begin
+      status_t status;
+      status = status_t'(ctl_host_rsp.payload);
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        if (status.slot_complete[s] && slot_owner[1][s] != null && !slot_owner[1][s].det
+            && dims[slot_owner[1][s].table_id] == CHUNK_FP32) begin
+          read_reset_armed = 0;
+          read_reset_hit = 1;
+          u_ctl.ready_percent = 0;
+        end
       end
     end
   end
@@ -1352,9 +1359,9 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
-  // Rank 1 is reset while the port reads out a complete dim-256 slot there. Requests are
-  // slow and polls far apart, so that the later chunk reads of the slot are answered empty
-  // before a status shows the reset, and the bag must still end with a link report.
+  // Rank 1 is reset after a status has shown a one-chunk slot complete there, and before the
+  // port reads it. Polls are far apart, so that the read is answered empty before a status
+  // shows the reset, and the bag must still end with a link report.
   task automatic scenario_rank_reset_read();
     logic [REG_DATA_W-1:0] rdata;
     bit generated;
@@ -1380,7 +1387,9 @@ module tb_host_chan_port;
     rank_rst_n[1] = 1'b0;
     repeat (3) @(negedge clk);
     rank_rst_n[1] = 1'b1;
-    repeat (10) @(negedge clk);
+    repeat (6) @(negedge clk);
+    u_ctl.ready_percent = 100;
+    repeat (4) @(negedge clk);
     rreg(1, 0, RegRankId, '0, rdata);
     wait_link(2'b11);
     if (link_drops[1] != 1 || link_drops[0] != 0) begin
@@ -1543,7 +1552,6 @@ module tb_host_chan_port;
       "det_end_wait": scenario_det_end_wait();
       "rank_reset_traffic": scenario_rank_reset_traffic();
       "rank_reset_read": begin
-        u_ctl.ready_percent = 30;
         regs_cfg.poll_interval = 16'd100;
         scenario_rank_reset_read();
       end
