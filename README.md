@@ -235,7 +235,7 @@ Yosys 0.69 (with `read_slang`) on PATH:
   is not part of CI.
 
 The last full run of `make -k -j8 lint test elab` on a clean build tree was
-made on this machine's 8 cores while the other sessions on it ran their own
+made on this machine's 8 cores while other jobs on the machine ran their own
 builds, tests and synthesis (load average 5 to 17, this run included). It
 came before the current compile settings for the test programs.
 
