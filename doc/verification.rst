@@ -460,7 +460,13 @@ wall-clock limit:
 
 Either one names the step of the test, the completion entries still
 missing per tenant, the AXI reads and writes outstanding and the packet
-reads in flight per rank. The model bounds its own loops (one ring of
+reads in flight per rank. ``+watchdog=N`` lowers a test's cycle budget to
+``N``. The one-channel build runs at 800 to 1,200 cycles per second on a
+loaded machine, and the all-channel build at about 80. Some budgets (600,000
+cycles in ``sys_example``, 900,000 in ``sys_long_bag``) were set before that
+was known and exceed what the 300 s wall-clock limit allows, so a test that
+runs slowly without stalling would stop on that limit first. A stall still
+stops on the stall watchdog. The model bounds its own loops (one ring of
 descriptors per fetch), because a loop that never lets time advance can
 stop no watchdog.
 
@@ -578,7 +584,11 @@ last term or, after an abort, until a later status shows it free.
    * - ``sys_det_formats_all``
      - every format with SUM, WSUM and MEAN in deterministic mode over all
        24 ranks, bit-exact; needs the all-channel build and runs by name only
-     - not yet run
+     - known issue: the one run passed (96,100 cycles), but its INT4 table
+       was numbered 64, past the 64 table descriptors, so the three INT4
+       descriptors were refused and INT4 went unchecked. The table numbers
+       are fixed, and the testbench now fails on a table number that does
+       not fit, but the test has not been run since
    * - ``sys_mid_bag_switch``
      - the AXI memory holds every index read burst of tenant 1 past its 24th
        line, so its 900-index first bag stops in the middle of the split,

@@ -437,13 +437,13 @@
     bring_up(12'hFFF, 12'hFFF);
     det_spread_entries(entries);
     setup_tenant(0, 1, 8, 8, 64, 64);
-    foreach (FORMATS[f]) add_spread_table(60 + f, 0, FORMATS[f], dims[f], entries, 16 * entries.size());
+    foreach (FORMATS[f]) add_spread_table(56 + f, 0, FORMATS[f], dims[f], entries, 16 * entries.size());
     foreach (FORMATS[f])
       for (int op = 0; op < 3; op++) begin
         int unsigned lengths[$];
         logic [31:0] indices[$];
         random_bags(8, 60, 16 * entries.size(), lengths, indices, 0);
-        queue_desc(0, build_desc(op_e'(op), FORMATS[f], 1, 60 + f, dims[f], 16'(tag++), lengths, indices));
+        queue_desc(0, build_desc(op_e'(op), FORMATS[f], 1, 56 + f, dims[f], 16'(tag++), lengths, indices));
       end
     ring(0);
     finish_tenant(0, 800000);

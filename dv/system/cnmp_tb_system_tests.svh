@@ -231,6 +231,7 @@
     int unsigned owned[int unsigned];
     int unsigned ordinal[$];
     phase = $sformatf("table %0d set-up", table_id);
+    if (table_id >= NUM_TABLES) tb_fail($sformatf("table %0d: only %0d table descriptors", table_id, NUM_TABLES));
     if ((1 << k) != entries.size() || index_limit % entries.size() != 0 || base + entries.size() > PATTERN_ENTRIES)
       tb_fail($sformatf("table %0d: %0d entries at %0d for %0d indices", table_id, entries.size(), base,
                         index_limit));
@@ -286,6 +287,7 @@
                                        logic [15:0] tag, int unsigned lengths[$], logic [31:0] indices[$]);
     desc_t desc = '0;
     longint unsigned offset = 0;
+    if (table_id >= NUM_TABLES) tb_fail($sformatf("desc %h: table %0d does not fit the descriptor", tag, table_id));
     desc.op = op;
     desc.fmt = fmt;
     desc.det = det;

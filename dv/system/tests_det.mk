@@ -36,5 +36,6 @@ sys_det_formats_all_CMD := $(call sys_all_run,sys_det_formats_all,68)
 #   deterministic bag, and the test stops on the stall watchdog.
 # sys_det_ecc_first_split: on some builds, after the long bag aborts, a later deterministic bag of
 #   the second tenant is never read, and the test stops on the stall watchdog.
-# sys_det_formats_all: needs its own build with every channel, which has not yet been run.
+# sys_det_formats_all: its one run had its INT4 table past the 64 table descriptors, so INT4 went
+#   unchecked. The table numbers are fixed, and the test has not been run since.
 KNOWN_FAIL += sys_det_r1 sys_det_ecc_first_split sys_det_formats_all

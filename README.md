@@ -228,6 +228,10 @@ fail CI.
   in `host_splitter_rate`. Most of the loss comes from the test's interleave
   (a full channel queue) and rank slot quota, and about 3% from the
   splitter's own bag-end and bag-start cycles.
+- `sys_det_formats_all` (every format and op in deterministic mode over 24
+  ranks) passed its one run with INT4 unchecked, because its INT4 table was
+  numbered past the 64 table descriptors and those descriptors were refused.
+  The table numbers are fixed, and the test has not been run since.
 - The all-channel figures of indices and chunks per cycle come from
   `sys_all_channels`, whose load is too light to reach the splitter's and
   the merge's design point of 4 per cycle. No all-channel run at that load
