@@ -113,6 +113,11 @@ This list names only what runs in the tests listed under Testing.
   mid-bag tenant switch closing the open packet while a second tenant runs
   on the same channel (`sys_mid_bag_switch`), and merge and rank slot quotas
   held at both ends with small quotas (`sys_rank_quota`).
+- All 12 channels of two ranks on their own build, run by name: 16 tenants
+  at mixed weights with every format and op under AXI backpressure, every
+  vector checked against the model (`sys_all_channels`), and a tenant torn
+  down with bags in flight at all 24 ranks while five others finish exact
+  (`sys_teardown_all`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
 - Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 18 of 19
