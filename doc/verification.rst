@@ -463,10 +463,11 @@ missing per tenant, the AXI reads and writes outstanding and the packet
 reads in flight per rank. ``+watchdog=N`` lowers a test's cycle budget to
 ``N``. The one-channel build runs at 800 to 1,200 cycles per second on a
 loaded machine, and the all-channel build at about 80. Some budgets (600,000
-cycles in ``sys_example``, 900,000 in ``sys_long_bag``) were set before that
+cycles in ``sys_example``, 800,000 in ``sys_accuracy``) were set before that
 was known and exceed what the 300 s wall-clock limit allows, so a test that
 runs slowly without stalling would stop on that limit first. A stall still
-stops on the stall watchdog. The model bounds its own loops (one ring of
+stops on the stall watchdog. ``sys_long_bag``, which needs 125,000 cycles,
+runs with ``+watchdog=250000`` under a 540 s limit. The model bounds its own loops (one ring of
 descriptors per fetch), because a loop that never lets time advance can
 stop no watchdog.
 

@@ -55,7 +55,10 @@ sys_tenants_CMD := $(call sys_run,sys_tenants,46)
 
 TESTS += sys_long_bag
 sys_long_bag_DEPS := $(SYS_TB)
-sys_long_bag_CMD := $(call sys_run,sys_long_bag,47)
+# About 125,000 cycles at 600 to 1,000 cycles per second, so it gets a longer limit and a
+# budget of twice that, which fires first.
+sys_long_bag_CMD := timeout 540 $(SYS_TB) +test=sys_long_bag +seed=47 +watchdog=250000 +verilator+rand+reset+2 \
+	+verilator+seed+47 +verilator+quiet
 
 TESTS += sys_bounds_abort
 sys_bounds_abort_DEPS := $(SYS_TB)

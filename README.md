@@ -195,7 +195,9 @@ Yosys 0.69 (with `read_slang`) on PATH:
   (default `nproc`, or the `-j` given to make). A test passes when its
   command exits 0 within `TEST_TIMEOUT` (600 s) and its log
   `build/results/<test>.log` has a line starting `TEST PASSED` and no error.
-  Every test stops on its own cycle watchdog well before that limit.
+  A test that stalls stops on its stall watchdog well before that limit,
+  but some system test budgets in cycles exceed it at the simulator's speed
+  (listed in the verification plan).
   `make test-<name>` runs one test, and `make test TESTS_FILTER=lib_` runs the
   tests whose name contains `lib_` (a word with `%` is a make pattern, as in
   `rank_%`). `sys_all_channels`, `sys_det_formats_all` and `sys_teardown_all`
