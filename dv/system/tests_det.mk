@@ -32,5 +32,6 @@ sys_det_formats_all_DEPS := $(SYS_TB_ALL)
 sys_det_formats_all_CMD := $(call sys_all_run,sys_det_formats_all,68)
 
 # Known issues, one reason each
-# sys_det_formats_all: needs its own build with every channel, which has not yet been run.
+# sys_det_formats_all: its one run had its INT4 table past the 64 table descriptors, so INT4 went
+#   unchecked. The table numbers are fixed, and the test has not been run since.
 KNOWN_FAIL += sys_det_formats_all

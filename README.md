@@ -133,6 +133,11 @@ This list names only what runs in the tests listed under Testing.
   unwritten bag counted as aborted while two other tenants finish exact
   (`sys_teardown`), and merge and rank slot quotas
   held at both ends with small quotas (`sys_rank_quota`).
+- All 12 channels of two ranks on their own build, run by name: 16 tenants
+  at mixed weights with every format and op under AXI backpressure, every
+  vector checked against the model (`sys_all_channels`), and a tenant torn
+  down with bags in flight at all 24 ranks while five others finish exact
+  (`sys_teardown_all`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
 - Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 18 of 19
@@ -210,7 +215,9 @@ Yosys 0.69 (with `read_slang`) on PATH:
   (default `nproc`, or the `-j` given to make). A test passes when its
   command exits 0 within `TEST_TIMEOUT` (600 s) and its log
   `build/results/<test>.log` has a line starting `TEST PASSED` and no error.
-  Every test stops on its own cycle watchdog well before that limit.
+  A test that stalls stops on its stall watchdog well before that limit,
+  but some system test budgets in cycles exceed it at the simulator's speed
+  (listed in the verification plan).
   `make test-<name>` runs one test, and `make test TESTS_FILTER=lib_` runs the
   tests whose name contains `lib_` (a word with `%` is a make pattern, as in
   `rank_%`). `sys_all_channels`, `sys_det_formats_all` and `sys_teardown_all`
@@ -269,7 +276,9 @@ fail CI.
   (a full channel queue) and rank slot quota, and about 3% from the
   splitter's own bag-end and bag-start cycles.
 - `sys_det_formats_all` (every format and op in deterministic mode over 24
-  ranks) has not been run on the all-channel build.
+  ranks) passed its one run with INT4 unchecked, because its INT4 table was
+  numbered past the 64 table descriptors and those descriptors were refused.
+  The table numbers are fixed, and the test has not been run since.
 - The all-channel figures of indices and chunks per cycle come from
   `sys_all_channels`, whose load is too light to reach the splitter's and
   the merge's design point of 4 per cycle. No all-channel run at that load
