@@ -33,9 +33,9 @@ sys_det_random_CMD := $(call sys_run,sys_det_random,69)
 # Needs the build with every channel, so it runs by name only (make test-sys_det_formats_all).
 TESTS_OUTSIDE_CI += sys_det_formats_all
 sys_det_formats_all_DEPS := $(SYS_TB_ALL)
-sys_det_formats_all_CMD := timeout 600 $(SYS_TB_ALL) +test=sys_det_formats_all +seed=68 +verilator+rand+reset+2 \
-	+verilator+seed+68 +verilator+quiet
+sys_det_formats_all_CMD := $(call sys_all_run,sys_det_formats_all,68)
 
 # Known issues, one reason each
-# sys_det_formats_all: needs its own build with every channel, which has not yet been run.
+# sys_det_formats_all: its one run had its INT4 table past the 64 table descriptors, so INT4 went
+#   unchecked. The table numbers are fixed, and the test has not been run since.
 KNOWN_FAIL += sys_det_formats_all

@@ -138,6 +138,11 @@ This list names only what runs in the tests listed under Testing.
   unwritten bag counted as aborted while two other tenants finish exact
   (`sys_teardown`), and merge and rank slot quotas
   held at both ends with small quotas (`sys_rank_quota`).
+- All 12 channels of two ranks on their own build, run by name: 16 tenants
+  at mixed weights with every format and op under AXI backpressure, every
+  vector checked against the model (`sys_all_channels`), and a tenant torn
+  down with bags in flight at all 24 ranks while five others finish exact
+  (`sys_teardown_all`).
 - Reference model with golden vectors from NumPy, softfloatpy and ml-dtypes
   (`model_` tests), used as the only source of expected values.
 - Planted bugs (`make planted`, `dv/planted/planted_bugs.tsv`): 18 of 19
@@ -166,6 +171,8 @@ This list names only what runs in the tests listed under Testing.
 | Default-mode error over the bound (n+1)·2^-24·Σ\|w·x\|, worst element | at most 1 | 0.006 | `make test-sys_accuracy` |
 | Splitter indices per cycle, long bags over 24 ranks | 4 (design point) | 3.56 | `make test-host_splitter_rate` |
 | Example call, one channel of two ranks: index words and chunks per cycle | none | 0.31 and 0.55 | `make test-sys_example` |
+| All 12 channels of two ranks, 16 tenants, every format and op, AXI backpressure: instruction entries (indices) and chunks per cycle over 32,400 cycles of traffic | 4 and 4 (design points) | 0.72 and 1.42, and 1.52 and 2.44 in the busiest 1,024 cycles, at a load that does not reach the design points | `make TEST_TIMEOUT=3600 test-sys_all_channels` |
+| The same run, bursts per cycle per rank | none | 0.077 to 0.083 on the 8 ranks that own two of the 32 interleave entries, 0.037 to 0.042 on the other 16 | `make TEST_TIMEOUT=3600 test-sys_all_channels` |
 | Burst share of a default-mode tenant next to a deterministic tenant held on its term places, equal weights, 8,192 cycles | at least 0.5 less 3 points | 0.90 (0.78 bursts per cycle) | `make test-sys_det_slow_reader` |
 
 The figures were read from single runs of these targets on fixed seeds.
@@ -213,22 +220,48 @@ Yosys 0.69 (with `read_slang`) on PATH:
   (default `nproc`, or the `-j` given to make). A test passes when its
   command exits 0 within `TEST_TIMEOUT` (600 s) and its log
   `build/results/<test>.log` has a line starting `TEST PASSED` and no error.
-  Every test stops on its own cycle watchdog well before that limit.
+  A test that stalls stops on its stall watchdog well before that limit,
+  but some system test budgets in cycles exceed it at the simulator's speed
+  (listed in the verification plan).
   `make test-<name>` runs one test, and `make test TESTS_FILTER=lib_` runs the
   tests whose name contains `lib_` (a word with `%` is a make pattern, as in
-  `rank_%`). `sys_all_channels`, which needs its own build with every channel
-  populated, runs only by name (`make test-sys_all_channels`) and is not part
-  of `make test`.
+  `rank_%`). `sys_all_channels`, `sys_det_formats_all` and `sys_teardown_all`
+  need their own build with every channel populated and run only by name,
+  outside `make test`. That build runs at about 80 cycles per second, so
+  these tests get a limit of 3,000 s of their own and are run with a larger
+  `TEST_TIMEOUT` (`make TEST_TIMEOUT=3600 test-sys_all_channels`).
 - `make elab` reads each top into Yosys with the behavioral RAMs and fails on
-  any latch, combinational loop, multiply driven net or undriven bit.
+  any latch, combinational loop, multiply driven net or undriven bit. The
+  check runs on the flattened top, because a loop can pass through several
+  modules. Bitwise cells and flops of 128 bits or more are split into
+  single-bit cells before it, as the loop search of Yosys `check` takes time
+  quadratic in a cell's width.
 - Each target prints one PASS or FAIL line per check and closes with
   `N passed, N failed`. Tests on the known-issues list print KNOWN-FAIL or
   KNOWN-PASS and never fail the target.
 - `bash .ci/run` installs the Python packages it needs (numpy, softfloatpy,
-  ml-dtypes), runs `make -k -j$(nproc) lint test elab`, prints the ten longest
-  checks and the summed count as its last line.
+  ml-dtypes), runs `make -k -j$(nproc) lint test elab mutants`, prints the ten
+  longest checks, the wall time of its make and the summed count as its last
+  line.
 - `make model` runs the Murphi protocol models (Debian package `rumur`). It
   is not part of CI.
+
+The last full run of `make -k -j8 lint test elab` on a clean build tree was
+made on this machine's 8 cores while other jobs on the machine ran their own
+builds, tests and synthesis (load average 5 to 17, this run included). It
+came before the current compile settings for the test programs.
+
+| Step | CPU s | Wall s | Make target |
+| --- | --- | --- | --- |
+| Whole run | not measured | 2,007 | `make -k -j8 lint test elab` |
+| Every check (builds excluded) | 1,681 | | `make -k -j8 lint test elab` |
+| Host elaboration, one thread | 395 | 580 | `make elab` |
+| System testbench, Verilator on one thread | 262 | 268 | `make test-sys_smoke` |
+| System tests | 689 | | `make test TESTS_FILTER=sys_` |
+| Rank tests | 324 | | `make test TESTS_FILTER=rank_` |
+
+The builds were not timed on their own, so the two-core time is not
+estimated from this run.
 
 ## Known issues
 
@@ -247,30 +280,27 @@ fail CI.
   in `host_splitter_rate`. Most of the loss comes from the test's interleave
   (a full channel queue) and rank slot quota, and about 3% from the
   splitter's own bag-end and bag-start cycles.
-- `sys_all_channels` (12 channels, 16 tenants) and `sys_det_formats_all`
-  (every format and op in deterministic mode over 24 ranks) have not been
-  run, so the all-channel figures of indices, chunks and bursts per cycle are
-  not measured.
+- `sys_det_formats_all` (every format and op in deterministic mode over 24
+  ranks) passed its one run with INT4 unchecked, because its INT4 table was
+  numbered past the 64 table descriptors and those descriptors were refused.
+  The table numbers are fixed, and the test has not been run since.
+- The all-channel figures of indices and chunks per cycle come from
+  `sys_all_channels`, whose load is too light to reach the splitter's and
+  the merge's design point of 4 per cycle. No all-channel run at that load
+  has been made.
 - `sys_rst_rank` stops on the stall watchdog. Once a rank's `rst_n` has
   cleared its table descriptors, a chunk read of a slot whose table is no
   longer valid returns an empty response although status shows the slot
   complete, so bags that reach that rank before software writes its tables
   again never end.
-- `sys_teardown_all` (a teardown with bags in flight at all 24 ranks) has not
-  been run, because the all-channel build ran out of memory on the shared
-  machine.
-- CI misses its ten-minute aim. The last `.ci/run`, on a clean clone of
-  this tree, passed (135 checks) in 45 minutes on this machine's 8 cores
-  while two other testbench builds and a synthesis run shared the machine
-  (load 13 to 18), so it is no figure for an idle machine. The longest
-  single step is the host elaboration (757 CPU-seconds, 1,828 s wall under
-  that load, most of it Yosys `check` and `opt_clean` on the flattened host,
-  whose 24 channel port slot tables are about 530,000 of its 770,000 cells).
-  The system testbench build follows (Verilator about 380 CPU-seconds on one
-  thread, then 230 MB of C++), then the rank testbench build (about 550
-  CPU-seconds). Each system test now runs in its own process, which cut the
-  system build's Verilator time from about 995 CPU-seconds. On two cores the
-  run is expected to take well over an hour.
+- CI misses its ten-minute aim, at 2,007 s for `make -k -j8 lint test elab`
+  in its last full run (see Testing). The system testbench build is the
+  critical path: its binary was ready after 1,800 s, and `sys_long_bag`
+  (136 CPU-seconds) ran last. The test programs have been compiled at -O0
+  since that run, which took one 5.3 MB file of them from 133 to 21
+  CPU-seconds, and the elaboration check now splits wide cells, which took
+  the rank check from 18 to 13 CPU-seconds. No full run has been made with
+  both changes.
 - Neither top has been synthesized whole (`make synth`). The rank top ran
   out of memory on a loaded machine in an earlier attempt, and the host, at
   about 94,000 cells per channel port, is larger than a whole-top run can
