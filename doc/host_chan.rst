@@ -320,6 +320,11 @@ aborts.
      - rank 1 reset under traffic, every lost bag reported, new bags complete
    * - ``host_chan_host_reset_traffic``
      - port reset under traffic against ranks that kept state, then new bags
+   * - ``host_chan_rank_reset_read``
+     - rank 1 reset after a status shows a one-chunk slot complete there and
+       before its read, requests held through the reset and polls 100 cycles
+       apart, so the read is answered empty and the bag still gets its link
+       report
 
 Every test runs on seeds 1 and 2 with random initial state and with the port
 and common checkers bound. The rank's own checkers are left to the rank

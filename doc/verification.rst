@@ -1017,10 +1017,9 @@ waiver reason where there is one, and the result of the last run.
 ``dv/mutants/run_mutant.sh`` extracts the committed tree with ``git archive``
 into ``BUILD_DIR/mutants/copies/<id>/``, replaces the old text once on the
 line holding it that is nearest the recorded line, and runs
-``make test-<test>`` in that copy. Each copy builds in one job of the make
-pool at ``-O0`` (``MUTANT_CXX_FLAGS``), because a single test runs on it.
-The target prints a PASS or FAIL line per mutant and closes with
-``N passed, N failed``, as the other targets do.
+``make test-<test>`` in that copy, which builds the testbench of that one
+test and nothing else. Each copy builds alone in one job of the make pool at
+``-O0`` (``MUTANT_CXX_FLAGS``), because one short test runs on it.
 
 A mutant passes when one of these holds:
 
@@ -1028,11 +1027,18 @@ A mutant passes when one of these holds:
   testbench check or the cycle watchdog;
 * it is proved equivalent, because its row names ``eqy`` as the test and eqy
   proves the mutated RTL equal to the original with ``dv/mutants/<id>.eqy``;
-* it is waived, with the reason in its row. At most two rows may be waived.
+* it is waived, with the reason in its row. At most two rows may be waived,
+  and a table with more waivers fails every waived row.
 
 A test that passes, a build failure and the wall-clock limit are never a
-kill. A row whose old text is not found, or whose new text leaves the file
-as it was, fails. The design carries no switch for any mutant.
+kill. A row fails when its old text is not found, when its new text leaves
+the file as it was, or when its test is on the known-issues list. The design
+carries no switch for any mutant.
+
+The target prints a PASS or FAIL line per mutant it runs, then the counts of
+killed, equivalent, waived, survived and not run mutants with the units still
+to come, and closes with ``N passed, N failed`` as the other targets do. CI
+runs it in the same make as lint, test and elab.
 
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
@@ -1156,31 +1162,192 @@ holds nothing to change (the opening line of an assignment pattern). No line
 has been drawn again.
 
 The fault on each line is one of: an inverted condition, an off-by-one, a
-wrong operand or bit, a stuck value or enable, or a dropped term. Each test
-was chosen from the unit's own testbench where there is one, and passes
-without the fault.
+wrong operand or bit, a stuck value or enable, or a dropped term.
+
+The statement drawn for ``cp_last_chunk`` was the last-chunk condition of the
+slot state in ``cnmp_host_cp_slots`` (line 410 at e4a2f24). The rework of the
+slot timers at 823b3b8 moved it into the assignment of ``last_back`` (line
+221), so the row follows the statement there and keeps its fault, the
+dropped ``!rsp_empty`` term. No line was drawn again for it. Other rows have
+moved by a few lines, which the nearest-line rule covers.
+
+Tests and results
+~~~~~~~~~~~~~~~~~
+
+Every row runs against one test of its unit's own testbench where the unit
+has one, and each of those tests passes on the clean tree (run at d6d34e4,
+and ``host_chan_rank_reset_read`` at 0f384ea). The rows of the merge name
+system tests and the rows of the rank mailbox, address generator and result
+and registers name rank tests, because no smaller testbench holds those
+units. The results below are from ``make mutants`` at d6d34e4, and for
+``cp_last_chunk`` against its new test at be12763, with the same RTL. The
+table keeps the message of each kill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tests
+     - Mutants
+     - Killed
+     - Waived
+     - Not run
+   * - Host descriptor fetch
+     - ``host_desc_fetch_basic``, ``_random``, ``_errors``
+     - 4
+     - 3
+     - 1
+     - 0
+   * - Host splitter
+     - ``host_splitter_basic``, ``_random``, ``_errors``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - Host channel port
+     - ``host_chan_basic``, ``host_chan_timeout``,
+       ``host_chan_rank_reset_read``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - Host merge
+     - ``sys_example``, ``sys_tenants``, ``sys_err_axi_write``
+     - 4
+     - 0
+     - 0
+     - 4
+   * - Host registers
+     - ``host_regs_directed``, ``host_regs_errlog``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - Rank mailbox and decoder
+     - ``rank_smoke``
+     - 1
+     - 0
+     - 0
+     - 1
+   * - Rank scheduler
+     - ``rank_sched_first_pick``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - Rank address generator
+     - ``rank_smoke``
+     - 1
+     - 0
+     - 0
+     - 1
+   * - Rank DRAM scheduler
+     - ``rank_dram_sched_hot``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - Rank read return
+     - ``rank_read_return``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - Rank reduction
+     - ``rank_reduce_det``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - Rank result and registers
+     - ``rank_ecc_single``, ``rank_registers``
+     - 2
+     - 0
+     - 0
+     - 2
+   * - Common library
+     - ``lib_fifo``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - FP units
+     - ``fp_dequant``, ``fp_mul``
+     - 3
+     - 3
+     - 0
+     - 0
+
+Of the 22 mutants that CI runs, 21 are killed and one is waived. Four kills
+come from checker assertions (``a_rd_open_row``, ``a_deficit_bound``,
+``a_place_range`` and ``a_free_not_held``), four from the softfloatpy
+vectors and the FIFO model, and 13 from testbench checks of items, fields,
+rows, chunks and registers against the reference model or the scoreboard.
+No mutant was proved equivalent.
+
+``cp_last_chunk`` survived ``host_chan_basic``, so it got a new test. It
+drops ``!rsp_empty`` from the last-chunk condition, so an empty response
+frees a slot whose last chunk is chunk 0, because an empty response carries
+no chunk number. By reasoning, a rank answers the read of a slot that a
+status showed complete with an empty response only after a rank reset and
+before the port sees the reset in a status, which none of the older channel
+port tests reaches. ``host_chan_rank_reset_read``
+resets rank 1 once a status shows a default-mode dim-16 slot complete there,
+holds requests through the reset and polls every 100 cycles, so that the
+slot's one chunk read is answered empty. The bag must then end with a link
+report, as for every bag that a link start loses. With the fault the port
+hands the slot back first, and ``a_free_not_held`` of the port checker fires
+(at be12763, 232 CPU-seconds and 4 minutes for build and test at ``-O0``).
+
+``df_beat_error`` is waived, by reasoning and not proved. It drops
+``!r_ctx.error`` from the condition that passes an AXI beat to the prefetch,
+so the beats of a read after its first failed beat reach the prefetch too.
+``host_desc_fetch_errors`` passes with the fault. The prefetch takes no fill
+of a stream after the stream's first failed beat, so those beats can only
+move the offsets frontier, which lets the index stream read further ahead
+inside the descriptor's own index array, and read-ahead is allowed. No eqy or
+mcy run was made on it, because the argument rests on an invariant between
+the AXI stage and the prefetch state that a per-module equivalence check does
+not hold. This is the only waiver.
 
 Cost and units still to come
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make mutants`` is part of the one ``make -j`` of CI, next to lint, test
-and elab, with a budget of about 25 CPU-minutes (3 minutes on 8 cores). A
-copy of a unit testbench builds at ``-O0`` in 20 to 130 CPU-seconds, which
-is about 40% less than at the ``-O1`` of ``make test`` (65 against 107
-CPU-seconds for ``tb_host_desc_fetch``), and its test then runs in a few
-seconds. The larger testbenches cost far more per mutant, measured on one
-job at ``-O0``:
+We measured ``make -j2 mutants`` on the shared 8-core machine while other
+testbench builds ran (load 8 to 15), in two parts. The 18 rows on the small
+unit testbenches took 944 CPU-seconds and 9 minutes 39 seconds of wall time,
+and the four channel port rows took 1,166 CPU-seconds and 11 minutes 17
+seconds, so the whole target costs about 2,100 CPU-seconds, and about 21
+minutes at ``-j2`` under that load. The channel port rows were measured with
+``cp_last_chunk`` against ``host_chan_basic``, its test before the new one.
+Build and test of one mutant cost:
 
-* the rank testbench, about 325 CPU-seconds (Verilator 48, C++ 277), then 2
-  to 35 CPU-seconds for ``rank_smoke``, ``rank_ecc_single`` or
-  ``rank_registers``;
-* ``tb_host_chan_port``, which holds two rank engines, about 275
-  CPU-seconds;
-* the system testbench, more than 15 CPU-minutes at ``-O1`` with two jobs.
+.. list-table::
+   :header-rows: 1
 
-The four units whose mutants need these testbenches would add more than 60
-CPU-minutes, so ``make mutants`` leaves them out (``MUTANT_UNITS_LATER``)
-and they are still to come in CI: the host channel port and the host merge
-(four mutants each), the rank result and registers (two), and the rank
-mailbox and decoder and the rank address generator (one each).
-``make mutants MUTANT_UNITS_LATER=`` runs all 30.
+   * - Testbench
+     - CPU-seconds per mutant
+   * - ``tb_fp_dequant``, ``tb_fp_mul``, ``tb_fifo``
+     - 15 to 18
+   * - ``tb_rank_sched``, ``tb_host_regs``
+     - 37 to 43
+   * - ``cnmp_rank_dram_sched_tb``, ``tb_host_desc_fetch``
+     - 55 to 62
+   * - ``tb_rank_reduce``, ``tb_rank_read_return``, ``tb_host_splitter``
+     - 71 to 84
+   * - ``tb_host_chan_port``
+     - 216 to 357
+
+The eight rows of four units are still to come in CI, because no testbench
+cheap enough exercises them:
+
+* the host merge (four rows), which only the system testbench holds, at more
+  than 15 CPU-minutes and about 3.5 GB per build;
+* the rank mailbox and decoder, the rank address generator (one row each)
+  and the rank result and registers (two rows), which only the rank
+  testbench and the channel port testbench with its two rank engines hold,
+  at about 325 CPU-seconds per build.
+
+``MUTANT_UNITS_LATER`` names these units, and ``make mutants`` counts their
+rows as not run. ``make mutants MUTANT_UNITS_LATER=`` runs all 30, which has
+not been done, so the eight rows have no result yet.

@@ -119,6 +119,14 @@ This list names only what runs in the tests listed under Testing.
   a burst read twice), testbench model checks (ECC poison flag, a burst
   released twice, a deterministic result) and the bus-busy, burst share and
   window-close figures. Two were not caught (see Known issues).
+- Mutants (`make mutants`, `dv/mutants/mutants.tsv`): 22 of 30 one-line
+  faults drawn at random are run in CI, each on its own copy of the design
+  against a test of its unit's own testbench. 21 are killed, by checker
+  assertions, the softfloatpy vectors and testbench checks against the
+  reference model, and one (`df_beat_error`) is waived as equivalent by
+  reasoning. `host_chan_rank_reset_read` was added for the one survivor.
+  The eight mutants of the merge, the rank mailbox, address generator and
+  result registers are still to come (see Known issues).
 - Murphi models of the host-to-rank protocol and of the merge slot pipeline,
   which pass at the sizes in `doc/protocol_model.rst` (`make model`).
 
@@ -196,9 +204,17 @@ Yosys 0.69 (with `read_slang`) on PATH:
 - Each target prints one PASS or FAIL line per check and closes with
   `N passed, N failed`. Tests on the known-issues list print KNOWN-FAIL or
   KNOWN-PASS and never fail the target.
+- `make mutants` applies each mutant of `dv/mutants/mutants.tsv` to a copy
+  of the committed tree under `build/mutants/copies/`, builds that copy's one
+  testbench at `-O0` and runs the row's test. A mutant passes when the test
+  fails on a check, when eqy proves it equivalent or when its row waives it
+  (at most two). The target prints the counts of killed, equivalent, waived,
+  survived and not run mutants above its closing line. It leaves out the
+  units named in `MUTANT_UNITS_LATER`, and `make mutants MUTANT_UNITS_LATER=`
+  runs all 30. At `-j2` it takes about 2,100 CPU-seconds.
 - `bash .ci/run` installs the Python packages it needs (numpy, softfloatpy,
-  ml-dtypes), runs `make -k -j$(nproc) lint test elab`, prints the ten longest
-  checks and the summed count as its last line.
+  ml-dtypes), runs `make -k -j$(nproc) lint test elab mutants`, prints the
+  ten longest checks and the summed count as its last line.
 - `make model` runs the Murphi protocol models (Debian package `rumur`). It
   is not part of CI.
 
@@ -283,5 +299,9 @@ fail CI.
   source repeats a chunk in the system tests, and the merge's own chunk order
   check drops a repeat first. The planted row for `a_no_lost_update` of the
   merge has not been run.
-- The test plan's cover points, coverage, formal, mutation and layout runs
-  are not done.
+- Eight of the 30 mutants are still to come in CI and have not been run:
+  the four of the merge, which only the system testbench exercises, and the
+  four of the rank mailbox, address generator and result registers, which
+  need a rank engine build of about 325 CPU-seconds per mutant.
+- The test plan's cover points, coverage, formal and layout runs are not
+  done.
