@@ -38,7 +38,14 @@ module cnmp_host_desc_fetch_chk
     // SPLITTER
     input logic       [NUM_TENANTS-1:0] df_sp_item_valid,
     input host_item_t [NUM_TENANTS-1:0] df_sp_item,
-    input logic       [NUM_TENANTS-1:0] sp_df_item_pop
+    input logic       [NUM_TENANTS-1:0] sp_df_item_pop,
+
+    // DESCRIPTOR READS AND COMPLETIONS
+    input logic                      axi_issue_valid,
+    input logic       [TENANT_W-1:0] axi_issue_tenant,
+    input df_rd_req_t                axi_issue_req,
+    input logic                      mg_df_cpl_valid,
+    input logic       [TENANT_W-1:0] mg_df_cpl_tenant
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -86,6 +93,32 @@ module cnmp_host_desc_fetch_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         df_sp_item_valid[t] && df_sp_item[t].kind == ITEM_IDX && !df_sp_item[t].error |->
         df_sp_item[t].count >= 3'd1 && df_sp_item[t].count <= 3'(DF_ITEM_PAIRS));
+  end
+
+  // DESCRIPTORS IN PROGRESS
+  // Counted from the descriptor read to the posted completion, outside the ring bookkeeping,
+  // so that a descriptor lost or dropped anywhere between fetch and merge shows up here.
+  logic [NUM_TENANTS-1:0][2:0] desc_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_live_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        desc_live_q[t] <= desc_live_q[t]
+            + 3'(axi_issue_valid && axi_issue_req.stream == STREAM_DESC && int'(axi_issue_tenant) == t)
+            - 3'(mg_df_cpl_valid && int'(mg_df_cpl_tenant) == t);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_desc
+    a_desc_two_in_progress :
+    assert property (@(posedge clk) disable iff (!rst_n) desc_live_q[t] <= 3'd2);
+
+    a_desc_posted_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mg_df_cpl_valid && int'(mg_df_cpl_tenant) == t |-> desc_live_q[t] != '0);
   end
 
   // AR CHANNEL

@@ -24,7 +24,12 @@ bind cnmp_host_desc_fetch cnmp_host_desc_fetch_chk u_desc_fetch_chk (
     .r_ring          (u_axi.r_ctx.ring),
     .df_sp_item_valid(df_sp_item_valid),
     .df_sp_item      (df_sp_item),
-    .sp_df_item_pop  (sp_df_item_pop)
+    .sp_df_item_pop  (sp_df_item_pop),
+    .axi_issue_valid (axi_issue_valid),
+    .axi_issue_tenant(axi_issue_tenant),
+    .axi_issue_req   (axi_issue_req),
+    .mg_df_cpl_valid (mg_df_cpl_valid),
+    .mg_df_cpl_tenant(mg_df_cpl_tenant)
 );
 
 bind cnmp_host_regs cnmp_host_regs_chk u_regs_chk (
