@@ -10,7 +10,9 @@ SYNTH_RANK_UNITS ?=
 SYNTH_HOST_UNITS ?=
 SYNTH_DESIGNS := $(or $(SYNTH_RANK_UNITS:cnmp_%=%),rank) $(or $(SYNTH_HOST_UNITS:cnmp_%=%),host)
 
-synth_block = $(firstword $(subst _, ,$(1)))
+# A unit takes the configuration of the top it is listed under, so that a shared part
+# (cnmp_fp32_add) can be run alone too.
+synth_block = $(if $(filter $(1),host $(SYNTH_HOST_UNITS:cnmp_%=%)),host,rank)
 synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/$(call synth_block,$(1))/config.mk WORK_HOME=$(SYNTH_DIR) \
 	NUM_CORES=$(SYNTH_CORES) $(if $(findstring _,$(1)),SYNTH_UNIT=cnmp_$(1))
