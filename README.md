@@ -218,22 +218,27 @@ Yosys 0.69 (with `read_slang`) on PATH:
 - `make model` runs the Murphi protocol models (Debian package `rumur`). It
   is not part of CI.
 
-The last full run of `make -k -j8 lint test elab` on a clean build tree was
-made on this machine's 8 cores while the other sessions on it ran their own
-builds, tests and synthesis (load average 5 to 17, this run included). It
-came before the current compile settings for the test programs.
+We timed `make -k -j8 lint test elab` on a clean build tree on this
+machine's 8 cores while the other sessions on it ran their own builds, tests
+and synthesis (load average 13 at the start, between 7 and 22 during the
+run, this run included). Every check passed except
+`lint-verilator-cnmp_host_top`, which fails on an unused signal of the
+channel port, and `sys_rst_rank`, which is on the known-issues list.
 
 | Step | CPU s | Wall s | Make target |
 | --- | --- | --- | --- |
-| Whole run | not measured | 2,007 | `make -k -j8 lint test elab` |
-| Every check (builds excluded) | 1,681 | | `make -k -j8 lint test elab` |
-| Host elaboration, one thread | 395 | 580 | `make elab` |
-| System testbench, Verilator on one thread | 262 | 268 | `make test-sys_smoke` |
-| System tests | 689 | | `make test TESTS_FILTER=sys_` |
-| Rank tests | 324 | | `make test TESTS_FILTER=rank_` |
+| Whole run | 6,024 | 2,171 | `make -k -j8 lint test elab` |
+| Every check (builds excluded) | 1,740 | | `make -k -j8 lint test elab` |
+| Host elaboration, one thread (peak 6.4 GB) | 365 | 975 | `make elab` |
+| System testbench, Verilator on one thread | 310 | 915 | `make test-sys_smoke` |
+| System testbench ready | | 2,000 | `make test-sys_smoke` |
+| System tests | 672 | | `make test TESTS_FILTER=sys_` |
+| Rank tests | 382 | | `make test TESTS_FILTER=rank_` |
 
-The builds were not timed on their own, so the two-core time is not
-estimated from this run.
+The system testbench build is the critical path, and `sys_long_bag` (123
+CPU-seconds) runs last. From its CPU-seconds the run needs at least 13
+minutes on 8 idle cores and about 50 minutes on two, with `make mutants` on
+top of that.
 
 ## Known issues
 
@@ -266,14 +271,10 @@ fail CI.
 - `sys_teardown_all` (a teardown with bags in flight at all 24 ranks) has not
   been run, because the all-channel build ran out of memory on the shared
   machine.
-- CI misses its ten-minute aim, at 2,007 s for `make -k -j8 lint test elab`
-  in its last full run (see Testing). The system testbench build is the
-  critical path: its binary was ready after 1,800 s, and `sys_long_bag`
-  (136 CPU-seconds) ran last. The test programs have been compiled at -O0
-  since that run, which took one 5.3 MB file of them from 133 to 21
-  CPU-seconds, and the elaboration check now splits wide cells, which took
-  the rank check from 18 to 13 CPU-seconds. No full run has been made with
-  both changes.
+- CI misses its ten-minute aim. `make -k -j8 lint test elab` took 2,171 s on
+  a shared machine, and its 6,024 CPU-seconds need at least 13 minutes even
+  on 8 idle cores (see Testing). Most of them go to compiling the C++ of the
+  testbenches, which are built on every run.
 - Neither top has been synthesized whole (`make synth`). The rank top ran
   out of memory on a loaded machine in an earlier attempt, and the host, at
   about 94,000 cells per channel port, is larger than a whole-top run can
