@@ -150,24 +150,57 @@ done. Synthesis has been run unit by unit on part of the design (see below).
 ASAP7 (slang front end, RAMs on the fakeram7 and fakeregfile macros) and times
 it with OpenSTA at 1,876 ps at the slow corner, with input and output delays
 of 20% of the period on every port. `SYNTH_RANK_UNITS` and `SYNTH_HOST_UNITS`
-run named units alone from the same configuration. Neither whole top has been
-synthesized. The rank units below were run one by one with
-`make synth SYNTH_RANK_UNITS="..."` on the RTL of an earlier commit than the
-current scheduler and slot changes. The reduction datapath and the result
-unit of the rank, and every host unit but the channel port (run on an older
-tree still), have not been synthesized. Every unit run meets the clock.
+run named modules alone from the configuration of their top, for example
+`make synth-rank_acc SYNTH_RANK_UNITS=cnmp_rank_acc`. Each run writes
+`synth_summary.txt` with the cell count, area, worst setup slack and the ten
+worst paths under `build/synth/reports/asap7/<design>/base/`.
 
-| Unit, synthesized alone | Cells | Cell area (µm²) | Macros | Worst setup slack |
-| --- | --- | --- | --- | --- |
-| `cnmp_rank_read_return` | 136,653 | 20,232 | 8 | +281 ps |
-| `cnmp_rank_mailbox` | 64,901 | 7,688 | 9 | +101 ps |
-| `cnmp_rank_dram_sched` (2 in the rank) | 63,029 | 8,436 | none | +508 ps |
-| `cnmp_rank_regs` | 50,361 | 6,522 | none | +798 ps |
-| `cnmp_rank_addr_gen` | 15,714 | 1,547 | none | +757 ps |
-| `cnmp_rank_sched` | 9,317 | 1,173 | none | +417 ps |
-| `cnmp_rank_slots` | 4,083 | 563 | none | +875 ps |
-| `cnmp_rank_window` | 113 | 19 | none | +1,082 ps |
-| `cnmp_host_chan_port` (12 in the host) | 94,084 | 13,002 | 9 fakeregfile_64x64 | +263 ps |
+Neither whole top has been synthesized. Yosys maps each design flat in one
+ABC call, and that call alone ran past 40 minutes on the reduction datapath
+(`cnmp_rank_reduce`, 3.3 GB peak) and on the descriptor fetch
+(`cnmp_host_desc_fetch`, 2.7 GB peak), so both runs were stopped. A whole-top
+run of either top, which contains one of these, was therefore not started.
+The reduction datapath was run as its parts instead: the burst step, the
+slot table, the unpack, the accumulators, and one lane's dequantizer,
+multiplier and adder, of which the datapath holds 32 each. The forwarding
+multiplexer in front of each lane's adder is timed in none of these runs.
+
+We ran the units below one at a time with two cores on a loaded machine.
+Rows marked with a commit were run on that tree. The other rows are from an
+earlier tree and have not been rerun since the scheduler and slot changes.
+Every unit run meets the clock.
+
+| Unit, synthesized alone | Tree | Cells | Cell area (µm²) | Macros | Worst setup slack |
+| --- | --- | --- | --- | --- | --- |
+| `cnmp_host_chan_port` (12 in the host) | 667e08c | 90,572 | 11,901 | 9 fakeregfile_64x64 | +482 ps |
+| `cnmp_host_regs` | 667e08c | 110,303 | 14,517 | none | +133 ps |
+| `cnmp_rank_acc` | 667e08c | 172,344 | 22,187 | 16 fakeram7_256x256 | +787 ps |
+| `cnmp_rank_unpack` | 667e08c | 6,880 | 678 | none | +546 ps |
+| `cnmp_rank_rd_slots` | 667e08c | 22,941 | 3,220 | none | +456 ps |
+| `cnmp_rank_rd_step` | 667e08c | 8,981 | 1,028 | none | +356 ps |
+| `cnmp_fp_dequant` (per lane) | 667e08c | 5,104 | 606 | none | +379 ps |
+| `cnmp_fp32_mul` (per lane) | 667e08c | 5,607 | 672 | none | +367 ps |
+| `cnmp_fp32_add` (per lane, the fold and the merge) | 667e08c | 2,596 | 309 | none | +598 ps |
+| `cnmp_rank_read_return` | earlier | 136,653 | 20,232 | 8 | +281 ps |
+| `cnmp_rank_mailbox` | earlier | 64,901 | 7,688 | 9 | +101 ps |
+| `cnmp_rank_dram_sched` (2 in the rank) | earlier | 63,029 | 8,436 | none | +508 ps |
+| `cnmp_rank_regs` | earlier | 50,361 | 6,522 | none | +798 ps |
+| `cnmp_rank_addr_gen` | earlier | 15,714 | 1,547 | none | +757 ps |
+| `cnmp_rank_sched` | earlier | 9,317 | 1,173 | none | +417 ps |
+| `cnmp_rank_slots` | earlier | 4,083 | 563 | none | +875 ps |
+| `cnmp_rank_window` | earlier | 113 | 19 | none | +1,082 ps |
+
+The result unit of the rank (`cnmp_rank_result` with its fold), the host
+splitter and the merge reducer have not been synthesized, and neither has
+the descriptor fetch in parts. The accumulator's stall output (+787 ps
+alone) drives the enable of every pipeline flop of the 32 lanes in the
+reduction datapath, and that net has been timed only in the unit run, before
+any buffering.
+
+The worst paths of the host registers (+133 ps, 28 to 31 levels) run from
+the merge reducer's unsent-bag inputs into the error log. The 20% port delays
+stand in for the neighbouring units, so a path that crosses units is timed
+exactly only in a whole-top run.
 
 ## Testing
 
@@ -265,11 +298,12 @@ fail CI.
   CPU-seconds). Each system test now runs in its own process, which cut the
   system build's Verilator time from about 995 CPU-seconds. On two cores the
   run is expected to take well over an hour.
-- Neither top has been synthesized whole (`make synth`). The rank top ran
-  out of memory on a loaded machine in an earlier attempt, and the host, at
-  about 94,000 cells per channel port, is larger than a whole-top run can
-  take here. Units are synthesized one by one instead (table above); the host
-  units other than the channel port have not been run.
+- Neither top has been synthesized whole (`make synth`). The flat ABC
+  mapping of the rank reduction datapath and of the host descriptor fetch
+  each ran past 40 minutes alone, so units and parts are synthesized one by
+  one instead (see Synthesis).
+  The rank result unit, the host splitter and the merge reducer have not
+  been synthesized.
 - Two planted bugs are not caught. `ds_window` drops `win_ds_open` from the
   DRAM scheduler's issue gate, which by reasoning changes no command, because
   an ACT also needs `win_ds_act_allow` and an RD or PRE an open bank. No
