@@ -190,7 +190,8 @@ Every unit run meets the clock.
 | `cnmp_rank_slots` | earlier | 4,083 | 563 | none | +875 ps |
 | `cnmp_rank_window` | earlier | 113 | 19 | none | +1,082 ps |
 
-The result unit of the rank (`cnmp_rank_result` with its fold), the host
+The result unit of the rank (`cnmp_rank_result` with its fold) was stopped
+in ABC mapping after 8 minutes at the end of the session. It, the host
 splitter and the merge reducer have not been synthesized, and neither has
 the descriptor fetch in parts. The accumulator's stall output (+787 ps
 alone) drives the enable of every pipeline flop of the 32 lanes in the
