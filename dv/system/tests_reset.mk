@@ -32,7 +32,6 @@ sys_teardown_all_DEPS := $(SYS_TB_ALL)
 sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
 
 # Known issues, one reason each
-# sys_rst_rank: after rank 0's rst_n clears its table descriptors, chunk reads of the slots
-#   whose table is no longer valid return empty although status shows them complete, so those
-#   bags never end and the test stops on the stall watchdog.
+# sys_rst_rank: a read of any chunk frees a slot whose table has dim 0 after the rank reset, but
+#   the link monitor and the channel port checker count its chunks from the host's table.
 KNOWN_FAIL += sys_rst_rank

@@ -344,11 +344,12 @@ fail CI.
   `sys_all_channels`, whose load is too light to reach the splitter's and
   the merge's design point of 4 per cycle. No all-channel run at that load
   has been made.
-- `sys_rst_rank` stops on the stall watchdog. Once a rank's `rst_n` has
-  cleared its table descriptors, a chunk read of a slot whose table is no
-  longer valid returns an empty response although status shows the slot
-  complete, so bags that reach that rank before software writes its tables
-  again never end.
+- `sys_rst_rank` fails. Bags that reach a reset rank before software
+  writes its tables again have a table of dim 0, and a read of any chunk of
+  such a slot frees it. The testbench's link monitor and the channel port
+  checker `a_free_not_held` still count a slot's chunks from the host's
+  table, so they report a slot given again or handed back while the rank
+  holds it (first at about cycle 1,460).
 - CI misses its ten-minute aim. `make -k -j8 lint test elab` took 2,171 s on
   a shared machine, and its 6,024 CPU-seconds need at least 13 minutes even
   on 8 idle cores (see Testing). Most of them go to compiling the C++ of the
