@@ -47,8 +47,8 @@ This list names only what runs in the tests listed under Testing.
   deficit, address generator, two FR-FCFS DRAM schedulers with full timing
   tracking, discard of aborted bursts and the window controller, read return
   with Hsiao correction and the per-bag sequence reorder, the 32-lane
-  reduction datapath and the result unit. Every rank top-level test passes
-  (`make test TESTS_FILTER=rank_%`): every format with SUM, WSUM and MEAN,
+  reduction datapath and the result unit. Every rank top-level test but
+  `rank_full_rate` passes (`make test TESTS_FILTER=rank_%`): every format with SUM, WSUM and MEAN,
   32 bags in flight, rows
   of 64 B to 1 KiB, page crossing, one-row bags, repeated indices, empty bags,
   16 tenants, ECC single and double errors, out-of-range rows, aborts, reset
@@ -184,8 +184,7 @@ This list names only what runs in the tests listed under Testing.
 | Burst share of a default-mode tenant next to a deterministic tenant held on its term places, equal weights, 8,192 cycles | at least 0.5 less 3 points | 0.90 (0.78 bursts per cycle) | `make test-sys_det_slow_reader` |
 
 The figures were read from single runs of these targets on fixed seeds.
-Coverage, formal and mutation runs and layout (`make pnr`) have not been
-done. Synthesis has been run unit by unit on part of the design (see below).
+Coverage and formal runs and layout (`make pnr`) have not been done. Synthesis has been run unit by unit on part of the design (see below).
 
 ## Synthesis
 
