@@ -313,6 +313,13 @@ known-issues list.
 | System tests | 672 | | `make test TESTS_FILTER=sys_` |
 | Rank tests | 382 | | `make test TESTS_FILTER=rank_` |
 
+The last `.ci/run`, on a clean clone of this tree with an empty HOME, ran
+`make -k -j8 lint test elab mutants` in 1,249 s (174 checks passed, none
+failed) on the same 8 cores, with other builds and synthesis running for
+its first 15 minutes (load average 10 at the start, 4 at the end). Its
+longest checks were the host elaboration (366 CPU-seconds, 469 s) and the
+four channel port mutants (230 to 360 CPU-seconds each).
+
 The system testbench build is the critical path, and `sys_long_bag` (123
 CPU-seconds) runs last. From its CPU-seconds the run needs at least 13
 minutes on 8 idle cores and about 50 minutes on two, with `make mutants` on
@@ -351,7 +358,8 @@ fail CI.
   holds it (first at about cycle 1,460).
 - CI misses its ten-minute aim. `make -k -j8 lint test elab` took 2,171 s on
   a shared machine, and its 6,024 CPU-seconds need at least 13 minutes even
-  on 8 idle cores (see Testing). Most of them go to compiling the C++ of the
+  on 8 idle cores (see Testing). The last `.ci/run`, with `make mutants`,
+  took 1,249 s. Most of them go to compiling the C++ of the
   testbenches, which are built on every run.
 - Neither top has been synthesized whole (`make synth`). The flat ABC
   mapping of the rank reduction datapath and of the host descriptor fetch
