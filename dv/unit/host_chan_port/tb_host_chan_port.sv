@@ -1252,8 +1252,19 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
-  task automatic scenario_rank_reset();
+  // A register read makes the port poll, and the status shows the reset epoch of rank 1.
+  task automatic relink_rank1();
     logic [REG_DATA_W-1:0] rdata;
+    rreg(1, 0, RegRankId, '0, rdata);
+    wait_link(2'b11);
+    if (link_drops[1] != 1 || link_drops[0] != 0) begin
+      fail($sformatf("link drops %0d and %0d after a reset of rank 1", link_drops[0], link_drops[1]
+           ));
+    end
+    configure_rank(1);
+  endtask
+
+  task automatic scenario_rank_reset();
     start(1);
     run_bags(40, -1, 24);
     wait_finished("before rank reset");
@@ -1262,14 +1273,7 @@ module tb_host_chan_port;
     repeat (3) @(negedge clk);
     rank_rst_n[1] = 1'b1;
     repeat (10) @(negedge clk);
-    // A register read makes the port poll, and the status shows the reset epoch.
-    rreg(1, 0, RegRankId, '0, rdata);
-    wait_link(2'b11);
-    if (link_drops[1] != 1 || link_drops[0] != 0) begin
-      fail($sformatf("link drops %0d and %0d after a reset of rank 1", link_drops[0], link_drops[1]
-           ));
-    end
-    configure_rank(1);
+    relink_rank1();
     pushing = 1;
     run_bags(40, -1, 24);
     wait_finished("after rank reset");
@@ -1322,7 +1326,6 @@ module tb_host_chan_port;
   endtask
 
   task automatic scenario_rank_reset_traffic();
-    logic [REG_DATA_W-1:0] rdata;
     bit generated;
     generated = 0;
     start(1);
@@ -1345,13 +1348,7 @@ module tb_host_chan_port;
     repeat (3) @(negedge clk);
     rank_rst_n[1] = 1'b1;
     repeat (10) @(negedge clk);
-    rreg(1, 0, RegRankId, '0, rdata);
-    wait_link(2'b11);
-    if (link_drops[1] != 1 || link_drops[0] != 0) begin
-      fail($sformatf("link drops %0d and %0d after a reset of rank 1", link_drops[0], link_drops[1]
-           ));
-    end
-    configure_rank(1);
+    relink_rank1();
     push_hold[1] = 0;
     wait (generated);
     wait_finished("rank reset under traffic");
@@ -1363,7 +1360,6 @@ module tb_host_chan_port;
   // port reads it. Polls are far apart, so that the read is answered empty before a status
   // shows the reset, and the bag must still end with a link report.
   task automatic scenario_rank_reset_read();
-    logic [REG_DATA_W-1:0] rdata;
     bit generated;
     generated = 0;
     start(1);
@@ -1390,13 +1386,7 @@ module tb_host_chan_port;
     repeat (6) @(negedge clk);
     u_ctl.ready_percent = 100;
     repeat (4) @(negedge clk);
-    rreg(1, 0, RegRankId, '0, rdata);
-    wait_link(2'b11);
-    if (link_drops[1] != 1 || link_drops[0] != 0) begin
-      fail($sformatf("link drops %0d and %0d after a reset of rank 1", link_drops[0], link_drops[1]
-           ));
-    end
-    configure_rank(1);
+    relink_rank1();
     push_hold[1] = 0;
     wait (generated);
     wait_finished("rank reset during read-out");
