@@ -13,6 +13,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -noshare
 export SYNTH_MEMORY_MAX_BITS = 4096
 
+# HIERARCHY
+# A flat run maps a top in one ABC call, which did not finish in 40 minutes on the
+# reduction datapath alone. Modules above about 1,000 NAND2 equivalents are kept and each
+# is mapped once, so the 32 lanes and the 12 channel ports cost one ABC call each.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
+
 # The stock adder map places half and full adders of a size the platform marks dont-use,
 # so it is left empty and ABC maps the adders.
 export ADDER_MAP_FILE :=
