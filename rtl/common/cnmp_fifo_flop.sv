@@ -19,7 +19,7 @@ module cnmp_fifo_flop #(
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(DEPTH - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(DEPTH);
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] mem_q;
   logic [PtrWidth-1:0] write_ptr_q;
   logic [PtrWidth-1:0] read_ptr_q;
   logic [CountWidth-1:0] count_q;

@@ -81,7 +81,7 @@ module cnmp_host_mg_slots
   // SLOT STATE
   mg_phase_e phase_q[MERGE_SLOTS];
   logic [GEN_W-1:0] gen_q[MERGE_SLOTS];
-  mg_slot_info_t info_q[MERGE_SLOTS];
+  mg_slot_info_t [MERGE_SLOTS-1:0] info_q;
   logic [NUM_DEST-1:0] expected_q[MERGE_SLOTS];
   logic [NUM_DEST-1:0] complete_q[MERGE_SLOTS];  // every chunk of the source added
   logic [NUM_DEST-1:0][CHUNK_W-1:0] next_chunk_q[MERGE_SLOTS];
