@@ -477,7 +477,7 @@ Credits, slots and ordering
 * A default-mode slot becomes complete once the rows of its ``last`` packet
   have all been reduced. The host reads chunks ``0`` to ``dim/16 - 1`` of a
   complete slot, in any order and any number of times. Reading chunk ``dim/16
-  - 1`` frees the slot. A chunk read of a slot that is not complete returns an
+  - 1`` frees the slot, unless its table is not valid (see below). A chunk read of a slot that is not complete returns an
   empty response.
 * A deterministic slot holds terms, one per row in index order, in a FIFO of
   ``1024 / dim`` places (4 terms at dim 256, 16 at dim 64, 64 at dim 16). A
@@ -500,20 +500,32 @@ Credits, slots and ordering
 * A default-mode slot whose bag brought no row (only an end-only packet)
   reads as +0.0 in every chunk. A deterministic slot with no row becomes free
   once its end-only packet is handled and has nothing to read.
-* A chunk read with ``chunk`` at or past ``dim/16`` returns an empty
-  response and changes nothing.
+* A chunk read with ``chunk`` at or past ``dim/16`` of a valid table returns
+  an empty response and changes nothing.
 * ``dim`` is that of the slot's table descriptor when the chunk is read. A
-  table that is not valid has ``dim`` 0 (every table has, after a rank
-  reset, until software writes it again), and its rows fail the owner check,
-  so its bag is poisoned with cause 2. Any chunk read of such a slot,
-  whatever its ``chunk``, returns the slot's flagged partial or head term and
-  counts as a read of its last chunk, which frees a default-mode slot and
-  pops the term of a deterministic one. The host therefore sees the error at
-  its first read of the slot and aborts the bag.
+  table that is not valid has no chunk count at the rank, whatever its
+  ``dim`` field holds, and neither has a table of ``dim`` 0. Every table is
+  in that state after a rank reset until software writes it again. The rows
+  of such a table fail the owner check, so its bag is poisoned with cause 2
+  and no DRAM read is made for them.
+* Every chunk read of a complete slot whose table is not valid, whatever its
+  ``chunk``, returns the slot's partial or head term with ``error`` set and
+  the bag's first ``cause`` (cause 2 when none of its rows was refused, as
+  for a bag of one end-only packet). No such read frees the slot or pops a
+  term. The slot stays taken and complete, with its terms counted in
+  ``term_avail``, until abort slot, abort tenant or reset rank frees it.
+  A deterministic slot of a table of ``dim`` 0 has 64 places.
+* A flagged chunk does not show whether its read freed the slot. On a flagged
+  chunk the host aborts the bag, sends abort slot for the slot (unless it
+  does so already for the abort), and gives the slot to a new bag only once
+  a status issued after that abort slot shows it free.
 * Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows of it not
   yet read from DRAM are discarded, later instruction packets of it are
   discarded until the one with ``last``, and the slot becomes free once that
-  packet has been discarded and every read already issued has drained.
+  packet has been discarded and every read already issued has drained. A
+  slot whose ``last`` packet has been handled is freed once its reads have
+  drained. Abort slot of a slot that is free or open for another tenant is
+  ignored and is not an error.
 * Abort tenant discards the tenant's FIFO and frees every slot of the tenant
   once its reads have drained, without waiting for a ``last`` packet.
   ``tenant_idle`` then rises. The host sends nothing more for the tenant until
@@ -558,8 +570,9 @@ rank register (``RANK_ID``, tenant configuration, table descriptors, timing
 and address map), and the host does not restore them. Software writes them
 again through indirect access after the link is up. Bags that reach the
 rank before that fail the owner check at every row and are aborted with
-cause 2, as stated for a table that is not valid, or with the link start
-cause.
+cause 2, or with the link start cause, and their slots are freed by abort
+slot as stated for a table that is not valid. Other bags, of other tenants
+or at other ranks, are not affected.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

@@ -64,11 +64,15 @@ generator) and takes ``dim`` from that table descriptor. Every row of a bag,
 the end-only marker included, carries the bag's table, and a slot gets no row
 of a new bag before it has been freed.
 
-A table whose ``dim`` is 0 (not valid, as after a rank reset) leaves the bag's
-length unknown. Every row of it has failed the owner check, so the slot is
-flagged, and any chunk read of it is taken as in range and as the last chunk.
-The host's first read then returns the flag and frees the slot (or pops the
-term), and a drain read of the host's last chunk does the same.
+A table that is not valid when the chunk is read, or whose ``dim`` is 0 (both
+hold after a rank reset), gives the slot no length. We take every chunk read
+of such a slot as in range and none as its last, and flag the response with
+the bag's first cause, or ``CAUSE_OWNER`` when no row was refused. The slot is
+therefore never freed by a read, and a deterministic term is never popped. It
+stays complete until the host sends abort slot, and is then freed without a
+read like any aborted slot. This needs no chunk count at the rank, and the
+host and the rank agree on when the slot is free whatever length the host
+gives the bag.
 
 Tags come from ``slots_state`` (tenant, merge slot, generation, mode),
 ``regs_cfg.rank_id``, the request (slot, chunk) and ``rd_res_error`` and
@@ -210,6 +214,9 @@ The bound checkers assert the following.
   in the cycle after it sees the pop.
 * A slot free follows a chunk read of the same slot two cycles earlier, or
   is of an aborted or deterministic slot that was complete.
+
+The rule for a table that is not valid is checked by ``rank_invalid_table``
+through the reference model, not by an assertion here.
 * A register read finishes in the next cycle, an unmapped read returns 0, and
   configuration changes only on a mapped write.
 * Error counters change only after an event, and a corrected-ECC event adds

@@ -397,11 +397,6 @@ package cnmp_model_pkg;
       return dim / CHUNK_FP32 == 0 ? 1 : dim / CHUNK_FP32;
     endfunction
 
-    // A slot whose table gives no dim takes any chunk read as a read of its last chunk.
-    function bit last_chunk(int unsigned chunk);
-      return dim / CHUNK_FP32 == 0 || chunk == chunks() - 1;
-    endfunction
-
     function void add_cause(cause_e cause);
       if (cause_mask == 16'd0) first_cause = cause;
       cause_mask[cause] = 1'b1;
@@ -812,7 +807,8 @@ package cnmp_model_pkg;
 
     // STATUS
     function int unsigned term_capacity(cnmp_rank_slot slot);
-      return slot.dim == 0 ? 1 : (ACC_WORDS_PER_COPY * ACC_COPIES * LANES) / slot.dim;
+      // A table of dim 0 gives each term one place of 16 elements.
+      return (ACC_WORDS_PER_COPY * ACC_COPIES * LANES) / (slot.dim < CHUNK_FP32 ? CHUNK_FP32 : slot.dim);
     endfunction
 
     function int unsigned terms_left(int unsigned rank_slot);
@@ -875,6 +871,12 @@ package cnmp_model_pkg;
     endfunction
 
     // CHUNK READS
+    // A slot whose table is not valid when it is read has no chunk count. Every chunk read of it
+    // is flagged, and none frees the slot or pops a term, so only an abort frees it.
+    function bit sized(cnmp_rank_slot slot);
+      return tables[slot.table_id].valid && tables[slot.table_id].dim >= CHUNK_FP32;
+    endfunction
+
     // One value the rank can return for a chunk read, with its header. Returns 0 for an empty response.
     function bit chunk_expect(int unsigned rank_slot, int unsigned chunk, output rsp_hdr_t hdr,
                               output line_t payload);
@@ -899,8 +901,8 @@ package cnmp_model_pkg;
       hdr.gen = slot.gen;
       hdr.chunk = CHUNK_W'(chunk);
       hdr.term = slot.det;
-      hdr.error = slot.error();
-      hdr.cause = slot.first_cause;
+      hdr.error = slot.error() || !sized(slot);
+      hdr.cause = slot.error() || sized(slot) ? slot.first_cause : CAUSE_OWNER;
       if (slot.det) begin
         cnmp_term head = slot.terms[slot.popped];
         hdr.term_seq = TERM_SEQ_W'(slot.popped);
@@ -956,7 +958,7 @@ package cnmp_model_pkg;
 
       has_data = chunk_expect(rank_slot, chunk, want, want_payload);
       if (!has_data) return {where, ": chunk response, expected empty"};
-      if (chunk >= slot.chunks() && slot.dim >= CHUNK_FP32)
+      if (sized(slot) && chunk >= slot.chunks())
         msg = {msg, $sformatf(" chunk %0d past dim %0d", chunk, slot.dim)};
       if (hdr.det !== want.det) msg = {msg, $sformatf(" det %0d/%0d", want.det, hdr.det)};
       if (hdr.tenant !== want.tenant) msg = {msg, $sformatf(" tenant %0d/%0d", want.tenant, hdr.tenant)};
@@ -979,7 +981,7 @@ package cnmp_model_pkg;
             if (payload[32*k+:32] !== want_payload[32*k+:32])
               msg = {msg, $sformatf(" elem %0d term %s seen %s", CHUNK_FP32 * chunk + k,
                                     fp32_str(want_payload[32*k+:32]), fp32_str(payload[32*k+:32]))};
-      end else if (!slot.error()) begin
+      end else if (!slot.error() && sized(slot)) begin
         cnmp_sum_ref ref_sum = new(slot.terms, slot.dim);
         ref_sum.reach = fold_terms(slot.terms, slot.dim);
         for (int k = 0; k < CHUNK_FP32; k++) begin
@@ -1009,6 +1011,13 @@ package cnmp_model_pkg;
         must = slot.error();
         may = must;
       end
+      if (!sized(slot)) begin
+        if (hdr.error !== 1'b1) return " error 1/0 (table not valid)";
+        if (!slot.error() && hdr.cause !== CAUSE_OWNER) return $sformatf(" cause %0d/%0d", CAUSE_OWNER, hdr.cause);
+        if (slot.error() && !slot.cause_mask[hdr.cause])
+          return $sformatf(" cause in %04h/%0d", slot.cause_mask, hdr.cause);
+        return "";
+      end
       if (must && hdr.error !== 1'b1) return " error 1/0";
       if (!may && hdr.error !== 1'b0) return " error 0/1";
       if (hdr.error === 1'b1 && !slot.cause_mask[hdr.cause])
@@ -1019,7 +1028,7 @@ package cnmp_model_pkg;
 
     function void apply_chunk_read(int unsigned rank_slot, int unsigned chunk);
       cnmp_rank_slot slot = slots[rank_slot];
-      if (!slot.last_chunk(chunk)) return;
+      if (!sized(slot) || chunk != slot.chunks() - 1) return;
       if (!slot.det) begin
         slot.phase = SLOT_FREE;
         slot.lenient = 0;

@@ -31,6 +31,7 @@ package cnmp_tb_rank_pkg;
     bit sent_all;
     bit reading;
     bit aborted;
+    bit abort_queued;  // abort slot queued by the collector
     bit done;
     longint first_cycle;  // edge at which the rank samples the first packet
     longint sent_cycle;  // edge at which the rank samples the last packet
@@ -559,6 +560,18 @@ package cnmp_tb_rank_pkg;
     // An empty answer leaves the slot as it was, so the collector reads it again later.
     if (rec.hdr.rsp_type != RSP_CHUNK) begin
       bag.reading = 0;
+      return;
+    end
+
+    // No read frees a slot whose table is not valid, so the bag is given up with abort slot, as
+    // the host does on a flagged chunk.
+    if (!model.sized(model.slots[bag.slot])) begin
+      if (!bag.abort_queued) begin
+        cnmp_tb_packet packet = new;
+        packet.hdr = control_hdr(PKT_ABORT_SLOT, bag.tenant, bag.slot);
+        pkt_queue.push_back(packet);
+        bag.abort_queued = 1;
+      end
       return;
     end
     if (rec.last_of_term) bag.terms_popped++;

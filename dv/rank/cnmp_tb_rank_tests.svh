@@ -789,6 +789,123 @@
     final_checks();
   endtask
 
+  // TABLES THAT ARE NOT VALID
+  // Reads every chunk of a manual bag on a table that is not valid, a few past any count and
+  // some twice. Each must be flagged and checked against the model, and the slot must stay in
+  // use with its partial or head term until abort slot frees it.
+  task automatic hold_until_abort(cnmp_tb_bag bag, int unsigned reads);
+    status_t st;
+    status_t after;
+    int unsigned terms;
+    longint start;
+    wait_complete(bag);
+    repeat (100) @(posedge clk);
+    u_ctl.status_read(st);
+    terms = st.term_avail[bag.slot];
+    for (int i = 0; i < reads; i++) begin
+      pkt_rd_req_t req = '0;
+      rsp_hdr_t hdr;
+      line_t payload;
+      string msg;
+      req.kind = RD_CHUNK;
+      req.rank_slot = RSLOT_W'(bag.slot);
+      req.chunk = CHUNK_W'(i < 16 ? i : $urandom_range(0, 15));
+      u_ctl.read_chunk(bag.slot, req.chunk, hdr, payload);
+      msg = model.check_response(req, hdr, payload);
+      if (msg != "") tb_fail($sformatf("%s: %s", bag.describe(), msg));
+      require(hdr.rsp_type == RSP_CHUNK && hdr.error && hdr.cause == CAUSE_OWNER,
+              $sformatf("%s: read %0d of chunk %0d gave type %0d error %0d cause %0d, expected a chunk flagged with cause %0d",
+                        bag.describe(), i, req.chunk, hdr.rsp_type, hdr.error, hdr.cause, CAUSE_OWNER));
+      if (bag.det) require(hdr.term_seq == 0, $sformatf("%s: term %0d read, no term may be popped", bag.describe(),
+                                                         hdr.term_seq));
+    end
+    repeat (20) @(posedge clk);
+    u_ctl.status_read(after);
+    require(!after.slot_free[bag.slot] && after.slot_complete[bag.slot],
+            $sformatf("%s: slot free %0d complete %0d after %0d reads, expected still in use and complete",
+                      bag.describe(), after.slot_free[bag.slot], after.slot_complete[bag.slot], reads));
+    require(after.term_avail[bag.slot] == terms, $sformatf("%s: %0d terms after the reads, %0d before", bag.describe(),
+                                                           after.term_avail[bag.slot], terms));
+    require(!after.tenant_idle[bag.tenant], $sformatf("%s: tenant idle while its slot is in use", bag.describe()));
+
+    start = cycle;
+    u_ctl.abort_slot(bag.tenant, bag.slot);
+    do begin
+      repeat (4) @(posedge clk);
+      u_ctl.status_read(after);
+    end while (!after.slot_free[bag.slot] && cycle - start < 400 && !ended);
+    require(after.slot_free[bag.slot], $sformatf("%s: slot not free %0d cycles after abort slot", bag.describe(),
+                                                 cycle - start));
+    tb_measure_int("rank_invalid_table_free_cycles", int'(cycle - start));
+  endtask
+
+  task automatic test_invalid_table();
+    cnmp_tb_bag bag;
+    cnmp_tb_packet packets[$];
+    int unsigned never = 20;
+    int unsigned cleared = 21;
+    watchdog_cycles = 60000;
+    start_rank();
+    plain_tenants(2, 4, 16);
+    add_table_auto(1, 0, FMT_BF16, 64, 2, 100);
+    add_table_auto(2, 1, FMT_FP32, 32, 2, 100);
+    u_ctl.reg_write(16'h1000 + 16 * cleared, table_cfg_word(0, 1, FMT_FP16, 64, 2));
+    u_ctl.wait_writes_done();
+    u_ctl.window_open();
+
+    // Traffic on valid tables all along
+    for (int i = 0; i < 12; i++) plan_bag(random_bag(0, 1, 8));
+    for (int i = 0; i < 12; i++) plan_bag(random_bag(1, 2, 8));
+    start_senders(8);
+
+    // Default bag on a table never written, read past its host length and twice
+    bag = new_bag(0, never, 0);
+    for (int r = 0; r < 5; r++) add_row(bag, r);
+    begin_manual_bag(bag, packets);
+    foreach (packets[i]) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+    hold_until_abort(bag, 20);
+
+    // Deterministic bag: the head term is read again and again and never popped
+    bag = new_bag(1, never, 0, 1, 1);
+    for (int r = 0; r < 3; r++) add_row(bag, 7 * r);
+    begin_manual_bag(bag, packets);
+    foreach (packets[i]) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+    hold_until_abort(bag, 12);
+
+    // A bag of one end-only packet has no row to refuse, and is flagged all the same
+    bag = new_bag(0, never, 0);
+    begin_manual_bag(bag, packets);
+    foreach (packets[i]) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+    hold_until_abort(bag, 3);
+
+    // Default bag on a table written with its valid bit clear, whose dim is not used
+    bag = new_bag(1, cleared, 0, 1);
+    for (int r = 0; r < 4; r++) add_row(bag, r);
+    begin_manual_bag(bag, packets);
+    foreach (packets[i]) u_ctl.send_instr(packets[i]);
+    end_manual_sends(bag, packets);
+    hold_until_abort(bag, 6);
+
+    // The collector gives such bags up with abort slot, next to exact ones
+    wait_senders();
+    for (int i = 0; i < 6; i++) plan_bag(random_bag(0, never, 6));
+    for (int i = 0; i < 6; i++) plan_bag(random_bag(1, cleared, 6));
+    for (int i = 0; i < 6; i++) plan_bag(random_bag(0, 1, 8));
+    run_plan(4);
+    u_ctl.settle(3000, "after the bags on tables that are not valid");
+
+    // Once software writes the table, its bags are exact again on the same slots
+    add_table_auto(never, 0, FMT_INT8, 48, 1, 80);
+    u_ctl.wait_writes_done();
+    for (int i = 0; i < 10; i++) plan_bag(random_bag(0, never, 8));
+    for (int i = 0; i < 10; i++) plan_bag(random_bag(1, 2, 8));
+    run_plan(2);
+    final_checks();
+  endtask
+
   // PROTOCOL ERRORS
   task automatic test_errors();
     cnmp_tb_bag bag;
@@ -1506,6 +1623,7 @@
       "rank_reset",
       "rank_abort",
       "rank_errors",
+      "rank_invalid_table",
       "rank_random",
       "rank_bus_busy",
       "rank_full_rate",
@@ -1662,6 +1780,12 @@
   initial
     if (test_selected("rank_abort")) begin
       test_abort();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_invalid_table")) begin
+      test_invalid_table();
       end_test();
     end
 

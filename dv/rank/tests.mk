@@ -78,6 +78,10 @@ TESTS += rank_errors
 rank_errors_DEPS := $(RANK_TB)
 rank_errors_CMD := $(call rank_run,rank_errors,26)
 
+TESTS += rank_invalid_table
+rank_invalid_table_DEPS := $(RANK_TB)
+rank_invalid_table_CMD := $(call rank_run,rank_invalid_table,48)
+
 # Sixteen tenants of mixed row shapes whose bags often end with an end-only packet, window open
 TESTS += rank_end_packets
 rank_end_packets_DEPS := $(RANK_TB)

@@ -122,7 +122,7 @@ module cnmp_rank_result
   logic det_s1;
   logic [ChunksWidth-1:0] chunks_s1;
   logic chunk_read_s1;
-  logic any_chunk_s1;
+  logic unsized_s1;
   logic in_range_s1;
   logic last_chunk_s1;
   logic sum_ok_s1;
@@ -264,12 +264,12 @@ module cnmp_rank_result
   assign chunks_s1 = regs_tables[slot_table_q[slot_s1]].dim[DIM_W-1:CHUNK_W];
   assign chunk_read_s1 = req_valid_s1_q && req_s1_q.kind == RD_CHUNK;
 
-  // A table with no dim, as every table is after a rank reset, leaves the bag's length unknown
-  // here. Any chunk read of its slot then returns the flagged partial or term and counts as the
-  // last, so the host sees the error at its first read and its drain read still frees the slot.
-  assign any_chunk_s1 = chunks_s1 == '0;
-  assign in_range_s1 = any_chunk_s1 || ChunksWidth'(req_s1_q.chunk) < chunks_s1;
-  assign last_chunk_s1 = any_chunk_s1 || ChunksWidth'(req_s1_q.chunk) == chunks_s1 - 1'b1;
+  // A table that is not valid, as every table is after a rank reset, gives the bag no length.
+  // Every chunk read of its slot returns the partial or head term flagged, and none frees the
+  // slot or pops a term, so the slot waits for abort slot from the host.
+  assign unsized_s1 = !regs_tables[slot_table_q[slot_s1]].valid || chunks_s1 == '0;
+  assign in_range_s1 = unsized_s1 || ChunksWidth'(req_s1_q.chunk) < chunks_s1;
+  assign last_chunk_s1 = !unsized_s1 && ChunksWidth'(req_s1_q.chunk) == chunks_s1 - 1'b1;
 
   // A pop decided in the previous cycle is not yet in the head and count of the reduction.
   assign pending_pop_s1 = pop_valid_q && pop_slot_q == slot_s1;
@@ -305,8 +305,9 @@ module cnmp_rank_result
       hdr_s1.gen = slots_state[slot_s1].gen;
       hdr_s1.rank_slot = slot_s1;
       hdr_s1.chunk = req_s1_q.chunk;
-      hdr_s1.error = rd_res_error[slot_s1];
-      hdr_s1.cause = rd_res_cause[slot_s1];
+      hdr_s1.error = rd_res_error[slot_s1] || unsized_s1;
+      hdr_s1.cause = (rd_res_error[slot_s1] || !unsized_s1) ? rd_res_cause[slot_s1] :
+          CAUSE_W'(CAUSE_OWNER);
     end else begin
       hdr_s1.rsp_type  = RSP_EMPTY;
       hdr_s1.rank_slot = slot_s1;
