@@ -154,7 +154,16 @@ when its first entry is packed, and marks the slot ended when its last packet
 is sent. A status that shows an ended default-mode slot complete hands it to
 the read sequencer, which reads chunks 0 to ``dim/16 - 1`` in order, with
 ``dim`` from ``regs_tables``. The slot is reported free to the splitter once
-the response to its last chunk has arrived. A deterministic slot is reported
+the response to its last chunk has arrived, if that response is not flagged.
+A flagged response does not show whether the rank freed the slot, because a
+rank never frees on a read a slot whose table is not valid there (after a
+rank reset, for example). The port therefore fences the slot, sends abort
+slot and reports it free once a status issued after abort slot shows it
+free, as for an aborted bag. The flagged chunk still goes to the merge,
+which aborts the bag. The port acts on its own here rather than waiting for
+the merge's abort, because the merge counts a source as read once its last
+chunk is in, flagged or not, so a one-chunk bag gets no abort at this port. A
+deterministic slot is reported
 free once a status issued after its last packet shows it free. That status
 can follow a one-packet bag by a single cycle, and the packet port rule that
 a read sees the slot opened by every earlier packet covers that case.
@@ -257,7 +266,8 @@ Timeouts, aborts and teardown
   every later response. A slot that status has already shown complete is
   read out instead of aborted: one read of its last chunk frees it, and the
   response (or an empty one, if an earlier read had freed it) frees the slot
-  here. Any other fenced slot sends abort slot, right after its last packet if
+  here. A flagged response sends abort slot instead, as above. Any other
+  fenced slot sends abort slot, right after its last packet if
   that has not been sent yet, so the rank sees the slot open. It is reported
   free when a status issued after abort slot shows it free.
 * On a teardown request the port waits until ``sp_cp_tenant_done`` is set for
@@ -335,8 +345,8 @@ flight, no chunk response without a reserved place, packet counts of 0 to 16
 link up, packet marks consistent with the open packet, and stable requests,
 chunks and timeout reports while they wait for ready. It also rebuilds from
 the channel which rank slots the ranks hold, from the opening packet to the
-read of a default-mode slot's last chunk or a later status that shows the
-slot free, and asserts that no slot is reported free to the splitter while
+read of a default-mode slot's last chunk with an unflagged response or a
+later status that shows the slot free, and asserts that no slot is reported free to the splitter while
 its rank holds it (``a_free_not_held``). At every free report the testbench
 also checks the slot table of the rank itself.
 

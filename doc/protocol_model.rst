@@ -48,6 +48,7 @@ The following are left out of the message model:
 - A second rank, so deterministic bags over two ranks and the order trace across ranks are not covered. Term order at the merge is covered by the pipeline model.
 - Bags of more than one index, and empty bags.
 - Deterministic bags and poisoned rows in the runs below. Both are in the file behind constants, and the timeout path covers the abort that a flagged chunk would cause.
+- Tables that are not valid at the rank. A chunk read of such a slot never frees it, so the port handles a flagged chunk like an abort of its own: it sends abort slot and fences the slot until a later status shows it free. That is the model's abort path with the port as the one that starts it, and no model run has been made with this case written in.
 - Register read and write packets, quota refusal at the rank, window ownership and the scheduler.
 - More than one outstanding read per rank, so status and chunk reads are never in flight together.
 - Teardown and resets in the same run.

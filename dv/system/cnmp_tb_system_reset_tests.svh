@@ -212,7 +212,10 @@
       end
     end else if (rsp.hdr.rsp_type == RSP_CHUNK && link_state[d] == LINK_UP) begin
       int unsigned s = rsp.hdr.rank_slot;
-      if (mon_slots[d][s].state == MON_OPEN && int'(rsp.hdr.chunk) == mon_slots[d][s].chunks - 1) begin
+      // A flagged chunk may come from a slot whose table is not valid at the rank, which no read
+      // frees, so the slot stays in use until abort slot and a later status.
+      if (mon_slots[d][s].state == MON_OPEN && !rsp.hdr.error &&
+          int'(rsp.hdr.chunk) == mon_slots[d][s].chunks - 1) begin
         if (!mon_slots[d][s].det) mon_slots[d][s].state = MON_IDLE;
         else if (rsp.hdr.term && mon_slots[d][s].last && int'(rsp.hdr.term_seq) + 1 == mon_slots[d][s].rows)
           mon_slots[d][s].state = MON_IDLE;

@@ -438,6 +438,7 @@ module cnmp_host_chan_port
         .rsp_empty          (read_rsp_q.hdr.rsp_type != RSP_CHUNK),
         .rsp_slot           (read_rsp_q.hdr.rank_slot),
         .rsp_chunk          (read_rsp_q.hdr.chunk),
+        .rsp_error          (read_rsp_q.hdr.error),
         .slots_rsp_keep     (slots_rsp_keep[r]),
         .slots_rd_valid     (slots_rd_valid[r]),
         .slots_rd_slot      (slots_rd_slot[r]),

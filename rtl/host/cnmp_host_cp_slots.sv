@@ -51,6 +51,7 @@ module cnmp_host_cp_slots
     input  logic               rsp_empty,
     input  logic [RSLOT_W-1:0] rsp_slot,
     input  logic [CHUNK_W-1:0] rsp_chunk,
+    input  logic               rsp_error,
     output logic               slots_rsp_keep,
 
     // CHUNK READS
@@ -169,6 +170,9 @@ module cnmp_host_cp_slots
   logic rsp_last;
   logic drain_back;
   logic last_back;
+  logic rsp_flagged;
+  logic back_free;
+  slot_mask_t held_back;
 
   // STATE MASKS
   always_comb begin
@@ -219,6 +223,12 @@ module cnmp_host_cp_slots
       && !drain_pend_q[rsp_slot] && (rsp_empty || rsp_last) && !link_restart
       && !tenant_fence_valid;
   assign last_back = rsp_live && !rsp_empty && rsp_last && !is_det[rsp_slot];
+
+  // A flagged chunk does not show whether the rank let the slot go, because a slot whose table
+  // is not valid at the rank is never freed by a read. Such a slot is fenced and given back
+  // through abort slot, and a status shows when the rank has freed it.
+  assign rsp_flagged = !rsp_empty && rsp_error;
+  assign back_free = (drain_back || last_back) && !rsp_flagged;
 
   // READ SEQUENCER
   // A drain read of the last chunk goes ahead of the sequence, and the sequence holds meanwhile.
@@ -329,9 +339,11 @@ module cnmp_host_cp_slots
   assign status_ready = ev_status & is_ended & ~is_det & status_complete;
   assign status_det_free = ev_status & is_ended & is_det & armed_q & status_free;
 
+  assign held_back = rsp_hit & {RANK_SLOTS{(drain_back || last_back) && rsp_flagged}}
+      & ~status_fence_free;
   assign go_free = (ev_done & is_fenced) | status_fence_free | status_det_free
-      | (rsp_hit & {RANK_SLOTS{drain_back || last_back}});
-  assign go_fenced = (ev_link & ~is_free) | ev_fence | last_fence | abort_done;
+      | (rsp_hit & {RANK_SLOTS{back_free}});
+  assign go_fenced = (ev_link & ~is_free) | ev_fence | last_fence | abort_done | held_back;
 
   // A report for a slot that has been fenced or freed is stale, and so are its terms.
   assign dead = go_free | go_fenced | ((is_free | is_fenced) & ~ev_open);
@@ -384,16 +396,16 @@ module cnmp_host_cp_slots
       link_report_q <= '0;
     end else begin
       slots_state_q <= state_d;
-      armed_q <= (armed_q | arm_set) & ~(chain_clear | ev_last | abort_done);
+      armed_q <= (armed_q | arm_set) & ~(chain_clear | ev_last | abort_done | held_back);
       abort_req_q <= (abort_req_q | abort_open) & ~(chain_clear | last_fence);
-      fence_send_q <= ((fence_send_q & ~chain_clear) | last_fence | (abort_done & is_ended))
-          & ~fence_take_hit;
+      fence_send_q <= ((fence_send_q & ~chain_clear) | last_fence | (abort_done & is_ended)
+          | held_back) & ~fence_take_hit;
       timer_on_q <= ((timer_on_q & ~expire) | (last_end & {RANK_SLOTS{timer_enable}}))
           & ~(chain_clear | abort_done | status_det_free | (rsp_hit & {RANK_SLOTS{last_back}}));
       timeout_pend_q <= (timeout_pend_q | expire) & ~(ev_link | ev_open | abort_done
           | status_det_free | dead | (rsp_hit & {RANK_SLOTS{last_back}}) | timeout_take_hit);
       free_pend_q <= ((free_pend_q & ~ev_link) | status_fence_free | status_det_free
-          | (rsp_hit & {RANK_SLOTS{drain_back || last_back}})) & ~free_take_hit;
+          | (rsp_hit & {RANK_SLOTS{back_free}})) & ~free_take_hit;
       drain_q <= (drain_q | (abort_done & ~is_ended)) & ~(chain_clear | status_fence_free
           | (rsp_hit & {RANK_SLOTS{drain_back}}));
       drain_pend_q <= (drain_pend_q | (abort_done & ~is_ended))

@@ -150,7 +150,9 @@ module cnmp_host_chan_port_chk
   // except an empty deterministic bag, which the rank uses up on arrival. The rank lets the
   // slot go on the read of a default-mode slot's last chunk, and a status shows it free. Only
   // a response to a read issued after the opening packet counts, so the responses still owed
-  // when the packet went out are skipped.
+  // when the packet went out are skipped. A flagged chunk never counts as the slot let go,
+  // because the rank keeps a slot whose table is not valid there until abort slot, and the
+  // channel does not show which tables are valid.
   logic [Ranks-1:0][RANK_SLOTS-1:0] held_q;
   logic [Ranks-1:0][RANK_SLOTS-1:0][CountWidth-1:0] skip_q;
   logic [Ranks-1:0][RANK_SLOTS-1:0][TABLE_W-1:0] held_table_q;
@@ -175,7 +177,7 @@ module cnmp_host_chan_port_chk
       assign lets_go = rsp_counted[r] && skip_q[r][s] == '0
           && ((ctl_host_rsp.hdr.rsp_type == RSP_STATUS && rsp_status.slot_free[s])
           || (ctl_host_rsp.hdr.rsp_type == RSP_CHUNK && !ctl_host_rsp.hdr.det
-          && ctl_host_rsp.hdr.rank_slot == RSLOT_W'(s)
+          && !ctl_host_rsp.hdr.error && ctl_host_rsp.hdr.rank_slot == RSLOT_W'(s)
           && (CHUNK_W + 1)'(ctl_host_rsp.hdr.chunk) == chunks - 1'b1));
 
       always_ff @(posedge clk or negedge rst_n) begin
