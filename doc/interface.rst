@@ -477,8 +477,8 @@ Credits, slots and ordering
 * A default-mode slot becomes complete once the rows of its ``last`` packet
   have all been reduced. The host reads chunks ``0`` to ``dim/16 - 1`` of a
   complete slot, in any order and any number of times. Reading chunk ``dim/16
-  - 1`` frees the slot, unless its table is not valid (see below). A chunk read of a slot that is not complete returns an
-  empty response.
+  - 1`` frees the slot, unless its table is not valid (see below). A chunk
+  read of a slot that is not complete returns an empty response.
 * A deterministic slot holds terms, one per row in index order, in a FIFO of
   ``1024 / dim`` places (4 terms at dim 256, 16 at dim 64, 64 at dim 16). A
   row is admitted only when its term has a place. A row that finds every

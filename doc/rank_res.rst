@@ -214,10 +214,10 @@ The bound checkers assert the following.
   in the cycle after it sees the pop.
 * A slot free follows a chunk read of the same slot two cycles earlier, or
   is of an aborted or deterministic slot that was complete.
-
-The rule for a table that is not valid is checked by ``rank_invalid_table``
-through the reference model, not by an assertion here.
 * A register read finishes in the next cycle, an unmapped read returns 0, and
   configuration changes only on a mapped write.
 * Error counters change only after an event, and a corrected-ECC event adds
   its beat count.
+
+No assertion here covers a table that is not valid. ``rank_invalid_table``
+checks that rule against the reference model.
