@@ -166,9 +166,11 @@ that none exists yet.
        ``host_chan_host_reset``, ``host_chan_host_reset_traffic``,
        ``host_chan_rank_reset`` and ``host_chan_rank_reset_traffic``. System
        tests ``sys_rst_host`` and ``sys_rst_both`` (host reset, and host and
-       rank reset together, under traffic) pass. ``sys_rst_rank`` is
-       a known issue, because bags that reach the reset rank before its
-       tables are written again never end.
+       rank reset together, under traffic) pass. Bags that reach a reset rank
+       before its tables are written again are refused there and their slots
+       freed by abort slot, which ``rank_invalid_table`` checks at the rank.
+       ``sys_rst_rank`` (one rank reset under traffic) stays a known issue
+       until it has been run on that rule.
 
 Second review
 -------------

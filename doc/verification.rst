@@ -415,6 +415,18 @@ Rank level
        issued chunk read; abort tenant with rows in flight; slots free only
        after reads drain
      - exists, known issue
+   * - ``rank_invalid_table``
+     - bags on a table never written and on one written with its valid bit
+       clear, in both modes, and a bag of one end-only packet. Every chunk
+       read, past any chunk count and repeated, must be flagged with cause 2
+       and match the model, and the slot must stay in use and complete with
+       its terms until abort slot frees it. The collector then gives such
+       bags up with abort slot next to exact bags, and the table's bags are
+       exact once it is written
+     - passes (2,784 cycles, seed 48). Each slot is free 58 cycles after its
+       abort slot. It has not been run against the earlier rule, under which
+       any read of such a slot freed it. By reasoning it fails there at the
+       first status check after the reads
    * - ``rank_reset``
      - reset rank and ``rst_n`` under traffic, epoch, credit counters that
        keep counting, clean status before new work, random initial state
@@ -654,10 +666,17 @@ last term or, after an abort, until a later status shows it free.
        alone gets reset rank, with the link start checks of
        ``sys_rst_host``. After software writes rank 0's registers again, new
        descriptors must be exact with no new protocol error
-     - known issue: once the reset has cleared rank 0's table descriptors,
-       chunk reads of its slots return empty although status shows them
-       complete, so those bags never end and the test stops on the stall
-       watchdog
+     - known issue. Before the rule for tables that are not valid, the run
+       on seed 72 failed at cycle 1,464, about 520 cycles after the reset,
+       with 20 link monitor errors, the first that slot 0 of rank 0 was
+       given to tenant 0 while tenant 2 still held it. Read from the code
+       (no trace was taken), the first chunk read of tenant 2's bag on a
+       table that the reset had cleared freed the slot at the rank, the
+       later reads came back empty, and the port freed the slot on an empty
+       drain read after the merge's abort, while the monitor, counting four
+       chunks from the host's table, still held it. The rank now keeps such a slot until abort slot
+       and the port sends abort slot on a flagged chunk, but the test has
+       not been run on that change
    * - ``sys_rst_both``
      - host and rank 0 reset together under traffic, then the host and rank
        registers written again and new descriptors exact, with the link start
@@ -842,7 +861,8 @@ Corner cases and design review rows
    * - R9
      - ``sys_err_gen_wrap``, ``sys_err_stale_reuse``, protocol model
    * - R10
-     - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``, ``rank_reset``, protocol model
+     - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``, ``rank_reset``,
+       ``rank_invalid_table``, protocol model
 
 Targets
 -------

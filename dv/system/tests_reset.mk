@@ -32,6 +32,6 @@ sys_teardown_all_DEPS := $(SYS_TB_ALL)
 sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
 
 # Known issues, one reason each
-# sys_rst_rank: a read of any chunk frees a slot whose table has dim 0 after the rank reset, but
-#   the link monitor and the channel port checker count its chunks from the host's table.
+# sys_rst_rank: not yet run since reads stopped freeing a slot whose table the reset cleared,
+#   and the port gives such a slot back through abort slot.
 KNOWN_FAIL += sys_rst_rank
