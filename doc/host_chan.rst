@@ -162,11 +162,12 @@ slot and reports it free once a status issued after abort slot shows it
 free, as for an aborted bag. The flagged chunk still goes to the merge,
 which aborts the bag. The port acts on its own here rather than waiting for
 the merge's abort, because the merge counts a source as read once its last
-chunk is in, flagged or not, so a one-chunk bag gets no abort at this port. A
-deterministic slot is reported
-free once a status issued after its last packet shows it free. That status
-can follow a one-packet bag by a single cycle, and the packet port rule that
-a read sees the slot opened by every earlier packet covers that case.
+chunk is in, flagged or not, so a one-chunk bag gets no abort at this port.
+
+A deterministic slot is reported free once a status issued after its last
+packet shows it free. That status can follow a one-packet bag by a single
+cycle, and the packet port rule that a read sees the slot opened by every
+earlier packet covers that case.
 
 Deterministic terms
 -------------------
@@ -267,8 +268,8 @@ Timeouts, aborts and teardown
   read out instead of aborted: one read of its last chunk frees it, and the
   response (or an empty one, if an earlier read had freed it) frees the slot
   here. A flagged response sends abort slot instead, as above. Any other
-  fenced slot sends abort slot, right after its last packet if
-  that has not been sent yet, so the rank sees the slot open. It is reported
+  fenced slot sends abort slot, right after its last packet if that has not
+  been sent yet, so the rank sees the slot open. It is reported
   free when a status issued after abort slot shows it free.
 * On a teardown request the port waits until ``sp_cp_tenant_done`` is set for
   the tenant, the tenant has no entry in the channel queue and no bag is open
@@ -346,8 +347,8 @@ link up, packet marks consistent with the open packet, and stable requests,
 chunks and timeout reports while they wait for ready. It also rebuilds from
 the channel which rank slots the ranks hold, from the opening packet to the
 read of a default-mode slot's last chunk with an unflagged response or a
-later status that shows the slot free, and asserts that no slot is reported free to the splitter while
-its rank holds it (``a_free_not_held``). At every free report the testbench
+later status that shows the slot free, and asserts that no slot is reported
+free to the splitter while its rank holds it (``a_free_not_held``). At every free report the testbench
 also checks the slot table of the rank itself.
 
 All 13 tests pass on seeds 1 and 2. ``host_chan_det_backpressure`` used to
