@@ -1346,7 +1346,10 @@ holds requests through the reset and polls every 100 cycles, so that the
 slot's one chunk read is answered empty. The bag must then end with a link
 report, as for every bag that a link start loses. With the fault the port
 hands the slot back first, and ``a_free_not_held`` of the port checker fires
-(at be12763, 232 CPU-seconds and 4 minutes for build and test at ``-O0``).
+(at be12763, 232 CPU-seconds and 4 minutes for build and test at ``-O0``). Its line has since moved,
+because the port now gives the slot back through abort slot after a flagged
+last chunk. The mutant has not been run again on that tree. By reasoning it
+is still killed the same way, because an empty response is never flagged.
 
 ``df_beat_error`` is waived, by reasoning and not proved. It drops
 ``!r_ctx.error`` from the condition that passes an AXI beat to the prefetch,
