@@ -805,6 +805,104 @@ Every ``sys_err_`` test also checks ``STATUS`` idle and every tenant's
 ``TSTATUS`` idle at the end, and reports ``STALE_DROPS``, the abort slot
 packets sent and the merge slot reuse it saw.
 
+Merge unit testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/host_merge/tb_host_merge.sv`` runs ``cnmp_host_merge`` alone, with
+the common checkers and the merge's own (``cnmp_host_merge_chk``,
+``cnmp_host_mg_cpl_chk``) bound in. It was written from the interface
+specification, the host unit interfaces and the merge's notes, without the
+merge's RTL bodies. Task-driven models stand in for every neighbour:
+
+* the splitter takes the offered slot, starts and ends bags, writes the
+  order trace of deterministic bags (stalling on ``mg_sp_trace_full``),
+  sends the descriptor records, keeps each tenant within its merge quota and
+  two descriptors, and answers ``mg_sp_stop`` with an abort-marked bag end;
+* the 12 ports offer chunks with valid and ready, each source's partial in
+  ascending chunk order, show deterministic terms on ``cp_mg_terms``
+  (reduced by every grant from the next cycle), answer a grant with the
+  term's chunks, send timeout reports, and acknowledge every abort from each
+  port that holds a named source after a random delay, discarding the bag's
+  queued chunks at those sources;
+* an AXI write slave takes AW, W and B with random backpressure and answers
+  chosen bursts with SLVERR;
+* software consumes completion entries after a programmed delay.
+
+Each default-mode source returns the rank's fold of its terms
+(``fold_terms`` of the reference model). A vector is checked against the
+model's float64 reference and its bound ``(n+1)*2^-24*sum(|w*x|)`` over
+all the bag's terms, and bit for bit where the order cannot matter (one or
+two partials per element). A deterministic vector is checked bit for bit
+against the index-order chain (``chain_terms``). MEAN goes through the
+model's correctly rounded division. Completion entries are checked against
+the model's ``cnmp_desc_expect``. Every abort, error record, stop request,
+grant, release, bag counter, unsent report, stale drop and AW burst is
+checked as it happens, and at the end every bag must be written or
+aborted exactly once, every tenant idle and every slot returned. A run stops
+on its stall watchdog when nothing moves for 20,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``host_merge_basic``
+     - both modes, every op, dim 16, 48, 128, 208 and 256, one to eight
+       sources, empty bags and a few special values (zeros, subnormals,
+       infinities, NaN)
+   * - ``host_merge_sources``
+     - bags of 2, 12, 17, 23 and 24 sources whose chunks arrive in any order
+       over the ports, and deterministic bags over every destination
+   * - ``host_merge_stale``
+     - 255 slots held by one tenant, so a tenant at a merge quota of 1 reuses
+       one slot for 42 bags and its generation wraps twice; every bag gets a
+       chunk of another generation, of another tenant and of a source outside
+       its set, some get a stale timeout report or a chunk ahead of the bag
+       end, and every fifth bag times out. Each stale chunk must be dropped
+       and counted, and the generation must move on by one at every reuse
+   * - ``host_merge_repeat``
+     - the first and last chunk of a source sent twice (the last after the
+       source is complete), the first chunk of every deterministic term sent
+       twice, and whole partials sent again after their bags were written;
+       every repeat is dropped and counted and every vector is exact
+   * - ``host_merge_flagged``
+     - flagged chunks (causes 1, 2, 3 and 13) and timeout and link reports
+       on default and deterministic bags; the abort names every unread source
+       and no source read long before, the slot is not offered again and the
+       error is not logged before every acknowledgment, and the record names
+       the tenant, cause, bag, descriptor and destination, next to a tenant
+       whose results must stay exact
+   * - ``host_merge_stop``
+     - abort-marked bag ends from the splitter in default mode (with and
+       without a destination, and with no source) and in the middle of a
+       deterministic trace on an AXI read error, a refused descriptor, and a
+       flagged term of an open deterministic bag, which must bring exactly
+       one ``mg_sp_stop``
+   * - ``host_merge_axi_err``
+     - SLVERR on a single-burst vector, on either burst of a vector that
+       crosses 4 KiB, on a deterministic vector and on a completion entry
+   * - ``host_merge_teardown``
+     - teardown of a tenant with collecting bags, an open deterministic bag
+       and a completion waiting on a full ring of one entry; the tenant must
+       not report idle before its entries post, and a second tenant runs on
+   * - ``host_merge_cq``
+     - rings of one, two and 16 entries with slow consumers; entries in
+       descriptor order at the right ring position with the right phase, and
+       the tenant with room posts while the full ring waits
+   * - ``host_merge_random_a``, ``_b``, ``_c``
+     - six tenants at random quotas and ring sizes, both modes, every op and
+       dim, up to 24 sources, every fault above at a few percent, on seeds 21,
+       22 and 23
+   * - ``host_merge_rate``
+     - 16 tenants of default-mode bags of 8 to 64 indices over 24 sources, dim
+       16 to 128, every port offering a chunk each cycle; prints chunks
+       accepted per cycle over 22,000 cycles against the design point of 4,
+       and the port cycles spent waiting behind a chunk of the same address
+       taken in the 8 cycles before
+   * - ``host_merge_det_rate``
+     - one tenant's deterministic call of 300 bags of 1 to 16 terms at dim
+       128 with terms ready at once; prints cycles per term
+
 Corner cases and design review rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
