@@ -433,6 +433,8 @@ module tb_host_merge;
   longint rate_waits;
   longint rate_same_addr;
   longint rate_idle_ports;
+  longint rate_lane_lost;
+  longint rate_lane_same;
 
   // REPORTING
   function automatic void fail(string msg);
@@ -824,6 +826,23 @@ module tb_host_merge;
       rate_waits += waiting;
       rate_same_addr += same;
       for (int c = 0; c < NUM_CHANNELS; c++) if (!cp_mg_chunk_valid[c]) rate_idle_ports++;
+      // Ports p, p+4 and p+8 share an input lane of the merge. A group that takes nothing is a
+      // lost lane cycle, charged to the same-address wait when every offered chunk had its
+      // address taken in the 8 cycles before.
+      for (int l = 0; l < 4; l++) begin
+        bit any_taken = 1'b0;
+        bit all_same = 1'b1;
+        for (int c = l; c < NUM_CHANNELS; c += 4) begin
+          longint key = longint'(cp_mg_chunk[c].hdr.merge_slot) * 16 + longint'(cp_mg_chunk[c].hdr.chunk);
+          if (cp_mg_chunk_valid[c] && mg_cp_chunk_ready[c]) any_taken = 1'b1;
+          else if (cp_mg_chunk_valid[c] && !(addr_seen.exists(key) && cycle - addr_seen[key] <= 8))
+            all_same = 1'b0;
+        end
+        if (!any_taken) begin
+          rate_lane_lost++;
+          if (all_same) rate_lane_same++;
+        end
+      end
     end
   endfunction
 
@@ -1627,6 +1646,8 @@ module tb_host_merge;
     rate_waits = 0;
     rate_same_addr = 0;
     rate_idle_ports = 0;
+    rate_lane_lost = 0;
+    rate_lane_same = 0;
     for (int s = 0; s < MERGE_SLOTS; s++) last_gen[s] = -1;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       sp_desc_ptr[t] = 0;

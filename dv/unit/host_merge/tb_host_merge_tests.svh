@@ -266,12 +266,14 @@
     dd.bags[2].split_after_trace = 9;
     expect_abort(dd.bags[2], CAUSE_AXI_RD, -1);
 
-    // deterministic: a flagged term while the bag is open, so the merge asks for a stop
-    dd = add_desc(5, OP_SUM, 1'b1, 32, 3);
+    // deterministic: a flagged term while the bag is open, so the merge asks for a stop. The
+    // tenant has no other bags, so its terms are granted while the trace is still written.
+    dd = add_desc(7, OP_SUM, 1'b1, 32, 3);
     foreach (dd.bags[j]) begin
       dd.bags[j].want_sources = 5;
       dd.bags[j].max_terms = 12;
     end
+    dd.bags[0].max_terms = 5;
     dd.bags[1].min_terms = 150;
     dd.bags[1].max_terms = 150;
     dd.bags[1].trace_period = 6;
@@ -508,6 +510,8 @@
              real'(rate_to - rate_from), rate_to - rate_from);
     $display("RATE port_wait_cycles %0d same_address_wait_cycles %0d idle_port_cycles %0d",
              rate_waits, rate_same_addr, rate_idle_ports);
+    $display("RATE lane_cycles %0d lost %0d lost_behind_same_address %0d", 4 * (rate_to - rate_from),
+             rate_lane_lost, rate_lane_same);
   endtask
 
   // One tenant's deterministic call of many short bags, for cycles per term.
