@@ -904,13 +904,16 @@ on its stall watchdog when nothing moves for 20,000 cycles.
      - one tenant's deterministic call of 300 bags of 1 to 16 terms at dim
        128 with terms ready at once; prints cycles per term
 
-Every test passes on the merge at 165a3dc. The rate test measured 3.36 chunks
+Every test passes on the merge at 2bdc11f. The rate test measured 3.36 chunks
 per cycle against the design point of 4 (``make test-host_merge_rate``), with
 every port offering a chunk in every cycle of the window. Of the 190,080 port
 cycles spent waiting for ready, 44,742 waited behind a chunk of the same
-address taken in the 8 cycles before. The deterministic call took 11.5 cycles
-per term (``make test-host_merge_det_rate``). Each test takes under 20
-CPU-seconds, the rate tests included.
+address taken in the 8 cycles before. Counting ports ``p``, ``p+4`` and
+``p+8`` as one input lane, as in the merge's notes, 14,080 of 88,000 lane
+cycles took no chunk, and in only 447 of them was every offered chunk behind
+such an address. The deterministic call took 11.5 cycles per term (``make
+test-host_merge_det_rate``). Each test takes under 20 CPU-seconds, the rate
+tests included.
 
 A few outcomes are left open by the specification, and the testbench checks
 only what is fixed:
