@@ -197,7 +197,10 @@ module cnmp_rank_sched
 
   // NEXT TURN
   // The next turn holder is found a cycle ahead from flops. New tenants go first, in the
-  // order in which they became new, and the round position moves only on ordinary turns.
+  // order in which they became new, and the round position moves only on ordinary turns. A
+  // tenant joins the round search one cycle after it becomes backlogged, when it is already
+  // marked new. Found in the same cycle, it would take an ordinary turn with a quantum that
+  // may be smaller than its head row, and its first row would wait for several rounds.
   logic [NUM_TENANTS-1:0] new_req;
   logic [NUM_TENANTS-1:0] new_oldest;
   logic [NUM_TENANTS-1:0] ready_rotated;
@@ -213,7 +216,8 @@ module cnmp_rank_sched
   always_comb begin
     for (int i = 0; i < NUM_TENANTS; i++) begin
       new_oldest[i] = new_req[i] && !(|(new_req & new_older_q[i]));
-      ready_rotated[i] = mbx_sched_ready[search_start+TENANT_W'(i)];
+      ready_rotated[i] = mbx_sched_ready[search_start+TENANT_W'(i)] &&
+          ready_prev_q[search_start+TENANT_W'(i)];
     end
   end
 
@@ -278,7 +282,9 @@ module cnmp_rank_sched
     end else if (switch_turn) begin
       cur_early_q  <= nxt_new_q;
       cur_credit_q <= nxt_new_q && !pick_nxt;
-    end else if (pick_cur) begin
+    end else if (pick_cur || !mbx_sched_ready[cur_q]) begin
+      // An early turn whose head leaves unpicked (aborted, or a withdrawn marker) drops its
+      // credit. The credit was earned at that head's debt and must not pay for a later row.
       cur_credit_q <= 1'b0;
     end
   end
