@@ -1,0 +1,255 @@
+// Formal harness of the rank mailbox and slot table, with two tenants sharing the packet RAM.
+module cnmp_fv_rank_mailbox
+  import cnmp_pkg::*;
+  import cnmp_rank_mbx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input rank_tenant_cfg_t [NUM_TENANTS-1:0]               regs_tenant_cfg,
+    input rank_table_t      [ NUM_TABLES-1:0]               regs_tables,
+    input logic                                             ctl_rank_pkt_wr_valid,
+    input pkt_hdr_t                                         ctl_rank_pkt_wr_hdr,
+    input logic             [  PAYLOAD_W-1:0]               ctl_rank_pkt_wr_payload,
+    input logic                                             sched_mbx_pick_valid,
+    input logic             [   TENANT_W-1:0]               sched_mbx_pick_tenant,
+    input logic             [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
+    input logic                                             sched_mbx_pick_cand,
+    input logic                                             rd_mbx_term_free_valid,
+    input logic             [    RSLOT_W-1:0]               rd_mbx_term_free_slot,
+    input logic                                             ag_mbx_row_ready,
+    input logic                                             res_slots_free_valid,
+    input logic             [    RSLOT_W-1:0]               res_slots_free_slot,
+    input logic                                             track_start
+);
+
+  // Tenants that send packets, and the largest reserved depth given to each
+  localparam int ActiveTenants = 2;
+  localparam int MaxDepth = 3;
+  // Rank slots that packets name
+  localparam int ActiveSlots = 4;
+
+  logic mbx_regs_wr_valid;
+  logic mbx_regs_rd_valid;
+  logic [REG_ADDR_W-1:0] mbx_regs_addr;
+  logic [REG_DATA_W-1:0] mbx_regs_wdata;
+  logic mbx_regs_proto_err_valid;
+  logic [TENANT_W-1:0] mbx_regs_proto_err_tenant;
+  logic [NUM_TENANTS-1:0] mbx_sched_ready;
+  row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost;
+  logic mbx_sched_room;
+  slot_state_t [RANK_SLOTS-1:0] slots_state;
+  logic [NUM_TENANTS-1:0] slots_mbx_quota_ok;
+  logic mbx_slots_open_valid;
+  logic [RSLOT_W-1:0] mbx_slots_open_slot;
+  slot_state_t mbx_slots_open_state;
+  logic mbx_slots_abort_slot_valid;
+  logic mbx_slots_abort_tenant_valid;
+  logic mbx_slots_abort_all_valid;
+  logic [RSLOT_W-1:0] mbx_slots_abort_slot;
+  logic [TENANT_W-1:0] mbx_slots_abort_tenant;
+  logic [NUM_TENANTS-1:0] mbx_slots_fifo_empty;
+  logic mbx_ag_row_valid;
+  row_req_t mbx_ag_row;
+  logic [NUM_TENANTS-1:0][CREDIT_W-1:0] mbx_res_credits;
+  logic [NUM_TENANTS-1:0] mbx_res_fifo_empty;
+  logic [EPOCH_W-1:0] mbx_res_epoch;
+  logic slots_rd_open_valid;
+  logic [RSLOT_W-1:0] slots_rd_open_slot;
+  logic [RANK_SLOTS-1:0] slots_res_free;
+  logic [NUM_TENANTS-1:0] slots_res_tenant_idle;
+
+  cnmp_rank_mailbox u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_tenant_cfg             (regs_tenant_cfg),
+      .regs_tables                 (regs_tables),
+      .ctl_rank_pkt_wr_valid       (ctl_rank_pkt_wr_valid),
+      .ctl_rank_pkt_wr_hdr         (ctl_rank_pkt_wr_hdr),
+      .ctl_rank_pkt_wr_payload     (ctl_rank_pkt_wr_payload),
+      .mbx_regs_wr_valid           (mbx_regs_wr_valid),
+      .mbx_regs_rd_valid           (mbx_regs_rd_valid),
+      .mbx_regs_addr               (mbx_regs_addr),
+      .mbx_regs_wdata              (mbx_regs_wdata),
+      .mbx_regs_proto_err_valid    (mbx_regs_proto_err_valid),
+      .mbx_regs_proto_err_tenant   (mbx_regs_proto_err_tenant),
+      .mbx_sched_ready             (mbx_sched_ready),
+      .mbx_sched_cost              (mbx_sched_cost),
+      .mbx_sched_room              (mbx_sched_room),
+      .sched_mbx_pick_valid        (sched_mbx_pick_valid),
+      .sched_mbx_pick_tenant       (sched_mbx_pick_tenant),
+      .sched_mbx_cand_tenant       (sched_mbx_cand_tenant),
+      .sched_mbx_pick_cand         (sched_mbx_pick_cand),
+      .rd_mbx_term_free_valid      (rd_mbx_term_free_valid),
+      .rd_mbx_term_free_slot       (rd_mbx_term_free_slot),
+      .slots_state                 (slots_state),
+      .slots_mbx_quota_ok          (slots_mbx_quota_ok),
+      .mbx_slots_open_valid        (mbx_slots_open_valid),
+      .mbx_slots_open_slot         (mbx_slots_open_slot),
+      .mbx_slots_open_state        (mbx_slots_open_state),
+      .mbx_slots_abort_slot_valid  (mbx_slots_abort_slot_valid),
+      .mbx_slots_abort_tenant_valid(mbx_slots_abort_tenant_valid),
+      .mbx_slots_abort_all_valid   (mbx_slots_abort_all_valid),
+      .mbx_slots_abort_slot        (mbx_slots_abort_slot),
+      .mbx_slots_abort_tenant      (mbx_slots_abort_tenant),
+      .mbx_slots_fifo_empty        (mbx_slots_fifo_empty),
+      .mbx_ag_row_valid            (mbx_ag_row_valid),
+      .mbx_ag_row                  (mbx_ag_row),
+      .ag_mbx_row_ready            (ag_mbx_row_ready),
+      .mbx_res_credits             (mbx_res_credits),
+      .mbx_res_fifo_empty          (mbx_res_fifo_empty),
+      .mbx_res_epoch               (mbx_res_epoch)
+  );
+
+  cnmp_rank_slots u_slots (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_tenant_cfg             (regs_tenant_cfg),
+      .mbx_slots_open_valid        (mbx_slots_open_valid),
+      .mbx_slots_open_slot         (mbx_slots_open_slot),
+      .mbx_slots_open_state        (mbx_slots_open_state),
+      .mbx_slots_abort_slot_valid  (mbx_slots_abort_slot_valid),
+      .mbx_slots_abort_tenant_valid(mbx_slots_abort_tenant_valid),
+      .mbx_slots_abort_all_valid   (mbx_slots_abort_all_valid),
+      .mbx_slots_abort_slot        (mbx_slots_abort_slot),
+      .mbx_slots_abort_tenant      (mbx_slots_abort_tenant),
+      .mbx_slots_fifo_empty        (mbx_slots_fifo_empty),
+      .slots_mbx_quota_ok          (slots_mbx_quota_ok),
+      .res_slots_free_valid        (res_slots_free_valid),
+      .res_slots_free_slot         (res_slots_free_slot),
+      .slots_rd_open_valid         (slots_rd_open_valid),
+      .slots_rd_open_slot          (slots_rd_open_slot),
+      .slots_state                 (slots_state),
+      .slots_res_free              (slots_res_free),
+      .slots_res_tenant_idle       (slots_res_tenant_idle)
+  );
+
+  // RESET
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // CONFIGURATION
+  // Held after reset. The two tenants own disjoint regions of one to three entries, and a
+  // slot quota of up to two.
+  rank_tenant_cfg_t [NUM_TENANTS-1:0] cfg_prev_q;
+  rank_table_t [NUM_TABLES-1:0] tables_prev_q;
+
+  always_ff @(posedge clk) begin
+    cfg_prev_q <= regs_tenant_cfg;
+    tables_prev_q <= regs_tables;
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      assume (regs_tenant_cfg == cfg_prev_q);
+      assume (regs_tables == tables_prev_q);
+    end
+    for (int t = 0; t < ActiveTenants; t++) begin
+      assume (regs_tenant_cfg[t].mbx_depth >= MBX_DEPTH_W'(1));
+      assume (regs_tenant_cfg[t].mbx_depth <= MBX_DEPTH_W'(MaxDepth));
+      assume ((MBX_DEPTH_W + 1)'(regs_tenant_cfg[t].mbx_base) +
+              (MBX_DEPTH_W + 1)'(regs_tenant_cfg[t].mbx_depth) <= (MBX_DEPTH_W + 1)'(MBX_ENTRIES));
+      assume (regs_tenant_cfg[t].slot_quota <= QUOTA_W'(2));
+    end
+    assume ((MBX_DEPTH_W'(regs_tenant_cfg[0].mbx_base) + regs_tenant_cfg[0].mbx_depth <=
+             MBX_DEPTH_W'(regs_tenant_cfg[1].mbx_base)) ||
+            (MBX_DEPTH_W'(regs_tenant_cfg[1].mbx_base) + regs_tenant_cfg[1].mbx_depth <=
+             MBX_DEPTH_W'(regs_tenant_cfg[0].mbx_base)));
+  end
+
+  // PACKETS AND PICKS
+  // Only the two tenants send. The scheduler picks a ready candidate while there is room.
+  always_comb begin
+    assume (ctl_rank_pkt_wr_hdr.tenant < TENANT_W'(ActiveTenants));
+    assume (ctl_rank_pkt_wr_hdr.rank_slot < RSLOT_W'(ActiveSlots));
+    assume (ctl_rank_pkt_wr_hdr.table_id == '0);
+    assume (ctl_rank_pkt_wr_hdr.count <= COUNT_W'(2));
+    if (sched_mbx_pick_valid) begin
+      assume (mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
+      assume (sched_mbx_cand_tenant[sched_mbx_pick_cand] == sched_mbx_pick_tenant);
+    end
+  end
+
+  // TRACKED PACKET
+  // One accepted packet, chosen freely, is followed with the number of packets of its tenant
+  // ahead of it. It must reach the head after exactly those, at the entry it was written
+  // to, unless its tenant is flushed.
+  logic tracking_q;
+  logic [TENANT_W-1:0] tracked_tenant_q;
+  logic [MBX_IDX_W-1:0] tracked_addr_q;
+  mbx_entry_t tracked_entry_q;
+  logic [MBX_DEPTH_W-1:0] ahead_q;
+  logic start;
+  logic tracked_pop;
+  logic tracked_flush;
+  logic [TENANT_W-1:0] wr_tenant;
+
+  assign wr_tenant = u_dut.wr_tenant;
+  assign start = !tracking_q && track_start && u_dut.wr_push;
+  assign tracked_pop = tracking_q && u_dut.pop[tracked_tenant_q];
+  assign tracked_flush = tracking_q && u_dut.flush[tracked_tenant_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+      tracked_tenant_q <= '0;
+      tracked_addr_q <= '0;
+      tracked_entry_q <= '0;
+      ahead_q <= '0;
+    end else if (start) begin
+      tracking_q <= !u_dut.flush[wr_tenant];
+      tracked_tenant_q <= wr_tenant;
+      tracked_addr_q <= u_dut.wr_addr;
+      tracked_entry_q <= u_dut.wr_entry;
+      ahead_q <= u_dut.count_q[wr_tenant] - MBX_DEPTH_W'(u_dut.pop[wr_tenant]);
+    end else if (tracked_flush || (tracked_pop && (ahead_q == '0))) begin
+      tracking_q <= 1'b0;
+    end else if (tracked_pop) begin
+      ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_n) begin
+      // A packet is written only inside its own tenant's region.
+      if (u_dut.wr_push) begin
+        a_push_in_region :
+        assert ((u_dut.wr_addr >= u_dut.base[wr_tenant]) &&
+                ((MBX_DEPTH_W + 1)'(u_dut.wr_addr) < u_dut.limit[wr_tenant]));
+      end
+
+      // A refusal for room means the tenant's own region is full.
+      if (u_dut.is_instr && u_dut.link_up && u_dut.wr_form_ok && u_dut.wr_slot_ok &&
+          !u_dut.wr_discard && !u_dut.wr_room) begin
+        a_full_only_own : assert (u_dut.count_q[wr_tenant] >= u_dut.wr_depth);
+      end
+
+      for (int t = 0; t < ActiveTenants; t++) begin
+        assert (u_dut.count_q[t] <= regs_tenant_cfg[t].mbx_depth);
+        assert (u_slots.open_count_q[t] <= regs_tenant_cfg[t].slot_quota);
+      end
+
+      if (tracking_q) begin
+        // Still queued, never written over, and at the head exactly when nothing is ahead.
+        a_tracked_queued : assert (u_dut.count_q[tracked_tenant_q] > ahead_q);
+        if (u_dut.wr_push) begin
+          a_tracked_kept : assert (u_dut.wr_addr != tracked_addr_q);
+        end
+        if (ahead_q == '0) begin
+          a_tracked_head :
+          assert ((u_dut.head_ptr_q[tracked_tenant_q] == tracked_addr_q) &&
+                  (u_dut.head_entry_q[tracked_tenant_q] == tracked_entry_q));
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,272 @@
+// Formal harness of the tenant scheduler at its full size of 16 tenants.
+module cnmp_fv_rank_sched
+  import cnmp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input rank_tenant_cfg_t [NUM_TENANTS-1:0]                         regs_tenant_cfg,
+    input logic             [NUM_TENANTS-1:0]                         mbx_sched_ready,
+    input row_cost_t        [NUM_TENANTS-1:0]                         mbx_sched_cost,
+    input logic                                                       mbx_sched_room,
+    input logic             [  NUM_SUBCH-1:0]                         ds_sched_rq_free,
+    input logic             [            1:0]                         rr_sched_rb_free,
+    input logic                                                       ag_sched_ret_valid,
+    input credit_ret_t                                                ag_sched_ret,
+    input logic                                                       ag_rr_alloc_valid,
+    input rb_meta_t                                                   ag_rr_alloc_meta,
+    input logic             [   RB_IDX_W-1:0]                         rr_ag_free_idx,
+    input logic             [  NUM_SUBCH-1:0]                         ds_rr_rd_valid,
+    input logic             [  NUM_SUBCH-1:0][RB_IDX_W-1:0]           ds_rr_rd_idx,
+    input logic             [  NUM_SUBCH-1:0]                         ds_rr_discard_valid,
+    input logic             [  NUM_SUBCH-1:0][RB_IDX_W-1:0]           ds_rr_discard_idx,
+    input logic             [   TENANT_W-1:0]                         watch_tenant
+);
+
+  localparam int RqFreeWidth = $clog2(RQ_ENTRIES + 1);
+  localparam int RbFreeWidth = $clog2(RB_ENTRIES + 1);
+  localparam int MaxRowCost = 16;
+  // Cycles from a first backlog to the first pick with room and credits always back, and
+  // picks of other tenants meanwhile, as in the bound checker
+  localparam int FirstPickBound = 40;
+  localparam int OtherPicksMax = 64;
+  // Tenants that ever have work in the first pick proof, and their largest weight
+  localparam int ActiveTenants = 3;
+  localparam int MaxWeight = 7;
+  localparam int WaitWidth = 8;
+
+  logic sched_mbx_pick_valid;
+  logic [TENANT_W-1:0] sched_mbx_pick_tenant;
+  logic [1:0][TENANT_W-1:0] sched_mbx_cand_tenant;
+  logic sched_mbx_pick_cand;
+
+  cnmp_rank_sched u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_tenant_cfg      (regs_tenant_cfg),
+      .mbx_sched_ready      (mbx_sched_ready),
+      .mbx_sched_cost       (mbx_sched_cost),
+      .mbx_sched_room       (mbx_sched_room),
+      .sched_mbx_pick_valid (sched_mbx_pick_valid),
+      .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
+      .sched_mbx_cand_tenant(sched_mbx_cand_tenant),
+      .sched_mbx_pick_cand  (sched_mbx_pick_cand),
+      .ds_sched_rq_free     (ds_sched_rq_free),
+      .rr_sched_rb_free     (rr_sched_rb_free),
+      .ag_sched_ret_valid   (ag_sched_ret_valid),
+      .ag_sched_ret         (ag_sched_ret),
+      .ag_rr_alloc_valid    (ag_rr_alloc_valid),
+      .ag_rr_alloc_meta     (ag_rr_alloc_meta),
+      .rr_ag_free_idx       (rr_ag_free_idx),
+      .ds_rr_rd_valid       (ds_rr_rd_valid),
+      .ds_rr_rd_idx         (ds_rr_rd_idx),
+      .ds_rr_discard_valid  (ds_rr_discard_valid),
+      .ds_rr_discard_idx    (ds_rr_discard_idx)
+  );
+
+  // RESET
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // CONFIGURATION AND HEAD ROWS
+  // The configuration is held, and a head row keeps its cost until it is picked. A row costs
+  // its burst count in both read queues and the return buffer, and a marker one return entry.
+  logic [NUM_TENANTS-1:0] picked;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      picked[t] = sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t));
+    end
+  end
+
+  rank_tenant_cfg_t [NUM_TENANTS-1:0] cfg_prev_q;
+  logic [TENANT_W-1:0] watch_prev_q;
+  logic [NUM_TENANTS-1:0] ready_prev_q;
+  logic [NUM_TENANTS-1:0] picked_prev_q;
+  row_cost_t [NUM_TENANTS-1:0] cost_prev_q;
+
+  always_ff @(posedge clk) begin
+    cfg_prev_q <= regs_tenant_cfg;
+    watch_prev_q <= watch_tenant;
+    ready_prev_q <= mbx_sched_ready;
+    picked_prev_q <= picked;
+    cost_prev_q <= mbx_sched_cost;
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      assume (regs_tenant_cfg == cfg_prev_q);
+      assume (watch_tenant == watch_prev_q);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (ready_prev_q[t] && !picked_prev_q[t] && mbx_sched_ready[t]) begin
+          assume (mbx_sched_cost[t] == cost_prev_q[t]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      assume ((mbx_sched_cost[t].rb_cost >= ROW_BURSTS_W'(1)) &&
+              (mbx_sched_cost[t].rb_cost <= ROW_BURSTS_W'(MaxRowCost)));
+      assume ((mbx_sched_cost[t].rq_cost == mbx_sched_cost[t].rb_cost) ||
+              ((mbx_sched_cost[t].rq_cost == '0) && (mbx_sched_cost[t].rb_cost == ROW_BURSTS_W'(1))));
+    end
+  end
+
+  // CREDIT LEDGER
+  // Entries taken by picks and not yet given back. Returns never exceed what is held.
+  logic [NUM_SUBCH-1:0][RqFreeWidth-1:0] rq_held_q;
+  logic [RbFreeWidth-1:0] rb_held_q;
+  logic [NUM_SUBCH-1:0][RqFreeWidth+1:0] rq_back;
+  logic [RbFreeWidth+1:0] rb_back;
+  row_cost_t pick_cost;
+
+  assign pick_cost = mbx_sched_cost[sched_mbx_pick_tenant];
+
+  always_comb begin
+    rq_back[0] = (RqFreeWidth + 2)'(ds_sched_rq_free[0]) +
+        (ag_sched_ret_valid ? (RqFreeWidth + 2)'(ag_sched_ret.rq0) : '0);
+    rq_back[1] = (RqFreeWidth + 2)'(ds_sched_rq_free[1]) +
+        (ag_sched_ret_valid ? (RqFreeWidth + 2)'(ag_sched_ret.rq1) : '0);
+    rb_back = (RbFreeWidth + 2)'(rr_sched_rb_free) +
+        (ag_sched_ret_valid ? (RbFreeWidth + 2)'(ag_sched_ret.rb) : '0);
+    for (int q = 0; q < NUM_SUBCH; q++) begin
+      assume (rq_back[q] <= (RqFreeWidth + 2)'(rq_held_q[q]));
+    end
+    assume (rb_back <= (RbFreeWidth + 2)'(rb_held_q));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_held_q <= '0;
+      rb_held_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_SUBCH; q++) begin
+        rq_held_q[q] <= rq_held_q[q] - RqFreeWidth'(rq_back[q]) +
+            (sched_mbx_pick_valid ? RqFreeWidth'(pick_cost.rq_cost) : '0);
+      end
+      rb_held_q <= rb_held_q - RbFreeWidth'(rb_back) +
+          (sched_mbx_pick_valid ? RbFreeWidth'(pick_cost.rb_cost) : '0);
+    end
+  end
+
+`ifdef FIRST_PICK
+  // FIRST PICK ENVIRONMENT
+  // Every taken credit comes back in the next cycle and the mailbox always has room, so the
+  // wait measured is the scheduler's own. Three tenants have work, at weights up to 7. The
+  // watched tenant is idle until its first backlog and then keeps its head row until it is
+  // picked.
+  logic seen_q;
+  logic done_q;
+  logic [WaitWidth-1:0] wait_q;
+  logic [WaitWidth-1:0] others_q;
+
+  always_comb begin
+    assume (mbx_sched_room);
+    assume (ds_sched_rq_free == '0);
+    assume (rr_sched_rb_free == '0);
+    assume (!ag_rr_alloc_valid);
+    assume (ds_rr_rd_valid == '0);
+    assume (ds_rr_discard_valid == '0);
+    assume (ag_sched_ret_valid);
+    assume (ag_sched_ret.rq0 == ROW_BURSTS_W'(rq_held_q[0]));
+    assume (ag_sched_ret.rq1 == ROW_BURSTS_W'(rq_held_q[1]));
+    assume (ag_sched_ret.rb == ROW_BURSTS_W'(rb_held_q));
+    assume (watch_tenant < TENANT_W'(ActiveTenants));
+    for (int t = 0; t < ActiveTenants; t++) begin
+      assume (regs_tenant_cfg[t].weight <= WEIGHT_W'(MaxWeight));
+    end
+    for (int t = ActiveTenants; t < NUM_TENANTS; t++) begin
+      assume (!mbx_sched_ready[t]);
+    end
+    if (done_q) begin
+      assume (!mbx_sched_ready[watch_tenant]);
+    end
+    if (seen_q && !done_q) begin
+      assume (mbx_sched_ready[watch_tenant]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= 1'b0;
+      done_q <= 1'b0;
+      wait_q <= '0;
+      others_q <= '0;
+    end else begin
+      if (mbx_sched_ready[watch_tenant]) begin
+        seen_q <= 1'b1;
+      end
+      if (picked[watch_tenant]) begin
+        done_q <= 1'b1;
+      end
+      if (mbx_sched_ready[watch_tenant] && !picked[watch_tenant] && !done_q) begin
+        wait_q <= wait_q + 1'b1;
+        if (sched_mbx_pick_valid) begin
+          others_q <= others_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_first_pick : assert (wait_q <= WaitWidth'(FirstPickBound));
+      a_first_pick_bound : assert (others_q <= WaitWidth'(OtherPicksMax));
+    end
+  end
+
+`elsif DEFICIT
+  // DEFICIT RANGE
+  // A tenant gains a quantum only as it takes the turn, and it gives the turn up with less
+  // than a row of saving. Only a row taken early goes below zero, and a tenant takes a row
+  // early from at most one row of debt.
+  always_comb begin
+    if (rst_n) begin
+      if (u_dut.cur_credit_q) begin
+        assert (u_dut.cur_early_q && !u_dut.new_q[u_dut.cur_q]);
+      end
+      if (u_dut.turn_valid_q && u_dut.cur_credit_q && mbx_sched_ready[u_dut.cur_q] &&
+          (mbx_sched_cost[u_dut.cur_q].rq_cost != '0)) begin
+        assert ($signed(u_dut.deficit_q[u_dut.cur_q]) >= -16);
+      end
+      if (u_dut.nxt_valid_q && u_dut.nxt_new_q && mbx_sched_ready[u_dut.nxt_q] &&
+          (mbx_sched_cost[u_dut.nxt_q].rq_cost != '0)) begin
+        assert ($signed(u_dut.deficit_q[u_dut.nxt_q]) >= -16);
+      end
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (!u_dut.turn_valid_q || (u_dut.cur_q != TENANT_W'(t)) || u_dut.cur_early_q ||
+            u_dut.new_q[t]) begin
+          assert ($signed(u_dut.deficit_q[t]) <= 15);
+        end
+        if (u_dut.new_q[t] && mbx_sched_ready[t] && (mbx_sched_cost[t].rq_cost != '0)) begin
+          assert ($signed(u_dut.deficit_q[t]) >= -16);
+        end
+        assert (($signed(u_dut.deficit_q[t]) <= 45) && ($signed(u_dut.deficit_q[t]) >= -32));
+      end
+    end
+  end
+`else
+  // CREDITS AND PICKS
+  always_comb begin
+    if (rst_n) begin
+      for (int q = 0; q < NUM_SUBCH; q++) begin
+        assert (u_dut.rq_free_q[q] + rq_held_q[q] == RqFreeWidth'(RQ_ENTRIES));
+      end
+      a_rb_ledger : assert (u_dut.rb_free_q + rb_held_q == RbFreeWidth'(RB_ENTRIES));
+      if (sched_mbx_pick_valid) begin
+        a_pick_backlogged : assert (mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
+      end
+    end
+  end
+`endif
+
+endmodule

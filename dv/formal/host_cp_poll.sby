@@ -1,0 +1,20 @@
+[tasks]
+credits
+
+[options]
+credits: mode prove
+credits: depth 3
+
+[engines]
+credits: smtbmc yices
+
+[script]
+read_slang cnmp_pkg.sv cnmp_host_cp_pkg.sv cnmp_prio_enc.sv cnmp_host_cp_poll.sv cnmp_fv_host_cp_poll.sv --top cnmp_fv_host_cp_poll
+prep -top cnmp_fv_host_cp_poll
+
+[files]
+rtl/common/cnmp_pkg.sv
+rtl/host/cnmp_host_cp_pkg.sv
+rtl/common/cnmp_prio_enc.sv
+rtl/host/cnmp_host_cp_poll.sv
+dv/formal/cnmp_fv_host_cp_poll.sv
