@@ -9,3 +9,6 @@ rtl/host/chk/cnmp_host_mg_bind.sv
 rtl/host/chk/cnmp_host_desc_fetch_chk.sv
 rtl/host/chk/cnmp_host_regs_chk.sv
 rtl/host/chk/cnmp_host_df_bind.sv
+rtl/host/chk/cnmp_host_mg_slots_formal_chk.sv
+rtl/host/chk/cnmp_host_cp_poll_formal_chk.sv
+rtl/host/chk/cnmp_host_formal_bind.sv

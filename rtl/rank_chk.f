@@ -13,3 +13,8 @@ rtl/rank/chk/cnmp_rank_res_bind.sv
 rtl/rank/chk/cnmp_rank_read_return_chk.sv
 rtl/rank/chk/cnmp_rank_reduce_chk.sv
 rtl/rank/chk/cnmp_rank_dp_bind.sv
+rtl/rank/chk/cnmp_rank_sched_formal_chk.sv
+rtl/rank/chk/cnmp_rank_mailbox_formal_chk.sv
+rtl/rank/chk/cnmp_rank_rr_release_formal_chk.sv
+rtl/rank/chk/cnmp_rank_dram_sched_formal_chk.sv
+rtl/rank/chk/cnmp_rank_formal_bind.sv
