@@ -907,6 +907,188 @@ Coverage work must reach every point below in the rank and system tests.
 * NaN (signaling and quiet), infinities, subnormal inputs and results, -0.0
   and overflow in a partial sum.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on one harness per unit in ``dv/formal/``.
+A harness instantiates the unit, constrains its inputs with assumptions,
+keeps the ghost state that its properties need and asserts them. Yosys reads
+only immediate assertions, so each property is written that way in the
+harness and stands again as concurrent SVA in a bound checker, which every
+Verilator test that builds the unit runs. The checkers named below with the
+suffix ``_formal_chk`` hold the properties that no checker had before.
+
+The units take their sizes from ``cnmp_pkg`` and have no size parameters, so
+every harness runs its unit at full size and makes the configuration small
+through its assumptions (the tenants that send, the regions, slots, banks
+and rows that requests use). A task in mode ``prove`` is complete, by
+k-induction (smtbmc with yices) or by abc pdr. A task in mode ``bmc`` is
+bounded and holds for every input sequence up to its depth from reset. The
+name of each check says which, for example
+``formal-rank_sched_deficit-complete`` or
+``formal-rank_mailbox_order-bounded6``, taken from the task's own mode and
+depth lines. A proof that fails, ends UNKNOWN or ERROR, or runs past
+``FORMAL_TIMEOUT`` (900 s of wall time, for a loaded machine) fails the
+target. The target prints one PASS or FAIL line per proof and closes with
+``N passed, N failed`` in ``build/formal/summary``. CI runs it in the same
+make as lint, test, elab and mutants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Configuration
+     - Kind
+     - Result
+     - SVA in the tests
+   * - ``rank_sched_credits``
+     - The read queue and return buffer free counts equal their size less
+       the entries taken by picks and not given back, and every pick is of a
+       backlogged tenant while the mailbox has room.
+     - 16 tenants, any weights, rows of 1 to 16 bursts and markers, returns
+       in any pattern that never exceeds what is held
+     - complete, k-induction depth 2
+     - pass
+     - ``a_rq_capacity``, ``a_rq_not_negative``, ``a_rb_capacity``,
+       ``a_rb_not_negative``, ``a_pick_backlogged``
+   * - ``rank_sched_deficit``
+     - Every signed deficit stays from -32 (one row taken early from one
+       row of debt) to 45 (a carry of 15 and a quantum of 30).
+     - as above
+     - complete, k-induction depth 6
+     - pass
+     - ``a_deficit_bound``
+   * - ``rank_sched_first_pick``
+     - A tenant's first row after it becomes backlogged from idle is picked
+       within 40 cycles, and at most 112 rows of other tenants are picked
+       meanwhile (two turns of 45 bursts and one early row of every other
+       tenant, markers not counted).
+     - 3 tenants with work at weights up to 7, mailbox room always, every
+       taken credit back in the next cycle
+     - bounded, depth 45
+     - pass
+     - ``a_first_pick_bound`` (rows of others)
+   * - ``rank_mailbox_order``
+     - A packet is written only inside its tenant's region, a packet is
+       refused for room only when its own region is full, a FIFO never holds
+       more than its depth, the slot quota is never exceeded, and a tracked
+       packet stays queued, is never written over and reaches the head after
+       exactly the packets ahead of it.
+     - 2 tenants sending into disjoint regions of 1 to 3 entries, slot quota
+       up to 2, rank slots 0 to 3, table 0, up to 2 entries per packet, a
+       RAM model that keeps 8 bits of each word
+     - bounded, depth 6
+     - pass
+     - ``a_push_in_region``, ``a_refuse_own_full``, ``a_pop_in_order``,
+       ``a_queued_count``, ``a_count_range``, ``a_quota``
+   * - ``rank_rr_release_order``
+     - The bursts of each deterministic slot are handed to the reduction in
+       allocation order, each once, and a burst allocated poisoned, filled
+       with an uncorrectable error or discarded leaves in its own place with
+       the poison flag.
+     - 2 deterministic slots, no INT rows, fills and discards in any order
+     - bounded, depth 9
+     - known issue, not finished within the limit
+     - ``a_release_in_order``, ``a_release_poison_in_place``
+   * - ``rank_dram_sched_rules``
+     - No command outside a granted window, no ACT after a close request,
+       every timing parameter met, RD only to the open row, every bank closed
+       while the window is released, and at most four reads pass an older
+       miss of their bank between two row changes.
+     - one subchannel scheduler with the window controller, the other
+       subchannel idle, 2 bank groups of 2 banks, 2 rows, at most 6 queued
+       requests, every timing value 1 to 5 (tFAW up to 10)
+     - bounded, depth 8
+     - pass alone, time-out in the loaded run
+     - ``a_in_window``, ``a_act_allowed``, ``a_trcd`` to ``a_tfaw``,
+       ``a_closed_outside_window``, ``a_row_hit_cap``
+   * - ``host_mg_slots_ownership``
+     - An offered slot is free and carries its generation, a bag goes to the
+       writer or the abort unit once, and a chunk is added only to a held
+       slot of its own tenant with the current generation.
+     - 256 slots, every chunk header and timeout report free, the splitter,
+       writer and abort unit as their ports specify
+     - bounded, depth 4
+     - known issue, model not built within the limit
+     - ``a_offer_slot_free``, ``a_start_slot_free``, ``a_free_owned``,
+       ``a_chunk_owner``
+   * - ``host_cp_poll_credits``
+     - Counted from what the port has passed on, the credits taken from a
+       status never pass what the rank has counted, which never passes the
+       packets sent, and every return is of at least one credit.
+     - one rank's poll unit against a rank counter that counts at most the
+       packets it received, with one mailbox of packets outstanding
+     - complete, k-induction depth 3
+     - pass
+     - ``a_credit_within_sent``, ``a_credit_positive``
+
+The results are from ``make formal BUILD_DIR=build/formal -j3`` and from
+the same sby tasks run one at a time, on a machine shared with other builds
+at a load average above 40. Run alone, the complete proofs took 7 s
+(``rank_sched_deficit``) and 62 s (``host_cp_poll_credits``) of CPU time, the
+mailbox proof 39 s, the first-pick proof 22 s at depth 44 and the DRAM proof
+82 s. In the loaded ``make formal`` run the DRAM proof passed its 900 s wall
+limit before its solver finished and failed. The two known issues stay in
+the target with their reasons in ``dv/formal/formal.mk``. The release proof
+passed at depth 6, but a cover run of the same harness reached no release
+within six cycles, so that depth proved nothing about releases, and the
+depth-9 proof did not finish. The merge slot table at 256 slots spent
+6 minutes of CPU time in Yosys before reaching the solver.
+
+What the small configurations leave out:
+
+* The scheduler proofs leave the read queue holdings free (any allocation
+  and read pattern), which covers more than the real read queues do. The
+  first-pick proof holds only for backlogs that start within the first few
+  cycles of its depth, with three tenants and weights up to 7, so the
+  1,500-cycle target with 15 backlogged tenants stays with
+  ``rank_first_burst`` and the unit tests. Its checker counts picks of other
+  tenants and runs in every test.
+* The mailbox proof covers two tenants and four rank slots, and the RAM model
+  returns free values above the low 8 bits, so the decoder's row expansion is
+  checked for any packet contents. Abort markers and term places are left to
+  the tests.
+* The release proof has no INT rows, so the parameter handover is left to
+  the tests, and it does not check default-mode release, which may take any
+  order.
+* The DRAM proof runs one scheduler with the other subchannel answering PREA
+  at once, never aborts a slot (no discards), and uses small timing values
+  so that the rules are reached within the depth. A cover run of the same
+  harness reaches a PREA at step 3 and an RD at step 5, but a fifth read past
+  a miss does not fit in eight cycles, so the row-hit cap is exercised only
+  by its checker in the tests.
+* Every bounded proof holds from reset up to its depth only. The depths are
+  what fits in one to two minutes of CPU time at full size, and they are
+  short against the units' queues.
+* The merge proof is of the slot table alone. The add pipeline, the writer,
+  the abort unit and the order unit are modeled by their port contracts.
+* The credit proof is of the poll unit of one rank. The splitter's counters
+  (``cnmp_host_sp_slots``) are checked by ``a_credit_no_underflow`` and
+  ``a_credit_bound`` in the tests only.
+
+The scheduler harness found two faults, each fixed in the RTL and each kept
+as a property that now passes.
+
+* First row in an ordinary turn. With tenant weights 15, 0 (taken as 1), 0
+  and 12 and tenant 1's head a 16-burst row, tenants 1, 2 and 3 became
+  backlogged in cycle 1. In cycle 2 the round search, which still saw tenant
+  1 as not new, gave it an ordinary turn with a quantum of 2, so its row did
+  not fit, and the turn change cleared its new flag. Its first row then
+  waited for the deficit to reach 16, eight rounds, and the trace reached 41
+  cycles of wait with credits always back. The round search now takes a
+  tenant only from the cycle after its backlog starts, when it is already
+  new.
+* Early credit kept after its head left. With 16 tenants, tenant 0 took an
+  early row of 13 bursts in cycle 4 (deficit -13), then its head became an
+  end-only marker and it was marked new again. It took an early turn in cycle
+  7 whose marker did not fit, the marker was withdrawn in cycle 8, and in
+  cycle 9 a 7-burst row took the waiting credit (-20). In cycle 9 it was
+  also marked new again, and in cycle 11 a 14-burst row went early, leaving
+  -34, below the range. Repeated, the 7-bit deficit would wrap to a large
+  saving. The early credit is now dropped when the turn holder's head
+  leaves unpicked.
+
 Planted bugs
 ------------
 

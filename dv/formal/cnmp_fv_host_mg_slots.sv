@@ -248,4 +248,12 @@ module cnmp_fv_host_mg_slots
     end
   end
 
+  // REACH
+  // Covered outside make formal, to show that the assumptions leave an accepted chunk reachable.
+  always_comb begin
+    if (rst_n) begin
+      c_accept : cover (slots_add_accept_s1 != '0);
+    end
+  end
+
 endmodule

@@ -333,4 +333,13 @@ module cnmp_fv_rank_dram_sched
     end
   end
 
+  // REACH
+  // Covered outside make formal, to show that the assumptions leave the rules reachable.
+  always_comb begin
+    if (rst_n) begin
+      c_read : cover (cmd_rd);
+      c_prea : cover (cmd_prea);
+    end
+  end
+
 endmodule

@@ -252,4 +252,12 @@ module cnmp_fv_rank_mailbox
     end
   end
 
+  // REACH
+  // Covered outside make formal, to show that the assumptions leave the tracked pop reachable.
+  always_comb begin
+    if (rst_n) begin
+      c_tracked_pop : cover (tracked_pop && (ahead_q == '0));
+    end
+  end
+
 endmodule

@@ -189,4 +189,13 @@ module cnmp_fv_rank_rr_release
     end
   end
 
+  // REACH
+  // Covered outside make formal, to show that the assumptions leave a release reachable.
+  always_comb begin
+    if (rst_n) begin
+      c_release : cover (release_take && (release_seq == 8'd1));
+      c_poisoned : cover (release_take && rr_rd_burst.meta.poison && !rr_rd_burst.meta.marker);
+    end
+  end
+
 endmodule

@@ -27,9 +27,9 @@ module cnmp_fv_rank_sched
   localparam int RbFreeWidth = $clog2(RB_ENTRIES + 1);
   localparam int MaxRowCost = 16;
   // Cycles from a first backlog to the first pick with room and credits always back, and
-  // picks of other tenants meanwhile, as in the bound checker
+  // rows of other tenants picked meanwhile, as in the bound checker
   localparam int FirstPickBound = 40;
-  localparam int OtherPicksMax = 64;
+  localparam int OtherRowsMax = 112;
   // Tenants that ever have work in the first pick proof, and their largest weight
   localparam int ActiveTenants = 3;
   localparam int MaxWeight = 7;
@@ -210,7 +210,7 @@ module cnmp_fv_rank_sched
       end
       if (mbx_sched_ready[watch_tenant] && !picked[watch_tenant] && !done_q) begin
         wait_q <= wait_q + 1'b1;
-        if (sched_mbx_pick_valid) begin
+        if (sched_mbx_pick_valid && (pick_cost.rq_cost != '0)) begin
           others_q <= others_q + 1'b1;
         end
       end
@@ -220,7 +220,7 @@ module cnmp_fv_rank_sched
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_first_pick : assert (wait_q <= WaitWidth'(FirstPickBound));
-      a_first_pick_bound : assert (others_q <= WaitWidth'(OtherPicksMax));
+      a_first_pick_bound : assert (others_q <= WaitWidth'(OtherRowsMax));
     end
   end
 

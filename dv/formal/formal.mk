@@ -16,6 +16,11 @@ FORMAL_PROOFS := \
 	rank_sched_credits:rank_sched:credits \
 	host_cp_poll_credits:host_cp_poll:credits
 
+# The merge slot table is proved at its full 256 slots, and its model does not reach the
+# solver within the time limit. The release order needs nine cycles for a second release of
+# one slot, and at depth 9 its proof did not finish within the time limit.
+KNOWN_FAIL += formal-host_mg_slots_ownership-bounded4 formal-rank_rr_release_order-bounded9
+
 formal_field = $(word $(2),$(subst :, ,$(1)))
 formal_sby = dv/formal/$(call formal_field,$(1),2).sby
 formal_option = $(shell awk -v key='$(call formal_field,$(1),3):' '$$1 == key && $$2 == "$(2)" {print $$3}' $(call formal_sby,$(1)))

@@ -1,16 +1,22 @@
 [tasks]
+reach
 ownership
 
 [options]
+reach: mode cover
+reach: depth 4
 ownership: mode bmc
 ownership: depth 4
 
 [engines]
-ownership: abc bmc3
+reach: smtbmc yices
+ownership: smtbmc yices
 
 [script]
 read_slang cnmp_pkg.sv cnmp_host_mg_pkg.sv cnmp_prio_enc.sv cnmp_arb_rr.sv cnmp_host_mg_slots.sv cnmp_fv_host_mg_slots.sv --top cnmp_fv_host_mg_slots
-prep -top cnmp_fv_host_mg_slots
+hierarchy -top cnmp_fv_host_mg_slots
+proc
+opt_clean
 
 [files]
 rtl/common/cnmp_pkg.sv

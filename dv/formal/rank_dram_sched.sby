@@ -1,11 +1,15 @@
 [tasks]
+reach
 rules
 
 [options]
+reach: mode cover
+reach: depth 8
 rules: mode bmc
 rules: depth 8
 
 [engines]
+reach: smtbmc yices
 rules: abc bmc3
 
 [script]

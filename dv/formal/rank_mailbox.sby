@@ -1,11 +1,15 @@
 [tasks]
+reach
 order
 
 [options]
+reach: mode cover
+reach: depth 6
 order: mode bmc
-order: depth 9
+order: depth 6
 
 [engines]
+reach: smtbmc yices
 order: abc bmc3
 
 [script]

@@ -1,11 +1,15 @@
 [tasks]
+reach
 order
 
 [options]
+reach: mode cover
+reach: depth 9
 order: mode bmc
-order: depth 6
+order: depth 9
 
 [engines]
+reach: smtbmc yices
 order: abc bmc3
 
 [script]

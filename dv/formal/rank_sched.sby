@@ -9,7 +9,7 @@ credits: depth 2
 deficit: mode prove
 deficit: depth 6
 first_pick: mode bmc
-first_pick: depth 44
+first_pick: depth 45
 
 [engines]
 credits: smtbmc yices
