@@ -1023,18 +1023,20 @@ make as lint, test, elab and mutants.
      - pass
      - ``a_credit_within_sent``, ``a_credit_positive``
 
-The results are from ``make formal BUILD_DIR=build/formal -j3`` and from
-the same sby tasks run one at a time, on a machine shared with other builds
-at a load average above 40. Run alone, the complete proofs took 7 s
-(``rank_sched_deficit``) and 62 s (``host_cp_poll_credits``) of CPU time, the
-mailbox proof 39 s, the first-pick proof 22 s at depth 44 and the DRAM proof
-82 s. In the loaded ``make formal`` run the DRAM proof passed its 900 s wall
-limit before its solver finished and failed. The two known issues stay in
-the target with their reasons in ``dv/formal/formal.mk``. The release proof
-passed at depth 6, but a cover run of the same harness reached no release
-within six cycles, so that depth proved nothing about releases, and the
-depth-9 proof did not finish. The merge slot table at 256 slots spent
-6 minutes of CPU time in Yosys before reaching the solver.
+The results are from one run of ``make formal BUILD_DIR=build/formal -j3``
+and from the same sby tasks run one at a time, on a machine shared with
+other builds at a load average above 40. In the ``make formal`` run the two
+scheduler proofs took 6 s and 9 s of CPU time, the first-pick proof 25 s,
+the mailbox proof 43 s and the credit proof 61 s, and all five passed. The
+DRAM proof and the release proof reached their 900 s wall limit and failed,
+and the merge slot proof failed the same way as a known issue, so the run
+closed with ``5 passed, 2 failed``. Run alone, the DRAM proof passed at
+depth 8 in 82 s of CPU time. The release proof passed at depth 6, but a cover
+run of the same harness reached no release within six cycles, so that depth
+proved nothing about releases, and the proof now asks for depth 9, which has
+not finished. The merge slot table at 256 slots spent 6 minutes of CPU time
+in Yosys without reaching the solver. The release and merge slot proofs stay
+in the target as known issues, with their reasons in ``dv/formal/formal.mk``.
 
 What the small configurations leave out:
 
@@ -1043,8 +1045,12 @@ What the small configurations leave out:
   first-pick proof holds only for backlogs that start within the first few
   cycles of its depth, with three tenants and weights up to 7, so the
   1,500-cycle target with 15 backlogged tenants stays with
-  ``rank_first_burst`` and the unit tests. Its checker counts picks of other
-  tenants and runs in every test.
+  ``rank_first_burst`` and the unit tests. Its checker counts rows of other
+  tenants and runs in every test that builds the scheduler with the rank
+  checkers. The checker allows two turns, not the one turn of the
+  architecture's budget, because a tenant that the round search chose as next
+  in the cycle before the newcomer was marked new takes its turn first. This
+  was found by reading the RTL and has not been seen in a trace.
 * The mailbox proof covers two tenants and four rank slots, and the RAM model
   returns free values above the low 8 bits, so the decoder's row expansion is
   checked for any packet contents. Abort markers and term places are left to
