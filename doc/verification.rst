@@ -1032,9 +1032,9 @@ DRAM proof and the release proof reached their 900 s wall limit and failed,
 and the merge slot proof failed the same way as a known issue, so the run
 closed with ``5 passed, 2 failed``. Run alone, the DRAM proof passed at
 depth 8 in 82 s of CPU time. The release proof passed at depth 6, but a cover
-run of the same harness reached no release within six cycles, so that depth
-proved nothing about releases, and the proof now asks for depth 9, which has
-not finished. The merge slot table at 256 slots spent 6 minutes of CPU time
+run of the same harness reaches a poisoned release only at step 6 and a
+second release of one slot at step 7, so that depth proved nothing about
+releases. The proof now asks for depth 9, which has not finished. The merge slot table at 256 slots spent 6 minutes of CPU time
 in Yosys without reaching the solver. The release and merge slot proofs stay
 in the target as known issues, with their reasons in ``dv/formal/formal.mk``.
 
