@@ -88,7 +88,7 @@ initial_only_rules = awk 'FNR == 1 { initial_only(); file = FILENAME; defs = 0; 
 	END { initial_only() }'
 
 define verilate
-mkdir -p $(sim_dir) && verilator $(SIM_FLAGS) $(if $(filter $(1),$(SIM_PER_FILE_TOPS)),--output-groups 0) \
+mkdir -p $(sim_dir) && verilator $(SIM_FLAGS) $(COVERAGE_FLAGS) $(if $(filter $(1),$(SIM_PER_FILE_TOPS)),--output-groups 0) \
 	--top-module $(1) -Mdir $(sim_dir) $(2)
 cd $(sim_dir) && $(initial_only_rules) $$(ls V$(1)*.cpp | grep -v Slow) > V$(1)_initial.mk
 +$(MAKE) -s --no-print-directory -C $(sim_dir) -f V$(1).mk -f V$(1)_initial.mk $(SIM_CXX_FLAGS)
@@ -281,3 +281,4 @@ mutants:
 clean:
 	rm -rf $(BUILD_DIR)
 include syn/synth.mk
+include dv/coverage/coverage.mk
