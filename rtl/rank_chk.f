@@ -13,3 +13,5 @@ rtl/rank/chk/cnmp_rank_res_bind.sv
 rtl/rank/chk/cnmp_rank_read_return_chk.sv
 rtl/rank/chk/cnmp_rank_reduce_chk.sv
 rtl/rank/chk/cnmp_rank_dp_bind.sv
+rtl/rank/chk/cnmp_rank_cover.sv
+rtl/rank/chk/cnmp_rank_cover_bind.sv
