@@ -9,3 +9,5 @@ rtl/host/chk/cnmp_host_mg_bind.sv
 rtl/host/chk/cnmp_host_desc_fetch_chk.sv
 rtl/host/chk/cnmp_host_regs_chk.sv
 rtl/host/chk/cnmp_host_df_bind.sv
+rtl/host/chk/cnmp_host_cover.sv
+rtl/host/chk/cnmp_host_cover_bind.sv

@@ -1,0 +1,38 @@
+// Binds the cover points of the host merge reducer.
+bind cnmp_host_top cnmp_host_cover #(
+    .CHANNELS(NUM_CHANNELS)
+) u_host_cover (
+    .clk                  (clk),
+    .rst_n                (host_rst_n),
+    .regs_tenant_cfg      (regs_tenant_cfg),
+    .df_sp_item_valid     (df_sp_item_valid),
+    .df_sp_item           (df_sp_item),
+    .sp_df_item_pop       (sp_df_item_pop),
+    .sp_mg_bag_start_valid(sp_mg_bag_start_valid),
+    .sp_mg_bag_start      (sp_mg_bag_start),
+    .sp_mg_bag_end_valid  (sp_mg_bag_end_valid),
+    .sp_mg_bag_end        (sp_mg_bag_end),
+    .mg_sp_slot_valid     (mg_sp_slot_valid),
+    .mg_sp_slot           (mg_sp_slot),
+    .mg_sp_gen            (mg_sp_gen),
+    .sp_mg_slot_take      (sp_mg_slot_take),
+    .df_regs_sq_head      (df_regs_sq_head),
+    .mg_regs_cq_tail      (mg_regs_cq_tail),
+    .mg_regs_cpl_valid    (mg_regs_cpl_valid),
+    .mg_regs_cpl_tenant   (mg_regs_cpl_tenant),
+    .cp_mg_chunk_valid    (cp_mg_chunk_valid),
+    .cp_mg_chunk          (cp_mg_chunk),
+    .mg_cp_chunk_ready    (mg_cp_chunk_ready),
+    .cp_regs_tenant_idle  (cp_regs_tenant_idle),
+    .mg_regs_stale_drop   (mg_regs_stale_drop),
+    .df_regs_err_valid    (df_regs_err_valid),
+    .df_regs_err          (df_regs_err),
+    .mg_regs_err_valid    (mg_regs_err_valid),
+    .mg_regs_err          (mg_regs_err),
+    .m_axi_rvalid         (m_axi_rvalid),
+    .m_axi_rready         (m_axi_rready),
+    .m_axi_rresp          (m_axi_rresp),
+    .m_axi_bvalid         (m_axi_bvalid),
+    .m_axi_bready         (m_axi_bready),
+    .m_axi_bresp          (m_axi_bresp)
+);
