@@ -907,6 +907,241 @@ Coverage work must reach every point below in the rank and system tests.
 * NaN (signaling and quiet), infinities, subnormal inputs and results, -0.0
   and overflow in a partial sum.
 
+Coverage
+--------
+
+``make coverage`` reports line and branch coverage of the RTL and the hit
+count of every cover point from the data files that ``make test`` wrote. It
+runs no simulation of its own, so CI runs it after the other targets.
+
+Every testbench is built once, with ``--coverage-line --coverage-user``, and
+``make test`` and ``make coverage`` share that build. The Verilator
+configuration ``dv/coverage/coverage.vlt`` turns line points off in the bound
+checkers, the cover modules and the testbenches, so only the design carries
+them, while the cover properties and covergroups keep their counters. Every
+run of a test binary writes its own data file under
+``BUILD_DIR/coverage/data`` (``+verilator+coverage+file+``), and a test
+removes the files of its earlier run before it starts. ``make coverage``
+then:
+
+* merges the files of every test whose last run passed, known issues that
+  passed included, with ``verilator_coverage --write``, and leaves out the
+  files of failed tests;
+* writes ``coverage.info`` (``--write-info``) and annotated sources
+  (``--annotate``) under ``BUILD_DIR/coverage``;
+* prints the figures of both tops and every cover point with
+  ``dv/coverage/coverage_report.py``, which also lists the missed lines and
+  branches of each top in ``BUILD_DIR/coverage/<top>.missed``;
+* counts one check per figure and per cover point into
+  ``BUILD_DIR/coverage/summary``.
+
+A build made with ``COVERAGE=0`` has no coverage, and a mutant's copy is
+built that way, because it only needs the verdict of its test.
+
+Counting
+~~~~~~~~
+
+A coverage point is a source position: file, line, column, kind and arm. Its
+hits are summed over every instance in every testbench, unit testbenches
+included. A top owns the points that appear inside one of its instances (the
+rank engine in the rank, channel port and system testbenches, the host in the
+system testbench), in files under ``rtl/`` outside the checker folders
+``rtl/*/chk/``. A module of the common library therefore counts in both tops.
+
+* A line is a source line that a line or branch point spans, as in the
+  ``DA`` records of ``coverage.info``. It is hit when any of its points is.
+* A branch is one arm of a decision. Verilator 5.052 has no option named
+  branch coverage, but ``--coverage-line`` gives every arm a point of its
+  own, and we count exactly these arms. The arms of an ``if`` that has an
+  ``else``, of an ``else if`` and every ``case`` item (``default``
+  included) are line points named ``if``, ``elsif``, ``else`` and ``case``.
+  An ``if`` without ``else`` gets a pair of branch points (``if`` and the
+  implicit ``else``), and so does a conditional operator that forms a whole
+  right-hand side or one arm of another (``cond_then``, ``cond_else``).
+  A chain of ``if``, ``else if`` and ``else`` is three arms, and a ``case``
+  without ``default`` counts its items only. A conditional operator inside a
+  larger expression gets no point and is not counted.
+* The ``BRDA`` records of ``coverage.info`` group the points of one line, not
+  the arms of one decision, so the branch figure is not taken from them.
+
+Expression and toggle coverage are off. Every exclusion is a row of
+``dv/coverage/exclusions.tsv`` with its reason, a whole file or one line, and
+the report prints how many lines and branches each top loses to them. An
+exclusion that matches no point fails both figures of both tops. The only
+rows are the two behavioral RAM models of ``rtl/common/ram_model/``. They
+stand in for the ASAP7 macros and are not in the netlist. The modules of the
+same names under ``syn/asap7/ram/`` tile the macros and are checked against
+the models by ``lib_ram``, outside these figures. No line of the design is
+excluded.
+
+Cover modules
+~~~~~~~~~~~~~
+
+The cover points of the plan are cover properties and covergroups in two
+bound modules, ``cnmp_rank_cover`` (bound into ``cnmp_rank_top``) and
+``cnmp_host_cover`` (bound into ``cnmp_host_top``), listed in the checker
+file lists. Each is named after its plan entry. Covergroup bins are read
+from the data file, because ``get_coverage()`` returns 0 in Verilator 5.052,
+and a cross is reported bin by bin. The points of generate copies are merged
+into one by Verilator, so a point that the plan asks for per tenant or per
+beat is written out once for each. A point that no passed test hits fails its
+check, unless it stands in ``dv/coverage/cover_known.tsv`` with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plan entry
+     - Cover points
+   * - Every format with every op, in both modes
+     - ``cg_host_op_format.op_fmt_mode`` (30 bins, descriptors taken by the
+       splitter), ``cg_rank_format.fmt_weighted_mode`` (20 bins, bursts
+       entering the reduction, where SUM and MEAN are both unweighted)
+   * - Dim 16 and 256, rows of 64 B and 1 KiB, INT parameters in a later
+       burst
+     - ``cg_rank_format.dim``, ``cg_rank_format.row``,
+       ``cg_host_op_format.dim``, ``cp_int_param_later_burst``
+   * - Bag length 0, 1, 4, 5 and over 64, empty bags, repeated index
+     - ``cg_host_bag_length.length`` (bag starts at the merge, so lengths are
+       per bag and not per rank), ``cp_empty_bag``, ``cp_repeat_index`` (an
+       index equal to an earlier one of the same bag in the same item or the
+       item before)
+   * - Every cause code from 1 to 13 logged
+     - ``cp_cause_<name>_logged`` for each cause written to the error log by
+       the descriptor fetch or the merge, and ``cg_rank_cause`` for the causes
+       of the rank's error responses
+   * - Window close in the middle of a row, with open banks and with none,
+       close sampled in the cycle an ACT is selected
+     - ``cp_window_close_mid_row``, ``cp_window_close_banks_open``,
+       ``cp_window_close_banks_closed``, ``cp_window_close_act_select``
+   * - Corrected error in each of the 16 beat positions, uncorrectable error
+       in a deterministic bag's last burst and in a row's only burst
+     - ``cp_ecc_corrected_beat_0`` to ``_15``,
+       ``cp_ecc_uncorr_det_last_burst``, ``cp_ecc_uncorr_only_burst``
+   * - Wrap of the credit counter, the generation, the epoch, the submission
+       ring and the completion ring
+     - ``cp_credit_wrap``, ``cp_generation_wrap``, ``cp_epoch_wrap``,
+       ``cp_submission_ring_wrap``, ``cp_completion_ring_phase_flip``
+   * - Slot quota reached, every mailbox FIFO at its reserved depth, tenant
+       with depth 0, chunk read of a slot that is not complete
+     - ``cp_slot_quota_reached``, ``cp_mailbox_at_depth_t0`` to ``_t15``,
+       ``cp_mailbox_depth_zero``, ``cp_chunk_read_not_complete``
+   * - Both read queues full, the return buffer full, the row-hit cap reached
+     - ``cp_read_queues_both_full``, ``cp_read_queue_full_sc0`` and
+       ``_sc1``, ``cp_return_buffer_full``, ``cp_row_hit_cap_sc0`` and
+       ``_sc1``
+   * - Each timing parameter the binding constraint of some command
+     - ``cp_binding_t_rcd``, ``_t_rp``, ``_t_ras``, ``_t_rc``, ``_t_ccd_s``,
+       ``_t_ccd_l``, ``_t_rrd_s``, ``_t_rrd_l``, ``_t_faw``
+   * - Stale generation arriving after its slot is reused, two chunks for one
+       merge chunk in one cycle
+     - ``cp_stale_gen_after_reuse``, ``cp_two_chunks_one_merge_chunk``
+   * - Teardown with bags in flight on every channel
+     - ``cp_teardown_every_channel``
+   * - AXI R and B backpressure, ``rresp`` and ``bresp`` errors, a full
+       completion ring holding back only its own tenant
+     - ``cp_axi_r_backpressure``, ``cp_axi_b_backpressure``,
+       ``cp_axi_rresp_error``, ``cp_axi_bresp_error``,
+       ``cp_completion_ring_full_other_posts``
+
+Some points need a rule to be observable in one cycle:
+
+* A timing parameter binds a command when the command issues exactly that
+  many cycles after the command that starts it, for example an RD ``tRCD``
+  cycles after the ACT of its bank. ``tCCD_S`` and ``tRRD_S`` count only when
+  the command before was in another bank group, and ``tFAW`` is measured from
+  the fourth ACT back.
+* A close is in the middle of a 1 KiB row when the last RD of a subchannel
+  was neither among the first two nor the last two bursts of such a row.
+* A stale chunk is one that the merge drops for its generation, which the
+  design only sees once the slot has been given again.
+* A ring wraps when its head or tail index returns to entry 0, and the
+  completion ring's phase flips there.
+* The teardown point takes every channel of the build. In the one-channel
+  build of CI it means both ranks of channel 0 (``sys_teardown``). All 12
+  channels are reached only by ``sys_teardown_all`` on the all-channel build,
+  which runs by name outside CI. ``make coverage`` merges its data when that
+  test has passed in the same build folder, and the CI figure covers the
+  one-channel case only.
+
+These plan entries have no cover point yet: the deterministic term FIFO full
+at every dim and ``term_avail`` at zero with the slot still open, bags spread
+over 1, 2 and 24 ranks, the same row in two tenants' bags, abort slot
+against an issued chunk read, the abort of a bag against its last chunk, and
+the special FP values (NaN, infinities, subnormals, -0.0 and overflow).
+
+Results
+~~~~~~~
+
+The only data so far comes from a partial run. The system testbench was not
+built with coverage, so the host has no figure and none of the host cover
+points has a result, and both of its checks fail. Of the rank engine's
+testbenches, 24 of the 44 rank testbench tests ran and passed, on a rank
+testbench built from the same design RTL with the first version of the rank
+cover module, in which the mailbox and beat points were generate copies.
+Those 32 points are therefore absent from its data. The other 20 rank
+testbench tests, the channel port testbench and the unit testbenches did not
+run. ``make coverage`` on these 24 data files gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Lines
+     - Branches
+     - Excluded (lines, branches)
+   * - ``cnmp_rank_top``
+     - 99.6% (2,063 of 2,071)
+     - 99.3% (812 of 818)
+     - 10, 8 (RAM models), none by line
+   * - ``cnmp_host_top``
+     - not measured
+     - not measured
+     - not measured
+
+The eight missed lines and six missed branches of the rank engine are two
+arms of ``cnmp_fp_dequant.sv`` (lines 130 and 235), two case items of
+``cnmp_rank_regs.sv`` (lines 135 and 181), one arm of ``cnmp_rank_sched.sv``
+(line 66) and one arm of the close sequence of ``cnmp_rank_window.sv`` (line
+87). None has been examined for reachability yet, and the tests that did not
+run may reach them.
+
+Rank cover points in the same run, by hit count:
+
+* hit: every bin of ``cg_rank_format`` (fewest 575, INT4 weighted in default
+  mode), every bin of ``cg_rank_cause`` (bounds 234, owner 6, ECC 17, abort
+  343), ``cp_int_param_later_burst`` (2,771), ``cp_window_close_mid_row``
+  (7), ``cp_window_close_banks_open`` (38), ``cp_window_close_act_select``
+  (8), every ``cp_binding_`` point (fewest 254, ``tFAW``), both
+  ``cp_read_queue_full`` points (204 and 1,879), both ``cp_row_hit_cap``
+  points (699 and 719), ``cp_mailbox_depth_zero`` (1),
+  ``cp_slot_quota_reached``, ``cp_credit_wrap`` (15) and
+  ``cp_chunk_read_not_complete``;
+* not hit: ``cp_window_close_banks_closed``, ``cp_read_queues_both_full``,
+  ``cp_return_buffer_full``, ``cp_epoch_wrap``,
+  ``cp_ecc_uncorr_det_last_burst`` and ``cp_ecc_uncorr_only_burst``;
+* absent from the data: ``cp_mailbox_at_depth_t0`` to ``_t15`` and
+  ``cp_ecc_corrected_beat_0`` to ``_15``. The generate version of these
+  points was hit (1,934 and 26 times summed over the copies) in an earlier
+  run of six rank tests.
+
+The unhit points were not examined. ``rank_ecc_double`` and the system test
+``sys_det_ecc_last`` aim at an uncorrectable error in a deterministic bag's
+last burst, and the second did not run, so the ECC points may also need a
+check of their own definition. No test was added for any of them.
+
+Cost
+~~~~
+
+Only the cost of a coverage build was measured, and under a machine load of
+20 to 60. The rank testbench built with coverage took 814 CPU-seconds and
+15.5 minutes, against about 325 CPU-seconds per build given
+for the rank engine under Mutants, which was measured at a lighter load and
+is not a like-for-like figure. The 24 rank tests took 245 CPU-seconds with
+coverage on. No build or run without coverage was completed for comparison,
+and the system testbench build with coverage was not made, so the cost of
+coverage in CI is not known yet. Expression coverage, toggle coverage and
+``--coverage-max-width`` were not tried.
+
 Planted bugs
 ------------
 
