@@ -952,12 +952,14 @@ system testbench), in files under ``rtl/`` outside the checker folders
   ``DA`` records of ``coverage.info``. It is hit when any of its points is.
 * A branch is one arm of a decision. Verilator 5.052 has no option named
   branch coverage, but ``--coverage-line`` gives every arm a point of its
-  own, and we count exactly these arms. The arms of an ``if`` that has an
-  ``else``, of an ``else if`` and every ``case`` item (``default``
-  included) are line points named ``if``, ``elsif``, ``else`` and ``case``.
-  An ``if`` without ``else`` gets a pair of branch points (``if`` and the
-  implicit ``else``), and so does a conditional operator that forms a whole
-  right-hand side or one arm of another (``cond_then``, ``cond_else``).
+  own, and we count exactly these arms. Depending on the form of the
+  statement, an arm of an ``if``, ``else if`` or ``else`` and every
+  ``case`` item (``default`` included) is either a line point named
+  ``if``, ``elsif``, ``else`` or ``case``, or a branch point named ``if``
+  or ``else``. An ``if`` without ``else`` always gets a pair of branch
+  points, the second for its implicit ``else``. A conditional operator that
+  forms a whole right-hand side or one arm of another gets a pair too
+  (``cond_then``, ``cond_else``).
   A chain of ``if``, ``else if`` and ``else`` is three arms, and a ``case``
   without ``default`` counts its items only. A conditional operator inside a
   larger expression gets no point and is not counted.
