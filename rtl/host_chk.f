@@ -12,3 +12,5 @@ rtl/host/chk/cnmp_host_df_bind.sv
 rtl/host/chk/cnmp_host_mg_slots_formal_chk.sv
 rtl/host/chk/cnmp_host_cp_poll_formal_chk.sv
 rtl/host/chk/cnmp_host_formal_bind.sv
+rtl/host/chk/cnmp_host_cover.sv
+rtl/host/chk/cnmp_host_cover_bind.sv

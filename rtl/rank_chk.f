@@ -18,3 +18,5 @@ rtl/rank/chk/cnmp_rank_mailbox_formal_chk.sv
 rtl/rank/chk/cnmp_rank_rr_release_formal_chk.sv
 rtl/rank/chk/cnmp_rank_dram_sched_formal_chk.sv
 rtl/rank/chk/cnmp_rank_formal_bind.sv
+rtl/rank/chk/cnmp_rank_cover.sv
+rtl/rank/chk/cnmp_rank_cover_bind.sv
