@@ -924,7 +924,7 @@ run is not part of CI, because every row builds its own testbench (about 5 to
 
 The table below gives the result of one run of each row, or says that the
 row has not been run. The copies were taken at commits f361f3c, ac07994 and
-5a80c88, which hold the same RTL.
+5a80c88, which hold the same RTL, and for ``sched_new_first`` at a6d65b8.
 
 .. list-table::
    :header-rows: 1
@@ -967,8 +967,8 @@ row has not been run. The copies were taken at commits f361f3c, ac07994 and
      - Caught by the testbench check of released bursts (released twice)
    * - ``sched_new_first``
      - No early turn for a newly backlogged tenant
-     - ``rank_first_burst``
-     - Not caught, first burst after at most 980 cycles, see below
+     - ``rank_first_burst_large_rows``
+     - Caught by the first-burst figure, 3,022 cycles against 1,500
    * - ``regs_tras_reset``
      - tRAS reset value 82 instead of 18
      - ``rank_window_close``
@@ -1018,11 +1018,15 @@ Notes on the results:
   bank, and every bank is closed outside a window. No equivalence check has
   been run on it. ``ds_act_close`` was planted on the window rule in its
   place.
-* ``sched_new_first`` is not caught. Without the early turn the new tenant's
-  first bursts came after 538, 811, 906 and 980 cycles, against 80 with it.
-  Plain deficit round robin over 15 tenants at weight 15 reaches the new
-  tenant within two rounds, so ``rank_first_burst`` does not check the early
-  turn, and no planted bug has yet made the first-burst figure fail.
+* ``sched_new_first`` was first run against ``rank_first_burst`` and was not
+  caught there. Without the early turn the new tenant's first bursts came
+  after 538, 811, 906 and 980 cycles, against 80 with it, because plain
+  deficit round robin over 15 tenants at weight 15 reaches the new tenant
+  within two rounds. ``rank_first_burst_large_rows`` gives the other tenants
+  1 KiB rows and the new tenant eight-burst rows at weight 1, which need four
+  quanta. Against it the bug is caught, with first bursts after 3,022, 2,665,
+  2,997 and 2,785 cycles against the 1,500-cycle target. The copy was built
+  at ``-O0``, which changes no cycle count.
 * ``regs_tras_reset`` is caught only by the figure of ``rank_window_close``.
   ``a_last_command_bound`` of the window checker applies only while the
   registers hold the default timing set, which this bug changes.
