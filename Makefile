@@ -245,8 +245,8 @@ planted:
 # it. Each copy builds only its one testbench, alone in one job of the pool and at -O0, because
 # one short test runs on it.
 MUTANT_TABLE := dv/mutants/mutants.tsv
-# Units that only the rank or system testbench exercises, too large to build once per mutant in CI
-MUTANT_UNITS_LATER ?= host_merge rank_mailbox rank_addr_gen rank_result
+# Units whose rows are left out of the run and counted as still to come
+MUTANT_UNITS_LATER ?= host_merge
 MUTANT_TIMEOUT ?= 3600
 MUTANT_CXX_FLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 

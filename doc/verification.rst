@@ -1210,11 +1210,14 @@ Tests and results
 Every row runs against one test of its unit's own testbench where the unit
 has one, and each of those tests passes on the clean tree (run at d6d34e4,
 and ``host_chan_rank_reset_read`` at 0f384ea). The rows of the merge name
-system tests and the rows of the rank mailbox, address generator and result
+system tests. The rows of the rank mailbox, address generator and result
 and registers name rank tests, because no smaller testbench holds those
-units. The results below are from ``make mutants`` at d6d34e4, and for
-``cp_last_chunk`` against its new test at be12763, with the same RTL. The
-table keeps the message of each kill.
+units, and each names the shortest rank test that kills it or, for the
+waived row, that reaches its line. The results below are from
+``make mutants`` at d6d34e4, for ``cp_last_chunk`` against its new test at
+be12763, with the same RTL, and for the four rank rows from
+``dv/mutants/run_mutant.sh`` at a6d65b8. The table keeps the message of each
+kill.
 
 .. list-table::
    :header-rows: 1
@@ -1257,11 +1260,11 @@ table keeps the message of each kill.
      - 0
      - 0
    * - Rank mailbox and decoder
-     - ``rank_smoke``
+     - ``rank_abort``
      - 1
      - 0
-     - 0
      - 1
+     - 0
    * - Rank scheduler
      - ``rank_sched_first_pick``
      - 1
@@ -1271,9 +1274,9 @@ table keeps the message of each kill.
    * - Rank address generator
      - ``rank_smoke``
      - 1
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - Rank DRAM scheduler
      - ``rank_dram_sched_hot``
      - 1
@@ -1295,9 +1298,9 @@ table keeps the message of each kill.
    * - Rank result and registers
      - ``rank_ecc_single``, ``rank_registers``
      - 2
-     - 0
-     - 0
      - 2
+     - 0
+     - 0
    * - Common library
      - ``lib_fifo``
      - 1
@@ -1311,12 +1314,23 @@ table keeps the message of each kill.
      - 0
      - 0
 
-Of the 22 mutants that CI runs, 21 are killed and one is waived. Four kills
+Of the 26 mutants that CI runs, 24 are killed and two are waived. Six kills
 come from checker assertions (``a_rd_open_row``, ``a_deficit_bound``,
-``a_place_range`` and ``a_free_not_held``), four from the softfloatpy
-vectors and the FIFO model, and 13 from testbench checks of items, fields,
-rows, chunks and registers against the reference model or the scoreboard.
-No mutant was proved equivalent.
+``a_place_range``, ``a_free_not_held``, ``a_slot_with_alloc`` of the address
+generator checker and ``a_ecc_corr_adds_count`` of the register checker),
+four from the softfloatpy vectors and the FIFO model, and 14 from testbench
+checks of items, fields, rows, chunks and registers against the reference
+model or the scoreboard. No mutant was proved equivalent.
+
+The three rank kills come early in their tests. ``ag_alloc_slot`` counts
+each burst into the next rank slot, and ``a_slot_with_alloc`` fires at cycle
+126 of ``rank_smoke``. ``rr_err_event`` writes the corrected-error event
+into the bounds entry, so corrected errors are never counted, and
+``a_ecc_corr_adds_count`` fires at cycle 286 of ``rank_ecc_single``.
+``rr_table_bursts`` moves the row burst field of the table register one bit
+down in a register read, and ``rank_registers`` reads 0x0B869A00 from
+register 0x1000 where the testbench expects 0x17069A00, at cycle 7,467. Each of
+the three tests took under 7 CPU-seconds on its mutant.
 
 ``cp_last_chunk`` survived ``host_chan_basic``, so it got a new test. It
 drops ``!rsp_empty`` from the last-chunk condition, so an empty response
@@ -1341,7 +1355,32 @@ move the offsets frontier, which lets the index stream read further ahead
 inside the descriptor's own index array, and read-ahead is allowed. No eqy or
 mcy run was made on it, because the argument rests on an invariant between
 the AXI stage and the prefetch state that a per-module equivalence check does
-not hold. This is the only waiver.
+not hold.
+
+``mb_pick_row`` is waived too, by reasoning and not proved. It drops
+``!cand_marker[pick_sel]`` from the decoder's row pick, so the pick of an
+abort marker also counts as a row pick. It survived ``rank_smoke``, its
+first test, and on the same build ``rank_abort``, ``rank_reset``,
+``rank_link_tag``, ``rank_errors``, ``rank_end_packets``,
+``rank_random_2`` to ``_4``, ``rank_det_random_5`` and ``_6`` and
+``rank_mixed_8`` and ``_9`` all pass. A second copy with the fault and a
+``$display`` on every marker pick showed that the fault acts on six markers
+in ``rank_abort`` and on seven in ``rank_reset``, one of them of a
+deterministic slot, so the row now names ``rank_abort`` (1,913 cycles). On
+a marker pick the fault adds a read of the packet RAM and moves the marker
+slot's copy counter, term ring count and term size:
+
+* the word read is not used, because every row pick reads the RAM again;
+* a marker is picked only once its bag is closed with none of its packets
+  queued, and a closed slot takes no packet until a first packet opens it
+  again, which clears the copy counter and the ring count;
+* the term size is set again by the new bag's first deterministic row
+  before any of its terms is popped.
+
+No eqy or mcy run was made, because the fault changes the RAM read enable
+at the decoder's ports and the argument needs an invariant between the
+mailbox FIFOs and the slot table that a per-module equivalence check does
+not hold. These two rows use both waivers that the rule allows.
 
 Cost and units still to come
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1371,16 +1410,9 @@ Build and test of one mutant cost:
    * - ``tb_host_chan_port``
      - 216 to 357
 
-The eight rows of four units are still to come in CI, because no testbench
-cheap enough exercises them:
-
-* the host merge (four rows), which only the system testbench holds, at more
-  than 15 CPU-minutes and about 3.5 GB per build;
-* the rank mailbox and decoder, the rank address generator (one row each)
-  and the rank result and registers (two rows), which only the rank
-  testbench and the channel port testbench with its two rank engines hold,
-  at about 325 CPU-seconds per build.
-
-``MUTANT_UNITS_LATER`` names these units, and ``make mutants`` counts their
-rows as not run. ``make mutants MUTANT_UNITS_LATER=`` runs all 30, which has
-not been done, so the eight rows have no result yet.
+The four rank rows run in CI on the rank testbench, at 272 to 295
+CPU-seconds per mutant (build at ``-O0`` and test, load 20 to 30), of which
+each test takes under 7. The four rows of the host merge are still to come,
+because only the system testbench holds the merge, at more than 15
+CPU-minutes and about 3.5 GB per build. ``MUTANT_UNITS_LATER`` names
+``host_merge``, and ``make mutants`` counts its rows as not run.
