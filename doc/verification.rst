@@ -1106,7 +1106,7 @@ row has not been run. The copies were taken at commits f361f3c, ac07994 and
      - Caught by the read check of the rank testbench (a burst read twice)
    * - ``mg_lost_update``
      - Merge address hazard check always reports free
-     - ``sys_example``
+     - ``host_merge_rate``
      - Not run
 
 Notes on the results:
@@ -1133,7 +1133,10 @@ Notes on the results:
   drops a repeat before the checker would count it, so by reasoning a
   one-line fault in the merge alone does not reach it.
 * ``mg_lost_update`` has not been run, so ``a_no_lost_update`` of the merge
-  checker has no planted result yet. ``rank_bounds`` and ``rank_read_twice``
+  checker has no planted result yet. Its row now names ``host_merge_rate``,
+  which on the clean tree at 7f4af11 holds ports for 44,742 cycles behind a
+  chunk of the same address, so it reaches the hazard check. Its copy was
+  still building when these results were written. ``rank_bounds`` and ``rank_read_twice``
   were run at a later commit than the others, as the table records.
 
 Mutants
@@ -1214,7 +1217,7 @@ which is a generated constant table.
      - ``host/cnmp_host_mg_*``, ``host/cnmp_host_merge``
      - 620
      - 4
-     - system testbench
+     - ``tb_host_merge``
    * - Host registers
      - ``host/cnmp_host_regs*``
      - 310
@@ -1308,10 +1311,15 @@ Tests and results
 Every row runs against one test of its unit's own testbench where the unit
 has one, and each of those tests passes on the clean tree (run at d6d34e4,
 and ``host_chan_rank_reset_read`` at 0f384ea). The rows of the merge name
-system tests. The rows of the rank mailbox, address generator and result
-and registers name rank tests, because no smaller testbench holds those
-units, and each names the shortest rank test that kills it or, for the
-waived row, that reaches its line. The results below are from
+tests of the merge unit testbench, chosen by the fault: ``host_merge_basic``
+for the two datapath rows, ``host_merge_axi_err`` for the destination flag
+of a bag lost to an AXI write error, and ``host_merge_cq`` for the
+descriptor tracker. The four pass on the clean tree at 7f4af11. The rows of
+the rank mailbox, address generator and result and registers name rank
+tests, because no smaller testbench holds those units, and each names the
+shortest rank test that kills it or, for the waived row, that reaches its
+line. ``rank_smoke``, ``rank_ecc_single``, ``rank_registers`` and
+``rank_abort`` pass on the clean tree at a6d65b8. The results below are from
 ``make mutants`` at d6d34e4, for ``cp_last_chunk`` against its new test at
 be12763, with the same RTL, and for the four rank rows from
 ``dv/mutants/run_mutant.sh`` at a6d65b8. The table keeps the message of each
@@ -1346,7 +1354,7 @@ kill.
      - 0
      - 0
    * - Host merge
-     - ``sys_example``, ``sys_tenants``, ``sys_err_axi_write``
+     - ``host_merge_basic``, ``host_merge_axi_err``, ``host_merge_cq``
      - 4
      - 0
      - 0
@@ -1483,14 +1491,7 @@ not hold. These two rows use both waivers that the rule allows.
 Cost and units still to come
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We measured ``make -j2 mutants`` on the shared 8-core machine while other
-testbench builds ran (load 8 to 15), in two parts. The 18 rows on the small
-unit testbenches took 944 CPU-seconds and 9 minutes 39 seconds of wall time,
-and the four channel port rows took 1,166 CPU-seconds and 11 minutes 17
-seconds, so the whole target costs about 2,100 CPU-seconds, and about 21
-minutes at ``-j2`` under that load. The channel port rows were measured with
-``cp_last_chunk`` against ``host_chan_basic``, its test before the new one.
-Build and test of one mutant cost:
+Build and test of one mutant cost, at ``-O0``:
 
 .. list-table::
    :header-rows: 1
@@ -1505,12 +1506,28 @@ Build and test of one mutant cost:
      - 55 to 62
    * - ``tb_rank_reduce``, ``tb_rank_read_return``, ``tb_host_splitter``
      - 71 to 84
+   * - ``tb_host_merge`` (clean build only, no mutant measured)
+     - 215 for the build
    * - ``tb_host_chan_port``
      - 216 to 357
+   * - ``cnmp_tb_rank``
+     - 272 to 295
 
-The four rank rows run in CI on the rank testbench, at 272 to 295
-CPU-seconds per mutant (build at ``-O0`` and test, load 20 to 30), of which
-each test takes under 7. The four rows of the host merge are still to come,
-because only the system testbench holds the merge, at more than 15
-CPU-minutes and about 3.5 GB per build. ``MUTANT_UNITS_LATER`` names
-``host_merge``, and ``make mutants`` counts its rows as not run.
+The figures up to ``tb_host_splitter`` and for ``tb_host_chan_port`` come
+from ``make -j2 mutants`` at d6d34e4 (load 8 to 15), where the 18 rows on
+the small testbenches took 944 CPU-seconds and the four channel port rows
+1,166. The rank figures come from the four rank rows at a6d65b8 (load 20
+to 30), and the merge figure from one clean build of ``tb_host_merge`` at
+7f4af11 (load about 40). Every test named in a row takes a few seconds of
+this (under 7 CPU-seconds for the rank rows, and 2 to 10 for the three
+merge tests on the clean build), so the build is the cost and a cheaper
+test would save little. From these parts the 30 rows cost about 4,100
+CPU-seconds. ``make mutants`` has not been run with all 30 rows in one go.
+A run of the 26 rows outside the merge was started at 81b4ea0 and stopped
+after 64 minutes, with the machine out of memory and at a load of 50 to
+64, when only the four channel port rows had finished (all killed).
+
+The four merge rows are still to come in CI. ``MUTANT_UNITS_LATER`` names
+``host_merge``, and ``make mutants`` counts its rows as not run. Their
+copies were built at 7f4af11 but had not finished building when these
+results were written, so the rows have no result yet.
