@@ -1314,7 +1314,7 @@ and ``host_chan_rank_reset_read`` at 0f384ea). The rows of the merge name
 tests of the merge unit testbench, chosen by the fault: ``host_merge_basic``
 for the two datapath rows, ``host_merge_axi_err`` for the destination flag
 of a bag lost to an AXI write error, and ``host_merge_cq`` for the
-descriptor tracker. The four pass on the clean tree at 7f4af11. The rows of
+descriptor tracker. The three pass on the clean tree at 7f4af11. The rows of
 the rank mailbox, address generator and result and registers name rank
 tests, because no smaller testbench holds those units, and each names the
 shortest rank test that kills it or, for the waived row, that reaches its
@@ -1356,9 +1356,9 @@ kill.
    * - Host merge
      - ``host_merge_basic``, ``host_merge_axi_err``, ``host_merge_cq``
      - 4
+     - 1
      - 0
-     - 0
-     - 4
+     - 3
    * - Host registers
      - ``host_regs_directed``, ``host_regs_errlog``
      - 2
@@ -1527,7 +1527,12 @@ A run of the 26 rows outside the merge was started at 81b4ea0 and stopped
 after 64 minutes, with the machine out of memory and at a load of 50 to
 64, when only the four channel port rows had finished (all killed).
 
-The four merge rows are still to come in CI. ``MUTANT_UNITS_LATER`` names
-``host_merge``, and ``make mutants`` counts its rows as not run. Their
-copies were built at 7f4af11 but had not finished building when these
-results were written, so the rows have no result yet.
+The merge rows are still left out of CI. ``MUTANT_UNITS_LATER`` names
+``host_merge``, and ``make mutants`` counts its rows as not run, because
+only one of the four has a result. ``mg_desc_valid`` keeps a descriptor
+tracker entry valid after its completion is written, and
+``a_record_slot_free`` of the completion tracker checker fires when
+``host_merge_cq`` sends the next record for that tracker entry (at
+7f4af11, from ``dv/mutants/run_mutant.sh``, 569 CPU-seconds with the
+machine out of memory). The copies of ``mg_dest_valid``, ``mg_sum_operand``
+and ``mg_read_slot`` were still building when these results were written.
