@@ -246,7 +246,7 @@ planted:
 # one short test runs on it.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows are left out of the run and counted as still to come
-MUTANT_UNITS_LATER ?= host_merge
+MUTANT_UNITS_LATER ?=
 MUTANT_TIMEOUT ?= 3600
 MUTANT_CXX_FLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 

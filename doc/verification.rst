@@ -1322,8 +1322,8 @@ line. ``rank_smoke``, ``rank_ecc_single``, ``rank_registers`` and
 ``rank_abort`` pass on the clean tree at a6d65b8. The results below are from
 ``make mutants`` at d6d34e4, for ``cp_last_chunk`` against its new test at
 be12763, with the same RTL, and for the four rank rows from
-``dv/mutants/run_mutant.sh`` at a6d65b8. The table keeps the message of each
-kill.
+``dv/mutants/run_mutant.sh`` at a6d65b8 and for the four merge rows at
+7f4af11. The table keeps the message of each kill.
 
 .. list-table::
    :header-rows: 1
@@ -1356,9 +1356,9 @@ kill.
    * - Host merge
      - ``host_merge_basic``, ``host_merge_axi_err``, ``host_merge_cq``
      - 4
-     - 1
+     - 4
      - 0
-     - 3
+     - 0
    * - Host registers
      - ``host_regs_directed``, ``host_regs_errlog``
      - 2
@@ -1420,13 +1420,14 @@ kill.
      - 0
      - 0
 
-Of the 26 mutants that CI runs, 24 are killed and two are waived. Six kills
-come from checker assertions (``a_rd_open_row``, ``a_deficit_bound``,
+CI runs all 30 mutants. 28 are killed and two are waived. Seven kills come
+from checker assertions (``a_rd_open_row``, ``a_deficit_bound``,
 ``a_place_range``, ``a_free_not_held``, ``a_slot_with_alloc`` of the address
-generator checker and ``a_ecc_corr_adds_count`` of the register checker),
-four from the softfloatpy vectors and the FIFO model, and 14 from testbench
-checks of items, fields, rows, chunks and registers against the reference
-model or the scoreboard. No mutant was proved equivalent.
+generator checker, ``a_ecc_corr_adds_count`` of the register checker and
+``a_record_slot_free`` of the completion tracker checker), four from the
+softfloatpy vectors and the FIFO model, and 17 from testbench checks of
+items, fields, rows, chunks, vectors, error records and registers against
+the reference model or the scoreboard. No mutant was proved equivalent.
 
 The three rank kills come early in their tests. ``ag_alloc_slot`` counts
 each burst into the next rank slot, and ``a_slot_with_alloc`` fires at cycle
@@ -1488,8 +1489,22 @@ at the decoder's ports and the argument needs an invariant between the
 mailbox FIFOs and the slot table that a per-module equivalence check does
 not hold. These two rows use both waivers that the rule allows.
 
-Cost and units still to come
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The four merge kills:
+
+* ``mg_desc_valid`` keeps a descriptor tracker entry valid after its
+  completion is written, and ``a_record_slot_free`` of the completion
+  tracker checker fires when ``host_merge_cq`` sends the next record for
+  that entry;
+* ``mg_dest_valid`` marks the destination of every written bag record
+  valid, so a bag lost to an AXI write error is logged with a destination,
+  which ``host_merge_axi_err`` reports at cycle 153;
+* ``mg_sum_operand`` adds the slot's operand to itself in place of the
+  chunk's payload, and ``mg_read_slot`` reads the next slot for the writer, and
+  ``host_merge_basic`` sees a wrong element in the first vector of each
+  (-0 and -5.98e34 where 221.476 is expected exactly, at cycle 46).
+
+Cost
+~~~~
 
 Build and test of one mutant cost, at ``-O0``:
 
@@ -1506,33 +1521,29 @@ Build and test of one mutant cost, at ``-O0``:
      - 55 to 62
    * - ``tb_rank_reduce``, ``tb_rank_read_return``, ``tb_host_splitter``
      - 71 to 84
-   * - ``tb_host_merge`` (clean build only, no mutant measured)
-     - 215 for the build
    * - ``tb_host_chan_port``
      - 216 to 357
    * - ``cnmp_tb_rank``
      - 272 to 295
+   * - ``tb_host_merge``
+     - 370 to 569 (203 to 220 of user time)
 
 The figures up to ``tb_host_splitter`` and for ``tb_host_chan_port`` come
 from ``make -j2 mutants`` at d6d34e4 (load 8 to 15), where the 18 rows on
 the small testbenches took 944 CPU-seconds and the four channel port rows
 1,166. The rank figures come from the four rank rows at a6d65b8 (load 20
-to 30), and the merge figure from one clean build of ``tb_host_merge`` at
-7f4af11 (load about 40). Every test named in a row takes a few seconds of
-this (under 7 CPU-seconds for the rank rows, and 2 to 10 for the three
-merge tests on the clean build), so the build is the cost and a cheaper
-test would save little. From these parts the 30 rows cost about 4,100
-CPU-seconds. ``make mutants`` has not been run with all 30 rows in one go.
-A run of the 26 rows outside the merge was started at 81b4ea0 and stopped
-after 64 minutes, with the machine out of memory and at a load of 50 to
-64, when only the four channel port rows had finished (all killed).
+to 30), 1,152 CPU-seconds in all. The merge figures come from the four
+merge rows at 7f4af11, 1,746 CPU-seconds in all. About half of that is
+system time spent while the shared machine was out of memory (load 30 to
+64), since one clean build of ``tb_host_merge`` took 215. Every test named
+in a row takes a few seconds of this (under 7 CPU-seconds for the rank rows,
+and 2 to 10 for the three merge tests on the clean build), so the build is
+the cost and a cheaper test would save little. From these parts the 30 rows
+cost about 5,000 CPU-seconds, or about 4,100 with the merge builds at their
+clean cost, which is under 9 minutes on 8 idle cores and under 35 on two.
 
-The merge rows are still left out of CI. ``MUTANT_UNITS_LATER`` names
-``host_merge``, and ``make mutants`` counts its rows as not run, because
-only one of the four has a result. ``mg_desc_valid`` keeps a descriptor
-tracker entry valid after its completion is written, and
-``a_record_slot_free`` of the completion tracker checker fires when
-``host_merge_cq`` sends the next record for that tracker entry (at
-7f4af11, from ``dv/mutants/run_mutant.sh``, 569 CPU-seconds with the
-machine out of memory). The copies of ``mg_dest_valid``, ``mg_sum_operand``
-and ``mg_read_slot`` were still building when these results were written.
+``make mutants`` has not been run with all 30 rows in one go. A run of the
+26 rows outside the merge was started at 81b4ea0 and stopped after 64
+minutes, with the machine out of memory and at a load of 50 to 64, when only
+the four channel port rows had finished (all killed). ``MUTANT_UNITS_LATER``
+is now empty, so ``make mutants`` runs every row.
