@@ -1022,7 +1022,8 @@ run is not part of CI, because every row builds its own testbench (about 5 to
 
 The table below gives the result of one run of each row, or says that the
 row has not been run. The copies were taken at commits f361f3c, ac07994 and
-5a80c88, which hold the same RTL, and for ``sched_new_first`` at a6d65b8.
+5a80c88, which hold the same RTL. The copy of ``sched_new_first`` was taken
+at a6d65b8 and that of ``mg_lost_update`` at 7f4af11.
 
 .. list-table::
    :header-rows: 1
@@ -1107,7 +1108,7 @@ row has not been run. The copies were taken at commits f361f3c, ac07994 and
    * - ``mg_lost_update``
      - Merge address hazard check always reports free
      - ``host_merge_rate``
-     - Not run
+     - Caught by ``a_no_lost_update`` of the merge checker
 
 Notes on the results:
 
@@ -1132,12 +1133,13 @@ Notes on the results:
   repeats a chunk in the system tests, and the merge's own chunk order check
   drops a repeat before the checker would count it, so by reasoning a
   one-line fault in the merge alone does not reach it.
-* ``mg_lost_update`` has not been run, so ``a_no_lost_update`` of the merge
-  checker has no planted result yet. Its row now names ``host_merge_rate``,
-  which on the clean tree at 7f4af11 holds ports for 44,742 cycles behind a
-  chunk of the same address, so it reaches the hazard check. Its copy was
-  still building when these results were written. ``rank_bounds`` and ``rank_read_twice``
-  were run at a later commit than the others, as the table records.
+* ``mg_lost_update`` was run against ``host_merge_rate`` of the merge unit
+  testbench, which on the clean tree at 7f4af11 holds ports for 44,742
+  cycles behind a chunk of the same address. With the bug,
+  ``a_no_lost_update`` fires early in the run (at 7f4af11, built at
+  ``-O0``).
+* ``rank_bounds`` and ``rank_read_twice`` were run at a later commit than
+  the others, as the table records.
 
 Mutants
 -------
