@@ -1528,21 +1528,22 @@ Build and test of one mutant cost, at ``-O0``:
    * - ``cnmp_tb_rank``
      - 272 to 295
    * - ``tb_host_merge``
-     - 370 to 569 (203 to 220 of user time)
+     - 201 to 220
 
 The figures up to ``tb_host_splitter`` and for ``tb_host_chan_port`` come
 from ``make -j2 mutants`` at d6d34e4 (load 8 to 15), where the 18 rows on
 the small testbenches took 944 CPU-seconds and the four channel port rows
 1,166. The rank figures come from the four rank rows at a6d65b8 (load 20
 to 30), 1,152 CPU-seconds in all. The merge figures come from the four
-merge rows at 7f4af11, 1,746 CPU-seconds in all. About half of that is
-system time spent while the shared machine was out of memory (load 30 to
-64), since one clean build of ``tb_host_merge`` took 215. Every test named
+merge rows run by ``make -j3 mutants`` at fa07ce2 with every other unit in
+``MUTANT_UNITS_LATER`` (load about 12), 837 CPU-seconds and 7 minutes 16
+seconds of wall time, with the same four kills as their first runs at
+7f4af11. Every test named
 in a row takes a few seconds of this (under 7 CPU-seconds for the rank rows,
 and 2 to 10 for the three merge tests on the clean build), so the build is
 the cost and a cheaper test would save little. From these parts the 30 rows
-cost about 5,000 CPU-seconds, or about 4,100 with the merge builds at their
-clean cost, which is under 9 minutes on 8 idle cores and under 35 on two.
+cost about 4,100 CPU-seconds, which is at least 9 minutes on 8 idle cores
+and 35 on two.
 
 ``make mutants`` has not been run with all 30 rows in one go. A run of the
 26 rows outside the merge was started at 81b4ea0 and stopped after 64
