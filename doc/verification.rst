@@ -1497,7 +1497,8 @@ run is not part of CI, because every row builds its own testbench (about 5 to
 
 The table below gives the result of one run of each row, or says that the
 row has not been run. The copies were taken at commits f361f3c, ac07994 and
-5a80c88, which hold the same RTL.
+5a80c88, which hold the same RTL. The copy of ``sched_new_first`` was taken
+at a6d65b8 and that of ``mg_lost_update`` at 7f4af11.
 
 .. list-table::
    :header-rows: 1
@@ -1540,8 +1541,8 @@ row has not been run. The copies were taken at commits f361f3c, ac07994 and
      - Caught by the testbench check of released bursts (released twice)
    * - ``sched_new_first``
      - No early turn for a newly backlogged tenant
-     - ``rank_first_burst``
-     - Not caught, first burst after at most 980 cycles, see below
+     - ``rank_first_burst_large_rows``
+     - Caught by the first-burst figure, 3,022 cycles against 1,500
    * - ``regs_tras_reset``
      - tRAS reset value 82 instead of 18
      - ``rank_window_close``
@@ -1581,8 +1582,8 @@ row has not been run. The copies were taken at commits f361f3c, ac07994 and
      - Caught by the read check of the rank testbench (a burst read twice)
    * - ``mg_lost_update``
      - Merge address hazard check always reports free
-     - ``sys_example``
-     - Not run
+     - ``host_merge_rate``
+     - Caught by ``a_no_lost_update`` of the merge checker
 
 Notes on the results:
 
@@ -1591,11 +1592,15 @@ Notes on the results:
   bank, and every bank is closed outside a window. No equivalence check has
   been run on it. ``ds_act_close`` was planted on the window rule in its
   place.
-* ``sched_new_first`` is not caught. Without the early turn the new tenant's
-  first bursts came after 538, 811, 906 and 980 cycles, against 80 with it.
-  Plain deficit round robin over 15 tenants at weight 15 reaches the new
-  tenant within two rounds, so ``rank_first_burst`` does not check the early
-  turn, and no planted bug has yet made the first-burst figure fail.
+* ``sched_new_first`` was first run against ``rank_first_burst`` and was not
+  caught there. Without the early turn the new tenant's first bursts came
+  after 538, 811, 906 and 980 cycles, against 80 with it, because plain
+  deficit round robin over 15 tenants at weight 15 reaches the new tenant
+  within two rounds. ``rank_first_burst_large_rows`` gives the other tenants
+  1 KiB rows and the new tenant eight-burst rows at weight 1, which need four
+  quanta. Against it the bug is caught, with first bursts after 3,022, 2,665,
+  2,997 and 2,785 cycles against the 1,500-cycle target. The copy was built
+  at ``-O0``, which changes no cycle count.
 * ``regs_tras_reset`` is caught only by the figure of ``rank_window_close``.
   ``a_last_command_bound`` of the window checker applies only while the
   registers hold the default timing set, which this bug changes.
@@ -1603,9 +1608,13 @@ Notes on the results:
   repeats a chunk in the system tests, and the merge's own chunk order check
   drops a repeat before the checker would count it, so by reasoning a
   one-line fault in the merge alone does not reach it.
-* ``mg_lost_update`` has not been run, so ``a_no_lost_update`` of the merge
-  checker has no planted result yet. ``rank_bounds`` and ``rank_read_twice``
-  were run at a later commit than the others, as the table records.
+* ``mg_lost_update`` was run against ``host_merge_rate`` of the merge unit
+  testbench, which on the clean tree at 7f4af11 holds ports for 44,742
+  cycles behind a chunk of the same address. With the bug,
+  ``a_no_lost_update`` fires early in the run (at 7f4af11, built at
+  ``-O0``).
+* ``rank_bounds`` and ``rank_read_twice`` were run at a later commit than
+  the others, as the table records.
 
 Mutants
 -------
@@ -1685,7 +1694,7 @@ which is a generated constant table.
      - ``host/cnmp_host_mg_*``, ``host/cnmp_host_merge``
      - 620
      - 4
-     - system testbench
+     - ``tb_host_merge``
    * - Host registers
      - ``host/cnmp_host_regs*``
      - 310
@@ -1779,11 +1788,19 @@ Tests and results
 Every row runs against one test of its unit's own testbench where the unit
 has one, and each of those tests passes on the clean tree (run at d6d34e4,
 and ``host_chan_rank_reset_read`` at 0f384ea). The rows of the merge name
-system tests and the rows of the rank mailbox, address generator and result
-and registers name rank tests, because no smaller testbench holds those
-units. The results below are from ``make mutants`` at d6d34e4, and for
-``cp_last_chunk`` against its new test at be12763, with the same RTL. The
-table keeps the message of each kill.
+tests of the merge unit testbench, chosen by the fault: ``host_merge_basic``
+for the two datapath rows, ``host_merge_axi_err`` for the destination flag
+of a bag lost to an AXI write error, and ``host_merge_cq`` for the
+descriptor tracker. The three pass on the clean tree at 7f4af11. The rows of
+the rank mailbox, address generator and result and registers name rank
+tests, because no smaller testbench holds those units, and each names the
+shortest rank test that kills it or, for the waived row, that reaches its
+line. ``rank_smoke``, ``rank_ecc_single``, ``rank_registers`` and
+``rank_abort`` pass on the clean tree at a6d65b8. The results below are from
+``make mutants`` at d6d34e4, for ``cp_last_chunk`` against its new test at
+be12763, with the same RTL, and for the four rank rows from
+``dv/mutants/run_mutant.sh`` at a6d65b8 and for the four merge rows at
+7f4af11. The table keeps the message of each kill.
 
 .. list-table::
    :header-rows: 1
@@ -1814,11 +1831,11 @@ table keeps the message of each kill.
      - 0
      - 0
    * - Host merge
-     - ``sys_example``, ``sys_tenants``, ``sys_err_axi_write``
+     - ``host_merge_basic``, ``host_merge_axi_err``, ``host_merge_cq``
+     - 4
      - 4
      - 0
      - 0
-     - 4
    * - Host registers
      - ``host_regs_directed``, ``host_regs_errlog``
      - 2
@@ -1826,11 +1843,11 @@ table keeps the message of each kill.
      - 0
      - 0
    * - Rank mailbox and decoder
-     - ``rank_smoke``
+     - ``rank_abort``
      - 1
      - 0
-     - 0
      - 1
+     - 0
    * - Rank scheduler
      - ``rank_sched_first_pick``
      - 1
@@ -1840,9 +1857,9 @@ table keeps the message of each kill.
    * - Rank address generator
      - ``rank_smoke``
      - 1
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - Rank DRAM scheduler
      - ``rank_dram_sched_hot``
      - 1
@@ -1864,9 +1881,9 @@ table keeps the message of each kill.
    * - Rank result and registers
      - ``rank_ecc_single``, ``rank_registers``
      - 2
-     - 0
-     - 0
      - 2
+     - 0
+     - 0
    * - Common library
      - ``lib_fifo``
      - 1
@@ -1880,12 +1897,24 @@ table keeps the message of each kill.
      - 0
      - 0
 
-Of the 22 mutants that CI runs, 21 are killed and one is waived. Four kills
-come from checker assertions (``a_rd_open_row``, ``a_deficit_bound``,
-``a_place_range`` and ``a_free_not_held``), four from the softfloatpy
-vectors and the FIFO model, and 13 from testbench checks of items, fields,
-rows, chunks and registers against the reference model or the scoreboard.
-No mutant was proved equivalent.
+CI runs all 30 mutants. 28 are killed and two are waived. Seven kills come
+from checker assertions (``a_rd_open_row``, ``a_deficit_bound``,
+``a_place_range``, ``a_free_not_held``, ``a_slot_with_alloc`` of the address
+generator checker, ``a_ecc_corr_adds_count`` of the register checker and
+``a_record_slot_free`` of the completion tracker checker), four from the
+softfloatpy vectors and the FIFO model, and 17 from testbench checks of
+items, fields, rows, chunks, vectors, error records and registers against
+the reference model or the scoreboard. No mutant was proved equivalent.
+
+The three rank kills come early in their tests. ``ag_alloc_slot`` counts
+each burst into the next rank slot, and ``a_slot_with_alloc`` fires at cycle
+126 of ``rank_smoke``. ``rr_err_event`` writes the corrected-error event
+into the bounds entry, so corrected errors are never counted, and
+``a_ecc_corr_adds_count`` fires at cycle 286 of ``rank_ecc_single``.
+``rr_table_bursts`` moves the row burst field of the table register one bit
+down in a register read, and ``rank_registers`` reads 0x0B869A00 from
+register 0x1000 where the testbench expects 0x17069A00, at cycle 7,467. Each of
+the three tests took under 7 CPU-seconds on its mutant.
 
 ``cp_last_chunk`` survived ``host_chan_basic``, so it got a new test. It
 drops ``!rsp_empty`` from the last-chunk condition, so an empty response
@@ -1913,19 +1942,51 @@ move the offsets frontier, which lets the index stream read further ahead
 inside the descriptor's own index array, and read-ahead is allowed. No eqy or
 mcy run was made on it, because the argument rests on an invariant between
 the AXI stage and the prefetch state that a per-module equivalence check does
-not hold. This is the only waiver.
+not hold.
 
-Cost and units still to come
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``mb_pick_row`` is waived too, by reasoning and not proved. It drops
+``!cand_marker[pick_sel]`` from the decoder's row pick, so the pick of an
+abort marker also counts as a row pick. It survived ``rank_smoke``, its
+first test, and on the same build ``rank_abort``, ``rank_reset``,
+``rank_link_tag``, ``rank_errors``, ``rank_end_packets``,
+``rank_random_2`` to ``_4``, ``rank_det_random_5`` and ``_6`` and
+``rank_mixed_8`` and ``_9`` all pass. A second copy with the fault and a
+``$display`` on every marker pick showed that the fault acts on six markers
+in ``rank_abort`` and on seven in ``rank_reset``, one of them of a
+deterministic slot, so the row now names ``rank_abort`` (1,913 cycles). On
+a marker pick the fault adds a read of the packet RAM and moves the marker
+slot's copy counter, term ring count and term size:
 
-We measured ``make -j2 mutants`` on the shared 8-core machine while other
-testbench builds ran (load 8 to 15), in two parts. The 18 rows on the small
-unit testbenches took 944 CPU-seconds and 9 minutes 39 seconds of wall time,
-and the four channel port rows took 1,166 CPU-seconds and 11 minutes 17
-seconds, so the whole target costs about 2,100 CPU-seconds, and about 21
-minutes at ``-j2`` under that load. The channel port rows were measured with
-``cp_last_chunk`` against ``host_chan_basic``, its test before the new one.
-Build and test of one mutant cost:
+* the word read is not used, because every row pick reads the RAM again;
+* a marker is picked only once its bag is closed with none of its packets
+  queued, and a closed slot takes no packet until a first packet opens it
+  again, which clears the copy counter and the ring count;
+* the term size is set again by the new bag's first deterministic row
+  before any of its terms is popped.
+
+No eqy or mcy run was made, because the fault changes the RAM read enable
+at the decoder's ports and the argument needs an invariant between the
+mailbox FIFOs and the slot table that a per-module equivalence check does
+not hold. These two rows use both waivers that the rule allows.
+
+The four merge kills:
+
+* ``mg_desc_valid`` keeps a descriptor tracker entry valid after its
+  completion is written, and ``a_record_slot_free`` of the completion
+  tracker checker fires when ``host_merge_cq`` sends the next record for
+  that entry;
+* ``mg_dest_valid`` marks the destination of every written bag record
+  valid, so a bag lost to an AXI write error is logged with a destination,
+  which ``host_merge_axi_err`` reports at cycle 153;
+* ``mg_sum_operand`` adds the slot's operand to itself in place of the
+  chunk's payload, and ``mg_read_slot`` reads the next slot for the writer, and
+  ``host_merge_basic`` sees a wrong element in the first vector of each
+  (-0 and -5.98e34 where 221.476 is expected exactly, at cycle 46).
+
+Cost
+~~~~
+
+Build and test of one mutant cost, at ``-O0``:
 
 .. list-table::
    :header-rows: 1
@@ -1942,17 +2003,28 @@ Build and test of one mutant cost:
      - 71 to 84
    * - ``tb_host_chan_port``
      - 216 to 357
+   * - ``cnmp_tb_rank``
+     - 272 to 295
+   * - ``tb_host_merge``
+     - 201 to 220
 
-The eight rows of four units are still to come in CI, because no testbench
-cheap enough exercises them:
+The figures up to ``tb_host_splitter`` and for ``tb_host_chan_port`` come
+from ``make -j2 mutants`` at d6d34e4 (load 8 to 15), where the 18 rows on
+the small testbenches took 944 CPU-seconds and the four channel port rows
+1,166. The rank figures come from the four rank rows at a6d65b8 (load 20
+to 30), 1,152 CPU-seconds in all. The merge figures come from the four
+merge rows run by ``make -j3 mutants`` at fa07ce2 with every other unit in
+``MUTANT_UNITS_LATER`` (load about 12), 837 CPU-seconds and 7 minutes 16
+seconds of wall time, with the same four kills as their first runs at
+7f4af11. Every test named
+in a row takes a few seconds of this (under 7 CPU-seconds for the rank rows,
+and 2 to 10 for the three merge tests on the clean build), so the build is
+the cost and a cheaper test would save little. From these parts the 30 rows
+cost about 4,100 CPU-seconds, which is at least 9 minutes on 8 idle cores
+and 35 on two.
 
-* the host merge (four rows), which only the system testbench holds, at more
-  than 15 CPU-minutes and about 3.5 GB per build;
-* the rank mailbox and decoder, the rank address generator (one row each)
-  and the rank result and registers (two rows), which only the rank
-  testbench and the channel port testbench with its two rank engines hold,
-  at about 325 CPU-seconds per build.
-
-``MUTANT_UNITS_LATER`` names these units, and ``make mutants`` counts their
-rows as not run. ``make mutants MUTANT_UNITS_LATER=`` runs all 30, which has
-not been done, so the eight rows have no result yet.
+``make mutants`` has not been run with all 30 rows in one go. A run of the
+26 rows outside the merge was started at 81b4ea0 and stopped after 64
+minutes, with the machine out of memory and at a load of 50 to 64, when only
+the four channel port rows had finished (all killed). ``MUTANT_UNITS_LATER``
+is now empty, so ``make mutants`` runs every row.
