@@ -281,3 +281,4 @@ mutants:
 clean:
 	rm -rf $(BUILD_DIR)
 include syn/synth.mk
+include syn/pnr.mk

@@ -34,3 +34,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 include $(REPO_ROOT)/syn/asap7/ram/macros.mk
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# LAYOUT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+# Hold is repaired on estimated parasitics, so a small margin covers the change once the
+# routed nets are extracted.
+export HOLD_SLACK_MARGIN ?= 20

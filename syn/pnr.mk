@@ -1,0 +1,58 @@
+.PHONY: pnr
+
+# LAYOUT
+# Each unit of the list is laid out alone by the stock flow from the configuration and
+# constraints of its top, through detailed route, and is then checked by syn/pnr_check.tcl.
+# The lists run smallest first. cnmp_fp32_add is also the merge's adder lane.
+PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
+PNR_CORES ?= 2
+PNR_RANK_UNITS ?= cnmp_rank_window cnmp_fp32_add cnmp_rank_slots cnmp_fp_dequant cnmp_fp32_mul \
+	cnmp_rank_unpack cnmp_rank_rd_step cnmp_rank_sched cnmp_rank_addr_gen cnmp_rank_rd_slots \
+	cnmp_rank_regs cnmp_rank_dram_sched cnmp_rank_mailbox
+PNR_HOST_UNITS ?=
+PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
+
+# A unit of the list is small enough for one ABC call, and a flat netlist lets the resizer
+# work across the unit's own submodules.
+pnr_block = $(if $(filter $(1),$(PNR_HOST_UNITS)),host,rank)
+pnr_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/$(call pnr_block,$(1))/config.mk WORK_HOME=$(PNR_DIR) \
+	NUM_CORES=$(PNR_CORES) SYNTH_UNIT=$(1) SYNTH_HIERARCHICAL=0
+pnr_reports = $(PNR_DIR)/reports/asap7/$(1:cnmp_%=%)/base
+pnr_log = $(PNR_DIR)/$(1).log
+
+# The verdict needs every line of the summary, each in its expected form.
+PNR_VERDICT := awk 'BEGIN { need = "design period cells macros unrouted drc constraint \
+	setup_WC hold_WC setup_BC hold_BC"; fail = "" } \
+	/^design [A-Za-z0-9_]+$$/ { seen["design"] = 1; next } \
+	/^clock period [0-9]+ ps$$/ { seen["period"] = 1; if ($$3 != 1876) fail = fail " period"; next } \
+	/^standard cells [0-9]+$$/ { seen["cells"] = 1; next } \
+	/^macros [0-9]+$$/ { seen["macros"] = 1; next } \
+	/^unrouted nets [0-9]+$$/ { seen["unrouted"] = 1; if ($$3 > 0) fail = fail " unrouted"; next } \
+	/^router drc violations [0-9]+$$/ { seen["drc"] = 1; if ($$4 > 0) fail = fail " drc"; next } \
+	/^constraint check (clean|failed)$$/ { seen["constraint"] = 1; if ($$3 != "clean") fail = fail " constraints"; next } \
+	/^worst (setup|hold) slack (WC|BC) -?[0-9.]+ ps$$/ { seen[$$2 "_" $$4] = 1; \
+		if ($$5 < 0) fail = fail " " $$2 "_" $$4; next } \
+	{ fail = fail " unparsed"; } \
+	END { n = split(need, keys, " "); for (i = 1; i <= n; i++) if (!(keys[i] in seen)) fail = fail " no_" keys[i]; \
+		if (fail != "") { print "misses:" fail; exit 1 } }'
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+	@mkdir -p $(PNR_DIR) && rm -f $(call pnr_reports,$*)/pnr_summary.txt
+	@start=$$(date +%s); \
+	{ $(call pnr_flow,$*) route && \
+	  $(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check; } \
+		> $(call pnr_log,$*) 2>&1; \
+	echo "run time $$(( $$(date +%s) - start )) s" > $(PNR_DIR)/$*.time; \
+	summary=$(call pnr_reports,$*)/pnr_summary.txt; \
+	if [ -f $$summary ] && verdict=$$($(PNR_VERDICT) $$summary); then echo "PASS $*"; \
+	else echo "FAIL $* $${verdict:-no summary, see $(call pnr_log,$*)}"; status=1; fi; \
+	[ -f $$summary ] && sed 's/^/    /' $$summary; sed 's/^/    /' $(PNR_DIR)/$*.time; exit $${status:-0}
+
+# The units run one after another, each on PNR_CORES cores.
+pnr:
+	@passed=0; failed=0; for unit in $(PNR_UNITS); do \
+		if $(MAKE) --no-print-directory pnr-$$unit; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
