@@ -1380,3 +1380,198 @@ cheap enough exercises them:
 ``MUTANT_UNITS_LATER`` names these units, and ``make mutants`` counts their
 rows as not run. ``make mutants MUTANT_UNITS_LATER=`` runs all 30, which has
 not been done, so the eight rows have no result yet.
+
+Layout
+------
+
+``make pnr`` lays out the units of both tops with the stock OpenROAD flow,
+one unit at a time and smallest first, because neither top fits the flow's
+run time and memory whole. Each unit is taken from the configuration of its
+top (``syn/rank/config.mk`` or ``syn/host/config.mk`` with ``SYNTH_UNIT``
+naming the module) and its constraint file, so it is timed at 1,876 ps with
+input and output delays of 20% of the period on every port. The unit lists
+are ``PNR_RANK_UNITS`` and ``PNR_HOST_UNITS`` in ``syn/pnr.mk``.
+
+* A unit is synthesized flat for layout (``SYNTH_HIERARCHICAL=0``). Every
+  unit on the list maps in one ABC call within minutes, and a flat netlist
+  lets the resizer work across the unit's own submodules.
+* The floorplan is sized from the cells at 40% core utilization with a
+  placement density of 0.60. Macros are placed with a halo of 2 µm.
+* Hold is repaired with a margin of 20 ps, because the flow repairs it on
+  estimated parasitics and the sign-off timing uses extracted ones.
+* The flow runs through detailed route. ``syn/pnr_check.tcl`` then loads the
+  routed database, extracts parasitics with OpenRCX and reports the worst
+  setup and hold slack at the WC and BC corners. It also counts the signal
+  nets without a routed wire and the violations in the detailed router's DRC
+  report, and repeats the constraint check of synthesis (every port with a
+  delay, no unclocked endpoint, no combinational loop).
+
+A unit passes with every net routed, no router DRC violation, a clean
+constraint check and no negative slack at either corner. A missing summary,
+a missing line or a line of an unknown form fails the unit. The target
+prints PASS or FAIL for every unit with its figures and closes with
+``N passed, N failed``.
+
+Units laid out
+~~~~~~~~~~~~~~
+
+The figures below are from ``make pnr`` at 6df46a7 on the shared 8-core
+machine, with ``NUM_CORES=2`` and a load average between 15 and 46 from
+other builds and the two whole-top synthesis runs. Cells are standard cells
+after route without fillers, taps and decaps. Run times are wall clock from
+synthesis to the end of the check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Routed
+     - Run time
+     - Result
+   * - ``cnmp_rank_window``
+     - 159
+     - +1,036 ps
+     - +86 ps
+     - +1,081 ps
+     - +41 ps
+     - 0
+     - yes
+     - 6 min
+     - PASS
+   * - ``cnmp_fp32_add``
+     - 2,542
+     - +621 ps
+     - +88 ps
+     - +1,085 ps
+     - +41 ps
+     - 0
+     - yes
+     - 33 min
+     - PASS
+
+The window controller's run time is from its first run of the same flow
+steps, before the target existed. The target then rechecked its routed
+database.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The units below are larger than the flow can route in a session on this
+machine, and none of them takes its sizes as parameters, so none can be laid
+out at a reduced size. Only ``make synth`` times them. The cell counts are
+from flat unit synthesis (see the README's synthesis table), except for the
+fold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Reason
+   * - ``cnmp_rank_acc``
+     - 172,344
+     - 16 fakeram7_256x256 macros and their ports, sizes fixed by the package
+   * - ``cnmp_rank_read_return``
+     - 136,653
+     - return buffer and 16 Hsiao decoders, sizes fixed by the package
+   * - ``cnmp_host_regs``
+     - 110,303
+     - register file of 16 tenants, 64 tables and the interleave table
+   * - ``cnmp_host_chan_port``
+     - 90,572
+     - takes only its channel number as a parameter
+   * - ``cnmp_rank_res_fold``
+     - about 122,000
+     - 48 FP32 adders (16 lanes, three per lane), counted as 48 times the
+       2,542 cells of ``cnmp_fp32_add`` after route, not synthesized alone
+   * - ``cnmp_host_mg_add``
+     - not synthesized
+     - 64 FP32 adders and the 256 KiB slot memory; its adder lane is laid out
+       as ``cnmp_fp32_add``
+   * - ``cnmp_host_mg_slots``, ``cnmp_host_mg_writer``
+     - not synthesized
+     - each holds an array above the flow's 4,096-bit memory limit that is
+       not behind a RAM wrapper (see below)
+
+The reduction datapath, the result unit and the whole splitter, descriptor
+fetch and merge contain the units above and are left to ``make synth``.
+
+Runs not made
+~~~~~~~~~~~~~
+
+At about 30 minutes per unit of a few thousand cells under this load, the
+session reached only the units in the table. ``cnmp_rank_slots`` was in
+detailed route when these notes were written, and the rest of the rank list
+and every unit of the host list have not been laid out. The host parts have
+not been synthesized alone either, so their cell counts are not known and
+their order in the list follows source size.
+
+Gate-level checks
+-----------------
+
+``make gate`` runs four checks on the synthesized netlists, which are never
+committed. ``GATE_RANK_NETLIST`` and ``GATE_HOST_NETLIST`` name them, and by
+default they are the hierarchical netlists that ``make synth`` writes under
+``BUILD_DIR/synth``. The ASAP7 cell models are read from the platform, and
+the RAM macros use the models in ``syn/asap7/ram/models/``. Each check is
+also a test run by name (``make test-gate_rank_reset``), outside CI.
+
+* ``gate_rank_reset`` and ``gate_host_reset`` run the netlist in Icarus
+  Verilog from X, with no initial value anywhere. The testbench holds
+  ``rst_n`` low for 16 cycles with the clock running and every input idle
+  (valids low, readies high, data zero), releases it and runs 200 cycles.
+  Every cycle after the release, each control output must be 0 or 1. The
+  testbench gives the packed port types by width, because Icarus cannot read
+  the package, and a port width that differs from the netlist fails the
+  build.
+* ``gate_rank_smoke`` runs ``rank_smoke`` in Verilator with the rank netlist
+  in place of ``cnmp_rank_top``. Only the testbench's checkers on the top's
+  ports are bound, because the signals of the RTL checkers do not exist in
+  the netlist.
+* ``gate_sys_smoke`` runs ``sys_smoke`` with the host netlist and the two
+  rank engines of channel 0 at RTL with their checkers. The host netlist has
+  every channel port, so ``dv/gate/cnmp_host_top.sv`` stands in for the top
+  and holds the channels that the testbench does not build idle (never
+  ready, no response). Modules kept in the host netlist share names with RTL
+  modules of the rank, so a copy of the netlist with its own modules renamed
+  is built under ``BUILD_DIR/gate``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Control outputs checked from X
+   * - ``cnmp_rank_top``
+     - ``rank_ctl_pkt_rsp_valid``, ``rank_ctl_win_released``,
+       ``rank_dram_cmd_valid`` and every bit of ``rank_dram_cmd``
+   * - ``cnmp_host_top``
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+       ``m_axi_arvalid``, ``m_axi_rready``, ``s_axi_db_awready``,
+       ``s_axi_db_wready``, ``s_axi_db_bvalid``, ``s_axi_db_arready``,
+       ``s_axi_db_rvalid``, ``s_apb_pready``, ``host_ctl_req_valid`` and
+       ``irq``
+
+The RAM macro models read X from a word that was never written, and their
+output is X after a cycle without a read. The RAM wrappers do not reset
+their read-hold register either. That is correct as long as no control
+output depends on RAM contents before they are written, which is what the
+checks from X look for. In Verilator X becomes a random value, so only the
+Icarus runs test X itself. Verilator 5.052 and Icarus 13 both read the
+platform's sequential cell models with their UDP tables, and both ignore
+the timing in their specify blocks.
+
+None of the four checks has passed yet. The whole-top synthesis of the host
+stopped before mapping on the flow's memory limit, on the 26,624-bit slot
+state array of ``cnmp_host_mg_slots``, the 8,208-bit write FIFO of
+``cnmp_host_mg_writer`` and the 16 reciprocal tables of 7,680 bits in its
+MEAN dividers, so there is no host netlist. The whole-top synthesis of the
+rank was still mapping when these notes were written. ``make gate`` was run
+without netlists and failed all four checks on the missing netlists
+(``0 passed, 4 failed``). The rank testbench from X was linted by Verilator
+against the RTL top, with no port width mismatch.
