@@ -1454,6 +1454,16 @@ synthesis to the end of the check.
      - yes
      - 33 min
      - PASS
+   * - ``cnmp_rank_slots``
+     - 5,537
+     - +820 ps
+     - +81 ps
+     - +984 ps
+     - +38 ps
+     - 0
+     - yes
+     - 104 min
+     - PASS
 
 The window controller's run time is from its first run of the same flow
 steps, before the target existed. The target then rechecked its routed
@@ -1505,10 +1515,11 @@ fetch and merge contain the units above and are left to ``make synth``.
 Runs not made
 ~~~~~~~~~~~~~
 
-At about 30 minutes per unit of a few thousand cells under this load, the
-session reached only the units in the table. ``cnmp_rank_slots`` was in
-detailed route when these notes were written, and the rest of the rank list
-and every unit of the host list have not been laid out. The host parts have
+Under this load a unit of a few thousand cells took between half an hour and
+two hours, most of it in detailed route, so the session reached only the
+three units in the table. ``cnmp_fp_dequant`` was in layout when these notes
+were written, and the rest of the rank list and every unit of the host list
+have not been laid out. The host parts have
 not been synthesized alone either, so their cell counts are not known and
 their order in the list follows source size.
 
