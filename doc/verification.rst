@@ -1475,8 +1475,9 @@ Units not laid out
 The units below are larger than the flow can route in a session on this
 machine, and none of them takes its sizes as parameters, so none can be laid
 out at a reduced size. Only ``make synth`` times them. The cell counts are
-from flat unit synthesis (see the README's synthesis table), except for the
-fold.
+from flat unit synthesis (see the README's synthesis table, and for the ring
+state of the descriptor fetch the synthesis step of ``make pnr``), except for
+the fold.
 
 .. list-table::
    :header-rows: 1
@@ -1496,6 +1497,9 @@ fold.
    * - ``cnmp_host_chan_port``
      - 90,572
      - takes only its channel number as a parameter
+   * - ``cnmp_host_df_rings``
+     - 79,804
+     - state of the 16 rings, sizes fixed by the package
    * - ``cnmp_rank_res_fold``
      - about 122,000
      - 48 FP32 adders (16 lanes, three per lane), counted as 48 times the
@@ -1519,9 +1523,11 @@ Under this load a unit of a few thousand cells took between half an hour and
 two hours, most of it in detailed route, so the session reached only the
 three units in the table. ``cnmp_fp_dequant`` was in layout when these notes
 were written, and the rest of the rank list and every unit of the host list
-have not been laid out. The host parts have
-not been synthesized alone either, so their cell counts are not known and
-their order in the list follows source size.
+have not been laid out. Of the host parts, only
+``cnmp_host_mg_abort`` (401 cells), ``cnmp_host_sp_queue`` (8,386) and
+``cnmp_host_mg_in`` (24,760) had been synthesized alone, with the flow's
+synthesis step at the settings of ``make pnr``. The cell counts of the others
+are not known, and their order in the list follows source size.
 
 Gate-level checks
 -----------------
