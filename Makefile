@@ -281,5 +281,6 @@ mutants:
 clean:
 	rm -rf $(BUILD_DIR)
 include syn/synth.mk
+include syn/pnr.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
