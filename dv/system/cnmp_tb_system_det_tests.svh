@@ -117,6 +117,86 @@
     end
   endfunction
 
+  // Cycle of the first output write of every bag and of every completion entry of one tenant,
+  // taken at the AW handshake, for descriptors queued before the call.
+  longint unsigned det_bag_written[$][$];
+  longint unsigned det_cpl_written[$];
+
+  task automatic det_watch_writes(int unsigned tenant);
+    det_bag_written.delete();
+    det_cpl_written.delete();
+    foreach (model.expected[tenant][i]) begin
+      longint unsigned none[$];
+      foreach (model.expected[tenant][i].bags[b]) none.push_back(0);
+      det_bag_written.push_back(none);
+      det_cpl_written.push_back(0);
+    end
+    fork
+      forever begin
+        @(posedge clk);
+        if (m_axi_awvalid && m_axi_awready)
+          foreach (model.expected[tenant][i]) begin
+            cnmp_desc_expect e = model.expected[tenant][i];
+            longint unsigned bytes = 4 * longint'(e.desc.dim);
+            if (m_axi_awaddr == e.cpl_addr && det_cpl_written[i] == 0) det_cpl_written[i] = cycle;
+            if (m_axi_awaddr >= e.desc.out_ptr && m_axi_awaddr < e.desc.out_ptr + bytes * e.bags.size()) begin
+              longint unsigned b = (m_axi_awaddr - e.desc.out_ptr) / bytes;
+              if (det_bag_written[i][b] == 0) det_bag_written[i][b] = cycle;
+            end
+          end
+      end
+    join_none
+  endtask
+
+  // Completion entries must be written in descriptor order. Returns the number of bags whose
+  // vector was written before that of a bag started ahead of it.
+  function automatic int unsigned det_check_write_order();
+    longint unsigned latest = 0;
+    int unsigned early = 0;
+    foreach (det_cpl_written[i]) begin
+      if (det_cpl_written[i] == 0) tb_fail($sformatf("completion entry %0d was not seen on AW", i));
+      else if (i > 0 && det_cpl_written[i] < det_cpl_written[i-1])
+        tb_fail($sformatf("completion entry %0d written at cycle %0d, before entry %0d at cycle %0d", i,
+                          det_cpl_written[i], i - 1, det_cpl_written[i-1]));
+    end
+    foreach (det_bag_written[i, b]) begin
+      if (det_bag_written[i][b] == 0) continue;
+      if (det_bag_written[i][b] < latest) early++;
+      else latest = det_bag_written[i][b];
+    end
+    return early;
+  endfunction
+
+  // Waits for every completion entry of a tenant and returns the cycle the last one was seen.
+  task automatic det_wait_posted(int unsigned tenant, int unsigned limit, output longint unsigned done);
+    longint unsigned start = cycle;
+    phase = $sformatf("wait for the completions of tenant %0d", tenant);
+    done = 0;
+    while (cycle - start < limit) begin
+      bit all = 1;
+      foreach (model.expected[tenant][i]) all &= det_posted(model.expected[tenant][i]);
+      if (all) begin
+        done = cycle;
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Prints cycles per index from the first doorbell to the last completion entry.
+  function automatic void det_report_rate(int unsigned tenant, longint unsigned done);
+    longint unsigned indices = 0;
+    foreach (model.expected[tenant][i]) foreach (model.expected[tenant][i].bags[b])
+      indices += model.expected[tenant][i].bags[b].length;
+    if (done == 0 || indices == 0) begin
+      tb_fail("no rate: the call did not complete");
+      return;
+    end
+    tb_measure_int("sys_det_indices", longint'(indices));
+    tb_measure_int("sys_det_call_cycles", longint'(done - traffic_start));
+    $display("RATE cycles_per_index %0.2f", real'(done - traffic_start) / real'(indices));
+  endfunction
+
   // TESTS
   // The first case of the design review: 1.0 and four times 2^-24 in element 0, first on one
   // rank, then with the rows interleaved over both ranks of the channel.
@@ -178,6 +258,7 @@
     int unsigned total = 0;
     int unsigned ranks_used[int unsigned];
     cnmp_bag_expect be;
+    longint unsigned done;
     watchdog_cycles = 400000;
     bring_up(det_all_channels(), SECOND_RANK & det_all_channels());
     det_spread_entries(entries);
@@ -192,11 +273,13 @@
     foreach (be.terms[j]) ranks_used[be.terms[j].dest] = 1;
     if (ranks_used.num() != populated.size())
       tb_fail($sformatf("the long bag reaches %0d of %0d ranks", ranks_used.num(), populated.size()));
+    det_wait_posted(0, 350000, done);
     finish_tenant(0, 350000);
     expect_idle(4000);
     foreach (populated[i])
       if (rank_bursts[populated[i]] == 0) tb_fail($sformatf("rank %0d read no burst", populated[i]));
     report_traffic();
+    det_report_rate(0, done);
   endtask
 
   // One tenant, a 2,000-index bag whose first index is on rank 0 and every other on rank 1.
@@ -501,6 +584,105 @@
     report_traffic();
   endtask
 
+  // One tenant's deterministic bags on a rank whose window is held closed for a while (1 KiB
+  // rows) and on a rank that runs free (64-byte rows), in alternating descriptors, so that later
+  // bags can be ready long before earlier ones. Every vector bit-exact, and completion entries
+  // written in descriptor order.
+  task automatic test_sys_det_out_of_order();
+    int unsigned slow[$] = '{1};
+    int unsigned fast[$] = '{0};
+    int unsigned both[$] = '{0, 1};
+    int unsigned tag = 16'h0D90;
+    int unsigned early;
+    longint unsigned done;
+    watchdog_cycles = 200000;
+    if (!SECOND_RANK[0]) begin
+      tb_fail("sys_det_out_of_order needs both ranks on channel 0");
+      return;
+    end
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0, 1, 8, 8, 64, 64);
+    add_table(60, 0, FMT_FP32, 256, slow, 64);
+    add_table(61, 0, FMT_BF16, 32, fast, 128);
+    add_table(62, 0, FMT_FP16, 64, both, 64);
+    for (int round = 0; round < 2; round++) begin
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      random_bags(3 - round, 12, 64, lengths, indices, 4);
+      queue_desc(0, build_desc(round ? OP_WSUM : OP_SUM, FMT_FP32, 1, 60, 256, 16'(tag++), lengths, indices));
+      random_bags(20, 6, 128, lengths, indices);
+      queue_desc(0, build_desc(round ? OP_SUM : OP_WSUM, FMT_BF16, 1, 61, 32, 16'(tag++), lengths, indices));
+      random_bags(8, 10, 128, lengths, indices, 0);
+      queue_desc(0, build_desc(OP_MEAN, FMT_FP16, 1, 62, 64, 16'(tag++), lengths, indices));
+    end
+
+    // Rank 1 gets no window for the first 4,000 cycles and again for 3,000 cycles later on
+    g_chan[0].u_ctl.hold_closed[1] = 1;
+    ring(0);
+    det_watch_writes(0);
+    phase = "rank 1 window held closed";
+    repeat (4000) @(posedge clk);
+    g_chan[0].u_ctl.hold_closed[1] = 0;
+    repeat (2000) @(posedge clk);
+    g_chan[0].u_ctl.hold_closed[1] = 1;
+    phase = "rank 1 window held closed again";
+    repeat (3000) @(posedge clk);
+    g_chan[0].u_ctl.hold_closed[1] = 0;
+
+    det_wait_posted(0, 150000, done);
+    finish_tenant(0, 150000);
+    expect_idle(4000);
+    early = det_check_write_order();
+    tb_measure_int("sys_det_out_of_order_bags_written_early", early);
+    report_traffic();
+  endtask
+
+  // The example call of the requirements in deterministic mode over both ranks of one channel.
+  task automatic test_sys_det_rate();
+    int unsigned lengths[$];
+    logic [31:0] indices[$];
+    int unsigned dests[$] = '{0, 1};
+    longint unsigned done;
+    watchdog_cycles = 600000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0);
+    add_table(7, 0, FMT_BF16, 128, dests, 512);
+    random_bags(1024, 16, 1024, lengths, indices);
+    queue_desc(0, build_desc(OP_WSUM, FMT_BF16, 1, 7, 128, 16'h0DA0, lengths, indices));
+    ring(0);
+    det_wait_posted(0, 550000, done);
+    finish_tenant(0, 550000);
+    expect_idle(4000);
+    report_traffic();
+    det_report_rate(0, done);
+  endtask
+
+  // The same call over all 24 ranks. Needs the build with every channel.
+  task automatic test_sys_det_rate_all();
+    int unsigned entries[$];
+    int unsigned lengths[$];
+    logic [31:0] indices[$];
+    longint unsigned done;
+    watchdog_cycles = 600000;
+    if (CHANNELS != NUM_CHANNELS || SECOND_RANK != '1) begin
+      tb_fail($sformatf("sys_det_rate_all needs %0d channels of two ranks, this build has %0d", NUM_CHANNELS,
+                        CHANNELS));
+      return;
+    end
+    bring_up(12'hFFF, 12'hFFF);
+    det_spread_entries(entries);
+    setup_tenant(0);
+    add_spread_table(7, 0, FMT_BF16, 128, entries, 1024);
+    random_bags(1024, 16, 1024, lengths, indices);
+    queue_desc(0, build_desc(OP_WSUM, FMT_BF16, 1, 7, 128, 16'h0DB0, lengths, indices));
+    ring(0);
+    det_wait_posted(0, 550000, done);
+    finish_tenant(0, 550000);
+    expect_idle(4000);
+    report_traffic();
+    det_report_rate(0, done);
+  endtask
+
   // TEST PROCESSES
   `CNMP_SYS_TEST("sys_det_r1", test_sys_det_r1())
   `CNMP_SYS_TEST("sys_det_long_spread", test_sys_det_long_spread())
@@ -511,3 +693,6 @@
   `CNMP_SYS_TEST("sys_det_slow_reader", test_sys_det_slow_reader())
   `CNMP_SYS_TEST("sys_det_random", test_sys_det_random())
   `CNMP_SYS_TEST("sys_det_formats_all", test_sys_det_formats_all())
+  `CNMP_SYS_TEST("sys_det_out_of_order", test_sys_det_out_of_order())
+  `CNMP_SYS_TEST("sys_det_rate", test_sys_det_rate())
+  `CNMP_SYS_TEST("sys_det_rate_all", test_sys_det_rate_all())

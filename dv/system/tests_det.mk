@@ -30,10 +30,22 @@ TESTS += sys_det_random
 sys_det_random_DEPS := $(SYS_TB)
 sys_det_random_CMD := $(call sys_run,sys_det_random,69)
 
+TESTS += sys_det_out_of_order
+sys_det_out_of_order_DEPS := $(SYS_TB)
+sys_det_out_of_order_CMD := $(call sys_run,sys_det_out_of_order,70)
+
+TESTS += sys_det_rate
+sys_det_rate_DEPS := $(SYS_TB)
+sys_det_rate_CMD := $(call sys_run,sys_det_rate,71)
+
 # Needs the build with every channel, so it runs by name only (make test-sys_det_formats_all).
 TESTS_OUTSIDE_CI += sys_det_formats_all
 sys_det_formats_all_DEPS := $(SYS_TB_ALL)
 sys_det_formats_all_CMD := $(call sys_all_run,sys_det_formats_all,68)
+
+TESTS_OUTSIDE_CI += sys_det_rate_all
+sys_det_rate_all_DEPS := $(SYS_TB_ALL)
+sys_det_rate_all_CMD := $(call sys_all_run,sys_det_rate_all,72)
 
 # Known issues, one reason each
 # sys_det_formats_all: its one run had its INT4 table past the 64 table descriptors, so INT4 went
