@@ -635,6 +635,7 @@
     early = det_check_write_order();
     tb_measure_int("sys_det_out_of_order_bags_written_early", early);
     report_traffic();
+    det_report_rate(0, done);
   endtask
 
   // The example call of the requirements in deterministic mode over both ranks of one channel.
