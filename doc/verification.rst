@@ -551,8 +551,10 @@ last term or, after an abort, until a later status shows it free.
      - passes (214 seeds)
    * - ``sys_det_long_spread``
      - a 3,000-index deterministic WSUM bag of FP16 rows over every populated
-       rank between two short bags, bit-exact
-     - passes (72,600 cycles, so about 24 cycles per index)
+       rank between two short bags, bit-exact; prints ``RATE
+       cycles_per_index`` over the descriptor's 3,007 indices
+     - passes (72,600 cycles, so about 24 cycles per index); the rate line
+       has not been run yet
    * - ``sys_det_one_tenant_2000``
      - one tenant, a 2,000-index deterministic bag with its first index on
        rank 0 and every other on rank 1 (S4), bit-exact
@@ -591,6 +593,26 @@ last term or, after an abort, until a later status shows it free.
        alone, a random poll interval (1 to 32), channel ready rate (40% to
        100%) and chunk read hold (up to 40 cycles) from the seed; bit-exact
      - passes (seeds 69 and 501 to 510, 13,700 to 27,200 cycles)
+   * - ``sys_det_out_of_order``
+     - one tenant, six deterministic descriptors alternating 1 KiB FP32 rows
+       on rank 1, 64-byte BF16 rows on rank 0 and FP16 rows over both, with
+       rank 1's window held closed for the first 4,000 cycles and for 3,000
+       cycles more after a 2,000-cycle gap, so that later bags can be ready
+       long before earlier ones; bit-exact, completion entries written in
+       descriptor order (seen on AW), and reports the bags whose vector was
+       written before that of a bag started ahead of them and the cycles per
+       index
+     - not run yet (the build waited for a machine slot)
+   * - ``sys_det_rate``
+     - the example call (WSUM, BF16, dim 128, 1,024 bags of 1 to 16
+       indices) in deterministic mode over both ranks of one channel;
+       bit-exact, prints ``RATE cycles_per_index`` from the doorbell to the
+       completion entry. A measurement with no pass figure
+     - not run yet (the build waited for a machine slot)
+   * - ``sys_det_rate_all``
+     - the same call over all 24 ranks; needs the all-channel build, runs by
+       name only with ``make TEST_TIMEOUT=6600 test-sys_det_rate_all``
+     - not run yet (the all-channel build was stopped unfinished)
    * - ``sys_det_formats_all``
      - every format with SUM, WSUM and MEAN in deterministic mode over all
        24 ranks, bit-exact; needs the all-channel build and runs by name only
