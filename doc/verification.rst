@@ -553,8 +553,8 @@ last term or, after an abort, until a later status shows it free.
      - a 3,000-index deterministic WSUM bag of FP16 rows over every populated
        rank between two short bags, bit-exact; prints ``RATE
        cycles_per_index`` over the descriptor's 3,007 indices
-     - passes (72,600 cycles, so about 24 cycles per index); the rate line
-       has not been run yet
+     - passes (72,600 cycles, so about 24 cycles per index). The run with
+       the rate line has not been made
    * - ``sys_det_one_tenant_2000``
      - one tenant, a 2,000-index deterministic bag with its first index on
        rank 0 and every other on rank 1 (S4), bit-exact
@@ -602,17 +602,20 @@ last term or, after an abort, until a later status shows it free.
        descriptor order (seen on AW), and reports the bags whose vector was
        written before that of a bag started ahead of them and the cycles per
        index
-     - not run yet (the build waited for a machine slot)
+     - not run yet. The code passes slang and the Verilator front end, but
+       no testbench has been built with it
    * - ``sys_det_rate``
      - the example call (WSUM, BF16, dim 128, 1,024 bags of 1 to 16
        indices) in deterministic mode over both ranks of one channel;
        bit-exact, prints ``RATE cycles_per_index`` from the doorbell to the
        completion entry. A measurement with no pass figure
-     - not run yet (the build waited for a machine slot)
+     - not run yet. The code passes slang and the Verilator front end, but
+       no testbench has been built with it
    * - ``sys_det_rate_all``
      - the same call over all 24 ranks; needs the all-channel build, runs by
        name only with ``make TEST_TIMEOUT=6600 test-sys_det_rate_all``
-     - not run yet (the all-channel build was stopped unfinished)
+     - not run yet, and the all-channel build with it has not been
+       finished
    * - ``sys_det_formats_all``
      - every format with SUM, WSUM and MEAN in deterministic mode over all
        24 ranks, bit-exact; needs the all-channel build and runs by name only
