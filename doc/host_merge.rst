@@ -27,8 +27,10 @@ units.
      - abort of one bag at a time towards the channel ports
    * - ``cnmp_host_mg_cpl``
      - descriptor tracking and completion entries per tenant
+   * - ``cnmp_host_mg_trace``
+     - order trace RAM, stage words, write positions and the entry read port
    * - ``cnmp_host_mg_det``
-     - order trace, deterministic bag lists and term grants
+     - deterministic bag lists and windows, trace positions and term grants
 
 Slot memory
 -----------
@@ -87,9 +89,9 @@ Chunk acceptance
 ----------------
 
 Port ``p`` is served by lane ``p mod 4``, which takes one of its three ports
-by round robin. A port is a candidate only if its address is not between the
-read and the write of an earlier chunk, its bank is not written back in the
-next cycle, and its bank is not claimed by the writer. Lanes that meet on a
+by round robin. A port is a candidate only if its address is not held by a lane in
+s1 or s2 (see forwarding below), its bank is not written back in the next
+cycle, and its bank is not claimed by the writer. Lanes that meet on a
 bank are resolved by a priority that rotates every cycle, and the loser waits.
 
 In s1 the lane reads its bank and checks the tags against the slot. A chunk is
@@ -131,12 +133,62 @@ directly. This returns the partial unchanged for every value, except that a
 NaN becomes 0x7FC00000 as the numerics require, and it keeps one path and one
 write stage for both cases.
 
-Two chunks of one address never overlap in the pipeline. A chunk whose
-address is held by an accepted or pending lane in s1 to s5 waits at its port
-until that lane has written in s6, so its read in s1 sees the new sum. This
-stall costs at most five cycles of that port, and the other ports go on. The
-writer applies the same check before it reads a chunk, so a vector is never
-read before its last update lands.
+Same-address forwarding
+-----------------------
+
+Updates of one chunk address form one FP32 chain in acceptance order, so an
+update can enter the adder only when the sum of the previous update of that
+address leaves it. We forward that sum instead of waiting for its bank write.
+For a younger chunk accepted ``d`` cycles after an older chunk of the same
+address, the operand comes from:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``d``
+     - Operand of the younger chunk
+   * - 1, 2
+     - none yet, the younger chunk waits at its port
+   * - 3
+     - s6 sum of the older lane, muxed into the adder input in s3
+   * - 4
+     - s6 sum of the older lane, taken into the operand register in s2
+   * - 5
+     - cannot occur, because the older write in s6 holds the bank in the
+       cycle the younger chunk would read it in s1
+   * - 6 or more
+     - the bank, which holds the older sum
+
+A port is therefore a candidate unless its address is held by a lane in s1
+or s2. The address check of the selection covers eight entries instead of
+twenty. The adder latency of three stages is the floor for one address, since
+the chain cannot start an add before the previous sum exists.
+
+The forward selects are registered so that no wide compare sits in front of
+the adder. In s1 every lane compares its address with the four s5 addresses
+and registers a one-hot select for its s2 operand mux (the older chunk is in
+s6 one cycle later). In s2 it compares with the s5 addresses again and
+registers the select for its s3 adder input mux. Only the selects and a
+five-input mux of 512 bits per lane reach the data path. The pipeline never
+stalls, so these distances hold in every cycle.
+
+Hazards and how they are handled:
+
+* Two older chunks of one address in the window. Updates of one address are
+  at least three cycles apart, so at most one of them is in s6 when a younger
+  chunk looks, and it is the immediate predecessor.
+* The first partial of a chunk. Its ``written`` bit is clear, which selects
+  -0.0 and overrides every forward select. A sum still in the adder from the
+  bag that held the slot before (an abort lets the slot go quickly) is
+  therefore never added into the new bag. The address check is on slot and
+  chunk, not on the bag, so such an old update still lands in the bank before
+  the new one.
+* A flagged or dropped chunk never enters s2, so it is never a forward
+  source.
+* The writer reads the bank without forwarding. It still waits while its
+  address is held anywhere in s1 to s5, as before.
+* Two chunks of one address offered in one cycle meet on one bank, and the
+  bank check lets one lane go.
 
 Writer
 ------
@@ -219,36 +271,138 @@ Deterministic mode
 
 A deterministic bag is added in one FP32 chain in index order. The splitter
 writes the destination and rank slot of every index of such a bag to the
-tenant's order trace, and ``cnmp_host_mg_det`` follows it.
+tenant's order trace, and the order unit follows it. The deterministic bags
+of one tenant are worked on side by side, each at its own trace position, so
+one bag's round trip from grant to last chunk no longer holds the next bag.
 
-* The trace is one ``cnmp_ram_1r1w`` of 2,048 words of 80 bits, eight
-  10-bit entries per word, 1,024 entries per tenant. Entries collect in a
-  per-tenant stage word and only a full word is written, so the RAM needs no
-  write mask. An entry of the word still being filled is read from the stage.
-* ``mg_sp_trace_full`` is raised while a tenant holds 960 or more entries.
-  The 64 spare entries cover every index between splitter selection and the
-  trace write.
-* The deterministic bags of a tenant are kept in start order in a linked list
-  over the slot numbers. Only the head bag is worked on. For it the unit reads
-  the next entry, waits until ``cp_mg_terms`` shows a term at that rank slot,
-  and grants it on ``mg_cp_term_grant``, at most one grant per cycle over all
-  tenants. The next entry is read while the term's chunks come in, and the
-  next grant follows the acceptance of the last chunk, so the terms of a bag
-  reach the adders one at a time in index order.
-* The first term of a chunk is added to -0.0 like any first partial, later
-  terms are added to the sum. MEAN divides by the bag length in the writer.
-* At the bag end the unit records the trace position, and once every entry up
-  to it has been granted and added, it hands the slot to the writer.
+Order trace
+~~~~~~~~~~~
 
-A flagged term or a timeout report aborts only its bag. While the bag is still
-open the slot stays open, records the cause and sends ``mg_sp_stop`` (tenant
-and merge slot) to the splitter, which ends the bag at once with abort-marked
-ends. The order unit stops granting for the bag and skips its trace entries,
-and goes on skipping new ones until the bag end arrives, so a stopped bag
-never holds the splitter on a full trace. The bag end brings the final source
-set, the slot moves to abort, and the fence names every source of the bag,
-because the merge does not track which rank slots still hold terms. The
-channel port fences only rank slots whose tag still matches.
+``cnmp_host_mg_trace`` holds the trace and its write positions.
+
+* One ``cnmp_ram_1r1w`` of 2,048 words of 80 bits, eight 10-bit entries per
+  word, 1,024 entries per tenant. Entries collect in a per-tenant stage word
+  and only a full word is written, so the RAM needs no write mask.
+* One entry is read per cycle for any tenant. The entry comes back in the
+  next cycle, from the stage if its word is still being filled.
+* Positions are 11 bits, twice the depth, so a full trace is told from an
+  empty one.
+
+A tenant's bags are split one after the other, so its trace holds the entries
+of one bag after those of the one before. Only the youngest bag of a tenant
+can be open, and every entry written since it started is its own.
+
+Bag windows
+~~~~~~~~~~~
+
+Each tenant has eight bag contexts in a ring, filled in start order. A bag
+that starts while its tenant's ring is full waits in the tenant's list, a
+linked list over slot numbers, and enters the ring in start order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context field
+     - Use
+   * - ``slot``
+     - merge slot of the bag
+   * - ``pos``
+     - next trace position to read
+   * - ``limit``
+     - end position once the bag has ended, else the tenant's write position
+   * - ``ended``, ``cancel``
+     - bag end seen, stop or abort seen
+   * - ``entry``, ``entry_valid``, ``read_pend``
+     - next entry read from the trace and not yet granted
+   * - ``out_valid``, ``out_dest``, ``out_chunk``
+     - term granted, its source and next chunk
+   * - ``popped``
+     - bag handed back to the slots, waiting to retire
+
+A context enters the ring with ``pos`` equal to the ``limit`` of the newest
+context (which has ended, because a younger bag has started) or, with the
+ring empty, to the tenant's retired position. Its ``limit`` is the end
+position kept per slot if the bag has already ended, else the write
+position. The ``limit`` of a bag that has not ended follows the tenant's
+write position in every cycle.
+
+Every context steps through its bag as follows.
+
+#. A context with no entry, no read pending, no cancel and ``pos`` short of
+   ``limit`` asks for a trace read. One read per cycle is given over the 128
+   contexts by round robin.
+#. Each tenant offers one of its contexts that holds an entry and has no term
+   granted, by round robin over its eight. In the next cycle the offered
+   entry's term count is looked up in the registered nonzero flags of
+   ``cp_mg_terms`` and the context is checked again, and one tenant with a
+   ready term is granted by round robin. There is at most one grant per
+   cycle over the merge, and the port interface is unchanged.
+#. The next entry of the bag is read while the granted term's chunks come
+   in. A term chunk in s1 belongs to the context of its tenant whose slot,
+   ``out_dest`` and ``out_chunk`` match it. Its last chunk ends the term.
+#. A context that has ended, has read up to ``limit`` and has no entry,
+   read or term outstanding hands its slot to the writer
+   (``det_slots_pop``). One pop is given per cycle over all contexts.
+#. The ring head retires once popped, and the tenant's retired position
+   moves to its ``limit``.
+
+A bag has at most one term granted and not yet received, as before, so its
+terms reach the adders one at a time in index order and the chain is
+bit-exact. A second term of one bag is not granted. Terms of a bag on two
+ranks come through two ports, which forward chunks in the order they read
+them. Two bags A and B of one tenant with A's term k on port X behind B's
+term j+1, and B's term j on port Y behind A's term k+1, would wait on each
+other if the merge held a chunk to keep index order, and the ports have no
+room to let one pass.
+
+Bags finish in any order. A younger bag that finishes first pops and its
+slot is written and freed, but its context stays in the ring until every
+older bag has retired, so trace space is given back in order. Its slot can
+already be reused by a new bag. Matching, ends and pops therefore look only
+at contexts that have not popped, and at most one such context holds a slot.
+
+Trace space
+~~~~~~~~~~~
+
+The tenant's oldest position is the ``pos`` of its ring head, or that head's
+``limit`` once it has popped or been cancelled, or the retired position with
+an empty ring. ``mg_sp_trace_full`` is raised while the write position is
+960 or more entries ahead of it. The 64 spare entries cover every index
+between splitter selection and the trace write. A head bag longer than the
+trace frees its entries as it reads them, as before.
+
+A full trace cannot hold the oldest bag. Its rows are ahead of every younger
+bag's rows in each rank's tenant FIFO, and its terms are granted as they
+arrive, so it always finishes and retires.
+
+Stops and aborts
+~~~~~~~~~~~~~~~~
+
+A flagged term or a timeout report aborts only its bag. While the bag is
+still open the slot stays open, records the cause and sends ``mg_sp_stop``
+(tenant and merge slot) to the splitter, which ends the bag at once with
+abort-marked ends. The bag end brings the final source set, the slot moves to
+abort, and the fence names every source of the bag, because the merge does
+not track which rank slots still hold terms. The channel port fences only
+rank slots whose tag still matches.
+
+Each tenant samples the cancel flag of one of its contexts per cycle, turning
+over all eight, so a context sees a stop or abort of its bag within eight
+cycles. A cancelled context drops its entry and its granted term, reads and
+grants nothing more, and pops with ``done`` clear once the bag has ended.
+A term granted in those eight cycles is read by the port and its chunks are
+dropped at the tag check. The slot is fenced only after the pop, so no grant
+goes to a fenced rank slot.
+
+A cancelled bag does not hold the splitter. As the ring head its ``limit``
+counts as the oldest position, which follows the write position while the
+bag is open, so its entries are skipped as they arrive. A cancelled bag
+that is not the head keeps its entries until the older bags retire, like
+any younger bag. A bag cancelled in the list is taken into the ring in its
+turn and pops at once.
+
+The first term of a chunk is added to -0.0 like any first partial, later
+terms are added to the sum. MEAN divides by the bag length in the writer.
 
 Checks
 ------
@@ -256,39 +410,43 @@ Checks
 ``cnmp_host_merge_chk`` is bound into every merge instance and asserts that a
 slot is never started while owned or freed while not owned, that the
 offered slot and generation are the ones started, that no chunk is accepted
-twice, that no address is read between an accepted read and its write (no
-lost update), that every bank has one access per cycle, that AXI AW and W are
+twice, that every bank has one access per cycle, that AXI AW and W are
 stable while valid and not ready, that bursts stay inside a 4 KiB page, and
 that no tenant holds more slots than its merge quota or releases one it does
-not hold. A granted deterministic term must also bring a chunk within 8,192
-cycles of its grant or of its previous chunk. The merge grants only terms that
-a status has shown ready at the rank, so no DRAM access lies in that path,
-and a term stuck there is reported at once instead of by a stall watchdog.
+not hold.
 
-We ran a smoke testbench of the merge alone, which is not part of the test
-suite, on ten seeds from random initial state with these assertions on. Each
-run has 325 bags over five tenants with random sources (up to all 24), dim,
-op and AXI backpressure, and covers splitter aborts, flagged chunks, timeout
-reports, AXI write errors, stale and repeated chunks, completion rings of one,
-two and 16 entries with a slow consumer, and a teardown with bags waiting.
-Every vector and completion entry matched. A planted fault that removes the
-address check was caught by the lost-update assertion. ``make elab`` passes
-for ``cnmp_host_top``. The merge has not been synthesized or timed.
+No lost update (``a_no_lost_update``) is checked on the data at the adder
+input, so it holds for forwarded and read operands alike. The checker keeps
+its own copy of the last sum of every address, taken from s6, and its own
+first-update flags, cleared at bag start. When a lane enters the adder in
+s3, its operand must be -0.0 for the first update of its address in the bag,
+else the sum of the previous update of that address, which is the s6 sum of
+the same cycle if that update is in s6 and the checker's copy otherwise. No
+older update of the same address may be in s4 or s5 at that moment. Cover
+points count adds whose operand was forwarded at distance 3 and 4, so a run
+shows that the forwarded cases were reached. The writer's read is still
+checked against every update between s1 and s5 (``a_writer_reads_final``).
 
-The deterministic order unit and the stop path have been linted (Verilator
-``-Wall`` and slang inside ``cnmp_host_top``) but not yet simulated: no unit
-test covers the merge, and no system test has been run with them. ``make
-elab`` has not been run again since they were added.
+For deterministic mode the checker asserts:
+
+* at most one grant per cycle, and no grant for a context whose term is
+  still outstanding;
+* a granted term brings a chunk within 8,192 cycles of its grant or of its
+  previous chunk, for each context. The merge grants only terms that a
+  status has shown ready at the rank, so no DRAM access lies in that path;
+* the write position of a tenant is never more than 1,024 entries ahead of
+  its oldest position;
+* a trace write names a tenant with an open deterministic bag;
+* no two contexts that have not popped hold the same slot.
 
 Limits
 ------
 
-* A deterministic bag has one term in flight, so its rate is one term per
-  grant, read and add round trip. Other tenants' bags run alongside, but the
-  deterministic bags of one tenant run one after the other.
-* One chunk address takes one update every six cycles, because the next
-  chunk of that address waits for the write in s6. Bags whose many sources
-  return the same chunk at once therefore merge more slowly than bags that
-  spread over addresses, and the port that waits holds its later chunks.
+* A deterministic bag has one term in flight, so a single bag still runs at
+  one term per grant, read and add round trip. Only a tenant with several
+  deterministic bags open gains from the windows, up to eight at a time.
+* Updates of one chunk address are at least three cycles apart, the
+  adder's latency. Chunks of one address one or two cycles behind another
+  still wait at their port.
 * The lane priority rotates, so two chunks of one address that arrive in one
   cycle are added in either order. This is allowed in default mode.
