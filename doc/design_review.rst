@@ -249,3 +249,98 @@ each case that held, with the change made and the test that covers it.
        as the interface specification states.
      - ``rank_window_handover`` (the controller model issues its own commands
        between windows and the device model checks both), ``rank_window_close``.
+
+Merge forwarding and side-by-side deterministic bags
+----------------------------------------------------
+
+The forward path for same-address chunks and the bag windows of the
+deterministic order unit were reviewed from the requirements, the
+architecture and the merge notes before their RTL was tested. Two bags of one
+tenant finishing out of start order, a stop of an older bag while a younger
+one grants, a full trace, a forward across a slot's reuse, two chunks of one
+address in one cycle and a generation wrap at a merge quota of 1 were worked
+through without a fault. The table keeps every case that was reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Chunk c of a fresh slot comes from two ports in one cycle, and the
+       younger is accepted three cycles later for a forward. If the written
+       bit were set by the write in s6, the younger chunk would take -0.0 and
+       overwrite the older partial. A teardown that frees a slot while its
+       last update is in the adder would likewise let that write mark chunk c
+       as written for the next bag on the slot, which would then add its
+       first chunk to another tenant's sum.
+     - high
+     - The written bit is set in s1 when the first update of a chunk in the
+       bag is accepted, cleared at bag start and never set by the write in
+       s6, which is how the RTL already worked. The notes say so, and the
+       checker's first-update flags are set at acceptance in the same way.
+     - ``a_no_lost_update``, which compares every adder operand with -0.0 or
+       the previous sum of its address, on in every system test run.
+   * - M2
+     - A bag is stopped while some of its indices are between selection and
+       the trace write. If those entries reached the trace after the bag end,
+       the next bag of the tenant would read them as its own and grant terms
+       of fenced rank slots, and the tenant would hang.
+     - high
+     - The notes require every trace entry of a bag to arrive before its bag
+       end and after its bag start. The splitter meets this because it writes
+       the trace at its commit stage, where a stopped bag's later items are
+       dropped. The checker asserts that a trace write names a tenant with an
+       open deterministic bag (``a_trace_write_open``) and that a tenant's
+       deterministic bag starts only after the previous one ended
+       (``a_det_start_closed``).
+     - ``sys_det_ecc_first_split`` and ``sys_err_poison_splitting`` stop a
+       bag in the middle of its split with these assertions on.
+   * - M3
+     - An empty deterministic bag would reach the writer both directly and
+       through its context's pop, and a late pop could hand a reused slot to
+       the writer before its bag is complete.
+     - medium
+     - None needed in the RTL. A deterministic slot is handed to the writer
+       only after its pop, empty or not. The notes now say so.
+     - ``sys_det_repeat_empty``.
+   * - M4
+     - A flagged term or a timeout report arrives in the cycle of its bag's
+       end. The end moved the slot to collecting and dropped the cause, so
+       the bag could be written as good with the poisoned term left out.
+     - medium
+     - The slot now moves to abort at that end with the flag's or the
+       report's cause (``cnmp_host_mg_slots``). A stop for a slot that is not
+       the splitter's open bag is already ignored by the splitter.
+     - No test yet places a flagged term exactly in the bag-end cycle.
+   * - M5
+     - The ninth bag of a tenant enters the ring in the cycle its bag end
+       arrives. The end search covers only contexts already in the ring, so
+       the context would never see its end and would read the next bag's
+       entries.
+     - medium
+     - The entering context takes a bag end of the same cycle directly, as
+       the RTL does. The notes say so.
+     - No test yet drives a bag end in the cycle of its bag's admission.
+   * - M6
+     - An entry is read in the cycle its stage word is written to the trace
+       RAM, and the RAM returns the entry of the previous lap.
+     - low
+     - None needed in the RTL. The stage is the source while the tenant's
+       write position is in its word, which includes the cycle of the RAM
+       write. The notes say so.
+     - ``sys_det_long_spread`` and ``sys_det_one_tenant_2000``, whose bags
+       read entries as soon as they are written.
+   * - M7
+     - Seven contexts of a tenant wait on a rank whose window is closed, and
+       the eighth has a ready term. The tenant offers its contexts in turn,
+       so the ready term waits up to seven cycles for every grant.
+     - low
+     - None. Deterministic throughput has no figure in the specification,
+       and the wait is bounded by the eight offers of a turn. The notes list
+       it under the limits.
+     - None.

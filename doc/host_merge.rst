@@ -46,7 +46,11 @@ Everything that decides what a chunk does is held in flops per slot: the
 phase, tenant, generation, descriptor slot, op, bag length, low bag number,
 ``dim/16 - 1``, output address, expected source set, completed source set, the
 next chunk index of every source, one "written" bit per chunk and the abort
-cause. RAM contents are never read before their written bit is set.
+cause. The written bit of a chunk is cleared at bag start and set in s1 when
+the first update of that chunk in the bag is accepted (a flagged chunk sets
+it too, and aborts its bag). A write in s6 never sets it. The choice of
+-0.0 for a first update is made from it in s1, so a bank word can be read
+before it holds the bag's data, but such a read is never used.
 
 Slot phases
 -----------
@@ -82,8 +86,10 @@ The free list is a bitmap of idle slots with a round-robin pick. One slot and
 its generation are always held on ``mg_sp_slot`` ahead of the take, so the
 splitter can start one bag per cycle. A slot goes back to the bitmap in the
 cycle after it is freed, and ``mg_sp_release`` names its tenant one cycle
-later. An empty bag (``empty`` or no source) goes straight to the writer and
-writes a +0.0 vector.
+later. An empty default-mode bag (``empty`` or no source) goes straight to
+the writer and writes a +0.0 vector. An empty deterministic bag takes a
+context like any other and waits in collecting until its context pops, which
+is its only way to the writer.
 
 Chunk acceptance
 ----------------
@@ -265,6 +271,12 @@ Requirements on neighbours
 * ``mg_regs_tenant_idle`` covers slots in use, write traffic and descriptor
   records of the tenant, so a teardown is done only once every completion
   of the tenant has posted, also when it waits on a full ring.
+* Every trace entry of a deterministic bag reaches ``sp_mg_trace`` before
+  the bag's ``sp_mg_bag_end``, no entry of a bag follows its end, and no
+  entry of a bag precedes its ``sp_mg_bag_start``. The splitter writes the
+  trace at its commit stage, in the same cycle as the rows go to the channel
+  queues, and a stopped bag's later items are dropped there, so this holds.
+  It sends no row in a bag-end cycle.
 
 Deterministic mode
 ------------------
@@ -284,7 +296,9 @@ Order trace
   word, 1,024 entries per tenant. Entries collect in a per-tenant stage word
   and only a full word is written, so the RAM needs no write mask.
 * One entry is read per cycle for any tenant. The entry comes back in the
-  next cycle, from the stage if its word is still being filled.
+  next cycle. It is taken from the stage while the tenant's write position
+  is in its word, which includes the cycle in which the word is written to
+  the RAM, so the RAM is read only for words written in an earlier cycle.
 * Positions are 11 bits, twice the depth, so a full trace is told from an
   empty one.
 
@@ -324,7 +338,9 @@ context (which has ended, because a younger bag has started) or, with the
 ring empty, to the tenant's retired position. Its ``limit`` is the end
 position kept per slot if the bag has already ended, else the write
 position. The ``limit`` of a bag that has not ended follows the tenant's
-write position in every cycle.
+write position in every cycle. A bag end that arrives in the cycle a bag
+enters the ring is taken by the entering context directly, because the end
+search covers only contexts already in the ring.
 
 Every context steps through its bag as follows.
 
@@ -381,7 +397,9 @@ Stops and aborts
 A flagged term or a timeout report aborts only its bag. While the bag is
 still open the slot stays open, records the cause and sends ``mg_sp_stop``
 (tenant and merge slot) to the splitter, which ends the bag at once with
-abort-marked ends. The bag end brings the final source set, the slot moves to
+abort-marked ends. A flagged term or a report in the cycle of the bag end
+aborts the bag at that end, with its own cause, since no stop can be sent
+for it any more. The bag end brings the final source set, the slot moves to
 abort, and the fence names every source of the bag, because the merge does
 not track which rank slots still hold terms. The channel port fences only
 rank slots whose tag still matches.
@@ -445,6 +463,9 @@ Limits
 * A deterministic bag has one term in flight, so a single bag still runs at
   one term per grant, read and add round trip. Only a tenant with several
   deterministic bags open gains from the windows, up to eight at a time.
+* A tenant offers its contexts in turn without knowing which term is ready,
+  so with several contexts waiting on a slow rank a ready term can wait up
+  to seven cycles for its offer.
 * Updates of one chunk address are at least three cycles apart, the
   adder's latency. Chunks of one address one or two cycles behind another
   still wait at their port.
