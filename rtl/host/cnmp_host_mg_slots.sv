@@ -33,19 +33,19 @@ module cnmp_host_mg_slots
     output logic       [ MSLOT_W-1:0] mg_sp_stop_slot,
 
     // DETERMINISTIC ORDER
-    output logic                     slots_det_start_valid,
-    output logic [   TENANT_W-1:0]   slots_det_start_tenant,
-    output logic [    MSLOT_W-1:0]   slots_det_start_slot,
-    output logic                     slots_det_end_valid,
-    output logic [   TENANT_W-1:0]   slots_det_end_tenant,
-    output logic [    MSLOT_W-1:0]   slots_det_end_slot,
-    output logic [MERGE_SLOTS-1:0]   slots_det_cancel,
-    input  logic                     det_slots_pop_valid,
-    input  logic [    MSLOT_W-1:0]   det_slots_pop_slot,
-    input  logic                     det_slots_pop_done,
-    input  logic [   MG_LANES-1:0]   det_slots_match_s1,
-    output logic [   MG_LANES-1:0]   slots_det_take_s1,
-    output logic [   MG_LANES-1:0]   slots_det_last_s1,
+    output logic                   slots_det_start_valid,
+    output logic [   TENANT_W-1:0] slots_det_start_tenant,
+    output logic [    MSLOT_W-1:0] slots_det_start_slot,
+    output logic                   slots_det_end_valid,
+    output logic [   TENANT_W-1:0] slots_det_end_tenant,
+    output logic [    MSLOT_W-1:0] slots_det_end_slot,
+    output logic [MERGE_SLOTS-1:0] slots_det_cancel,
+    input  logic                   det_slots_pop_valid,
+    input  logic [    MSLOT_W-1:0] det_slots_pop_slot,
+    input  logic                   det_slots_pop_done,
+    input  logic [   MG_LANES-1:0] det_slots_match_s1,
+    output logic [   MG_LANES-1:0] slots_det_take_s1,
+    output logic [   MG_LANES-1:0] slots_det_last_s1,
 
     // LANES, s1
     input  logic     [MG_LANES-1:0]             in_lane_valid_s1,
@@ -411,9 +411,26 @@ module cnmp_host_mg_slots
             end
           end
           PH_OPEN: begin
+            // A flagged term or a timeout report in the cycle of the bag end aborts the bag
+            // at that end, because no stop can be sent for it any more.
             if (end_hit[s]) begin
-              phase_q[s] <= (sp_mg_bag_end.abort_bag || stop_q[s]) ? PH_ABORT : PH_WAIT;
-              if (!stop_q[s]) begin
+              phase_q[s] <= (sp_mg_bag_end.abort_bag || stop_q[s] || flag_hit[s] ||
+                             report_hit[s]) ? PH_ABORT : PH_WAIT;
+              if (stop_q[s] || sp_mg_bag_end.abort_bag) begin
+                if (!stop_q[s]) begin
+                  cause_q[s] <= sp_mg_bag_end.cause;
+                  cause_dest_valid_q[s] <= sp_mg_bag_end.dest_valid;
+                  cause_dest_q[s] <= sp_mg_bag_end.dest;
+                end
+              end else if (flag_hit[s]) begin
+                cause_q[s] <= flag_cause[s];
+                cause_dest_valid_q[s] <= 1'b1;
+                cause_dest_q[s] <= flag_dest[s];
+              end else if (report_hit[s]) begin
+                cause_q[s] <= report_q.cause;
+                cause_dest_valid_q[s] <= 1'b1;
+                cause_dest_q[s] <= report_q.source;
+              end else begin
                 cause_q[s] <= sp_mg_bag_end.cause;
                 cause_dest_valid_q[s] <= sp_mg_bag_end.dest_valid;
                 cause_dest_q[s] <= sp_mg_bag_end.dest;
