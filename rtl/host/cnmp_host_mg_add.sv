@@ -31,23 +31,22 @@ module cnmp_host_mg_add
 
   localparam int LastStage = 3 + MG_ADD_LATENCY;  // s6, the write-back
 
-  typedef struct packed {
-    mg_addr_t addr;
-    logic [MG_BANK_W-1:0] bank;
-  } lane_ctl_t;
 
   logic [MG_BANKS-1:0][PAYLOAD_W-1:0] bank_rdata;
   logic [MG_LANES-1:0] valid_s2;
   logic [MG_LANES-1:0] written_s2;
-  lane_ctl_t [MG_LANES-1:0] ctl_s2;
+  mg_lane_ctl_t [MG_LANES-1:0] ctl_s2;
   logic [MG_LANES-1:0][PAYLOAD_W-1:0] payload_s2;
   logic [MG_LANES-1:0][PAYLOAD_W-1:0] operand_s2;
   logic [MG_LANES-1:0] valid_s3;
-  lane_ctl_t [MG_LANES-1:0] ctl_s3;
+  mg_lane_ctl_t [MG_LANES-1:0] ctl_s3;
   logic [MG_LANES-1:0][PAYLOAD_W-1:0] sum_a_s3;
+  logic [MG_LANES-1:0][PAYLOAD_W-1:0] add_a_s3;  // after the s6 forward
+  logic [MG_LANES-1:0][MG_LANES-1:0] fwd_s2;  // s6 lane into the s2 operand
+  logic [MG_LANES-1:0][MG_LANES-1:0] fwd_s3;  // s6 lane into the s3 adder input
   logic [MG_LANES-1:0][PAYLOAD_W-1:0] sum_b_s3;
   logic [LastStage:4][MG_LANES-1:0] valid_q;
-  lane_ctl_t [LastStage:4][MG_LANES-1:0] ctl_q;
+  mg_lane_ctl_t [LastStage:4][MG_LANES-1:0] ctl_q;
   // verilator lint_off UNUSEDSIGNAL
   // The adder valid bits run beside valid_q and are compared with it by the bound checker.
   logic [MG_LANES-1:0][CHUNK_FP32-1:0] sum_valid_s6;
@@ -121,11 +120,36 @@ module cnmp_host_mg_add
     end
 
     // The first partial of a chunk is added to -0.0, which returns it unchanged except that a
-    // NaN becomes the canonical NaN, so writes and adds share one path.
+    // NaN becomes the canonical NaN, so writes and adds share one path. It also overrides a
+    // forward, because a sum still in the adder may belong to the slot's previous bag.
     always_comb begin
-      for (int e = 0; e < CHUNK_FP32; e++) begin
-        operand_s2[l][FP32_W*e+:FP32_W] = written_s2[l] ?
-            bank_rdata[ctl_s2[l].bank][FP32_W*e+:FP32_W] : MG_NEG_ZERO;
+      operand_s2[l] = bank_rdata[ctl_s2[l].bank];
+      for (int j = 0; j < MG_LANES; j++) begin
+        if (fwd_s2[l][j]) begin
+          operand_s2[l] = sum_s6[j];
+        end
+      end
+      if (!written_s2[l]) begin
+        operand_s2[l] = {CHUNK_FP32{MG_NEG_ZERO}};
+      end
+    end
+  end
+
+  // FORWARD SELECTS
+  // The address of each lane is compared with the s5 addresses one cycle before the sum is
+  // needed, so only a registered one-hot select reaches the operand muxes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_s2 <= '0;
+      fwd_s3 <= '0;
+    end else begin
+      for (int l = 0; l < MG_LANES; l++) begin
+        for (int j = 0; j < MG_LANES; j++) begin
+          fwd_s2[l][j] <= in_lane_valid_s1[l] && valid_q[MG_FWD_STAGE][j] &&
+              ctl_q[MG_FWD_STAGE][j].addr == in_add_addr_s1[l];
+          fwd_s3[l][j] <= valid_s2[l] && written_s2[l] && valid_q[MG_FWD_STAGE][j] &&
+              ctl_q[MG_FWD_STAGE][j].addr == ctl_s2[l].addr;
+        end
       end
     end
   end
@@ -148,13 +172,22 @@ module cnmp_host_mg_add
       end
     end
 
+    always_comb begin
+      add_a_s3[l] = sum_a_s3[l];
+      for (int j = 0; j < MG_LANES; j++) begin
+        if (fwd_s3[l][j]) begin
+          add_a_s3[l] = sum_s6[j];
+        end
+      end
+    end
+
     for (genvar e = 0; e < CHUNK_FP32; e++) begin : g_elem
       cnmp_fp32_add u_add (
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
           .in_valid (valid_s3[l]),
-          .in_a     (sum_a_s3[l][FP32_W*e+:FP32_W]),
+          .in_a     (add_a_s3[l][FP32_W*e+:FP32_W]),
           .in_b     (sum_b_s3[l][FP32_W*e+:FP32_W]),
           .out_valid(sum_valid_s6[l][e]),
           .out_sum  (sum_s6[l][FP32_W*e+:FP32_W])

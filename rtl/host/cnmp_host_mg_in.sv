@@ -3,7 +3,8 @@ module cnmp_host_mg_in
   import cnmp_pkg::*;
   import cnmp_host_mg_pkg::*;
 #(
-    localparam int BusyEntries   = MG_BUSY_STAGES * MG_LANES,
+    localparam int BusyEntries = MG_BUSY_STAGES * MG_LANES,
+    localparam int PortWaitEntries = MG_WAIT_STAGES * MG_LANES,  // s2 entries come first
     localparam int GroupIdxWidth = $clog2(MG_PORTS_PER_LANE)
 ) (
     input logic clk,
@@ -52,7 +53,7 @@ module cnmp_host_mg_in
 
   // BUSY ADDRESSES AND BANKS
   function automatic logic addr_busy(
-      mg_addr_t addr, logic [MG_LANES-1:0] lane_valid, mg_lane_t [MG_LANES-1:0] lane,
+      mg_addr_t addr, int entries, logic [MG_LANES-1:0] lane_valid, mg_lane_t [MG_LANES-1:0] lane,
       logic [BusyEntries-1:0] busy_valid, mg_addr_t [BusyEntries-1:0] busy_addr);
     logic busy;
     busy = 1'b0;
@@ -61,7 +62,7 @@ module cnmp_host_mg_in
           lane[l].chunk.hdr.chunk == addr.chunk;
     end
     for (int e = 0; e < BusyEntries; e++) begin
-      busy |= busy_valid[e] && busy_addr[e] == addr;
+      busy |= e < entries && busy_valid[e] && busy_addr[e] == addr;
     end
     return busy;
   endfunction
@@ -77,23 +78,30 @@ module cnmp_host_mg_in
   endfunction
 
   // CANDIDATES
-  // A chunk waits while an earlier chunk of the same address is between its read and its
-  // write, so every add reads the latest sum. The writer has the first claim on its bank.
+  // A chunk waits while an earlier chunk of the same address is in s1 or s2, because the
+  // earlier sum can be forwarded only from s6 into s2 or s3. The writer reads the bank without
+  // a forward, so it waits until the last write is done. It has the first claim on its bank.
   assign wr_bank = bank_of(wr_in_rd_addr);
 
   always_comb begin
     for (int p = 0; p < NUM_CHANNELS; p++) begin
       port_addr[p] = '{slot: cp_mg_chunk[p].hdr.merge_slot, chunk: cp_mg_chunk[p].hdr.chunk};
       port_bank[p] = bank_of(port_addr[p]);
-      port_cand[p] = cp_mg_chunk_valid[p] && !addr_busy(port_addr[p], in_lane_valid_s1, in_lane_s1,
-                                                        add_in_busy_valid, add_in_busy_addr) &&
-          !bank_written(port_bank[p], add_in_wb_valid, add_in_wb_bank) &&
-          !(wr_in_rd_valid && port_bank[p] == wr_bank);
+      port_cand[p] = cp_mg_chunk_valid[p] && !addr_busy(
+        port_addr[p],
+        PortWaitEntries,
+        in_lane_valid_s1,
+        in_lane_s1,
+        add_in_busy_valid,
+        add_in_busy_addr
+      ) && !bank_written(
+        port_bank[p], add_in_wb_valid, add_in_wb_bank
+      ) && !(wr_in_rd_valid && port_bank[p] == wr_bank);
     end
   end
 
   assign in_wr_rd_go = wr_in_rd_valid && !addr_busy(
-      wr_in_rd_addr, in_lane_valid_s1, in_lane_s1, add_in_busy_valid, add_in_busy_addr
+      wr_in_rd_addr, BusyEntries, in_lane_valid_s1, in_lane_s1, add_in_busy_valid, add_in_busy_addr
   ) && !bank_written(
       wr_bank, add_in_wb_valid, add_in_wb_bank
   );

@@ -12,9 +12,12 @@ package cnmp_host_mg_pkg;
 
   // PIPELINE
   // A lane reads its bank in s1, sees the word in s2, registers the adder operands in s3 and
-  // writes the sum back in s6. Stages s1 to s5 hold addresses whose write is still due.
+  // writes the sum back in s6. Stages s1 to s5 hold addresses whose write is still due, and a
+  // sum in s6 is forwarded to a lane of the same address in s2 or s3.
   localparam int MG_ADD_LATENCY = 3;
   localparam int MG_BUSY_STAGES = 4;  // s2 to s5, kept by the add unit
+  localparam int MG_WAIT_STAGES = 1;  // s2, with s1 the stages a same-address chunk waits for
+  localparam int MG_FWD_STAGE = 5;  // compared one cycle before its sum is forwarded
   localparam int MG_DIV_LATENCY = 11;
   localparam int MG_W_DEPTH = 16;  // write data beats buffered
   localparam int MG_B_DEPTH = 16;  // write bursts awaiting B
@@ -24,6 +27,17 @@ package cnmp_host_mg_pkg;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_64B = 3'd6;
+
+  // DETERMINISTIC ORDER
+  localparam int MG_TRACE_DEPTH = 1024;  // entries per tenant
+  localparam int MG_TRACE_POS_W = 11;  // twice the depth, so that full is told from empty
+  localparam int MG_DET_BAGS = 8;  // bag contexts per tenant
+  localparam int MG_DET_BAG_W = 3;
+
+  typedef struct packed {
+    logic [RSLOT_W-1:0] rank_slot;
+    logic [DEST_W-1:0]  dest;
+  } mg_trace_entry_t;
 
   // SLOT PHASES
   typedef enum logic [2:0] {
@@ -56,6 +70,11 @@ package cnmp_host_mg_pkg;
     logic [MSLOT_W-1:0] slot;
     logic [CHUNK_W-1:0] chunk;
   } mg_addr_t;
+
+  typedef struct packed {
+    mg_addr_t addr;
+    logic [MG_BANK_W-1:0] bank;
+  } mg_lane_ctl_t;
 
   // WRITER JOBS
   typedef struct packed {

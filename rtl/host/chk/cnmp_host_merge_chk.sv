@@ -4,8 +4,11 @@ module cnmp_host_merge_chk
   import cnmp_host_mg_pkg::*;
 #(
     localparam int ChunksMax   = MAX_DIM / CHUNK_FP32,
-    localparam int PendStages  = 2 + MG_ADD_LATENCY,    // s1 read to s6 write
-    localparam int DivOutStage = 3 + MG_DIV_LATENCY
+    localparam int PendStages  = 2 + MG_ADD_LATENCY,        // s1 read to s6 write
+    localparam int DivOutStage = 3 + MG_DIV_LATENCY,
+    localparam int AddLast     = 3 + MG_ADD_LATENCY,        // s6
+    localparam int TraceLanes  = 4,
+    localparam int DetContexts = NUM_TENANTS * MG_DET_BAGS
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,23 +19,42 @@ module cnmp_host_merge_chk
     // verilator lint_on UNUSEDSIGNAL
 
     // SPLITTER
-    input logic                      mg_sp_slot_valid,
-    input logic       [ MSLOT_W-1:0] mg_sp_slot,
-    input logic       [   GEN_W-1:0] mg_sp_gen,
-    input logic                      sp_mg_slot_take,
-    input logic                      sp_mg_bag_start_valid,
+    input logic                         mg_sp_slot_valid,
+    input logic       [    MSLOT_W-1:0] mg_sp_slot,
+    input logic       [      GEN_W-1:0] mg_sp_gen,
+    input logic                         sp_mg_slot_take,
+    input logic                         sp_mg_bag_start_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The bag record is checked by the system testbench.
-    input bag_start_t                sp_mg_bag_start,
+    input bag_start_t                   sp_mg_bag_start,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                      mg_sp_release_valid,
-    input logic       [TENANT_W-1:0] mg_sp_release_tenant,
-    input logic                      wr_slots_free_valid,
-    input logic       [ MSLOT_W-1:0] wr_slots_free_slot,
-    input logic                      ab_slots_free_valid,
-    input logic       [ MSLOT_W-1:0] ab_slots_free_slot,
+    input logic                         mg_sp_release_valid,
+    input logic       [   TENANT_W-1:0] mg_sp_release_tenant,
+    input logic                         wr_slots_free_valid,
+    input logic       [    MSLOT_W-1:0] wr_slots_free_slot,
+    input logic                         ab_slots_free_valid,
+    input logic       [    MSLOT_W-1:0] ab_slots_free_slot,
     input logic       [MERGE_SLOTS-1:0] det_hold_q,
-    input logic       [NUM_TENANTS-1:0] det_out_valid_q,
+
+    // DETERMINISTIC ORDER
+    input logic [         TraceLanes-1:0]                     sp_mg_trace_valid,
+    input logic [           TENANT_W-1:0]                     sp_mg_trace_tenant,      // lane 0
+    input logic                                               slots_det_start_valid,
+    input logic [           TENANT_W-1:0]                     slots_det_start_tenant,
+    input logic                                               slots_det_end_valid,
+    input logic [           TENANT_W-1:0]                     slots_det_end_tenant,
+    input logic                                               mg_cp_term_grant_valid,
+    input logic                                               det_grant_any,
+    input logic [        DetContexts-1:0]                     det_cx_active_q,
+    input logic [        DetContexts-1:0]                     det_cx_popped_q,
+    input logic [        DetContexts-1:0]                     det_cx_out_valid_q,
+    input logic [        DetContexts-1:0]                     det_cx_take,
+    input logic [        DetContexts-1:0][       MSLOT_W-1:0] det_cx_slot_q,
+    input logic [$clog2(DetContexts)-1:0]                     det_grant_ctx,
+    input logic                                               det_admit_any,
+    input logic [$clog2(DetContexts)-1:0]                     det_admit_ctx,
+    input logic [        NUM_TENANTS-1:0][MG_TRACE_POS_W-1:0] det_wpos,
+    input logic [        NUM_TENANTS-1:0][MG_TRACE_POS_W-1:0] det_oldest_pos,
 
     // CHUNKS AND LANES
     input logic        [NUM_CHANNELS-1:0]                 cp_mg_chunk_valid,
@@ -44,7 +66,6 @@ module cnmp_host_merge_chk
     input mg_lane_t    [    MG_LANES-1:0]                 in_lane_s1,
     // verilator lint_on UNUSEDSIGNAL
     input logic        [    MG_LANES-1:0]                 slots_add_accept_s1,
-    input logic        [    MG_LANES-1:0]                 slots_det_take_s1,
     input logic                                           wr_in_rd_valid,
     input mg_addr_t                                       wr_in_rd_addr,
     input logic                                           in_wr_rd_go,
@@ -54,6 +75,18 @@ module cnmp_host_merge_chk
     input logic        [    MG_LANES-1:0][ MG_BANK_W-1:0] add_in_wb_bank,
     input logic        [    MG_LANES-1:0][CHUNK_FP32-1:0] add_sum_valid_s6,
     input logic        [    MG_LANES-1:0]                 add_valid_s6,
+
+    // ADDER INPUTS AND FORWARDS
+    input logic         [MG_LANES-1:0]                add_valid_s2,
+    input logic         [MG_LANES-1:0]                add_written_s2,
+    input logic         [MG_LANES-1:0][ MG_LANES-1:0] add_fwd_s2,
+    input logic         [MG_LANES-1:0]                add_valid_s3,
+    input mg_lane_ctl_t [MG_LANES-1:0]                add_ctl_s3,
+    input logic         [MG_LANES-1:0][PAYLOAD_W-1:0] add_a_s3,
+    input logic         [MG_LANES-1:0][ MG_LANES-1:0] add_fwd_s3,
+    input logic         [   AddLast:4][ MG_LANES-1:0] add_valid_q,
+    input mg_lane_ctl_t [   AddLast:4][ MG_LANES-1:0] add_ctl_q,
+    input logic         [MG_LANES-1:0][PAYLOAD_W-1:0] add_sum_s6,
 
     // ABORTS
     input logic                    mg_cp_abort_valid,
@@ -138,37 +171,97 @@ module cnmp_host_merge_chk
   localparam int TermWaitMax = 8192;
   localparam int TermWaitWidth = $clog2(TermWaitMax + 1);
 
-  logic [NUM_TENANTS-1:0][TermWaitWidth-1:0] term_wait_q;
-  logic [NUM_TENANTS-1:0] term_chunk_taken;
-
-  always_comb begin
-    term_chunk_taken = '0;
-    for (int l = 0; l < MG_LANES; l++) begin
-      if (in_lane_valid_s1[l] && slots_det_take_s1[l]) begin
-        term_chunk_taken[in_lane_s1[l].chunk.hdr.tenant] = 1'b1;
-      end
-    end
-  end
+  logic [DetContexts-1:0][TermWaitWidth-1:0] term_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       term_wait_q <= '0;
     end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (!det_out_valid_q[t] || term_chunk_taken[t]) begin
-          term_wait_q[t] <= '0;
-        end else if (term_wait_q[t] != TermWaitWidth'(TermWaitMax)) begin
-          term_wait_q[t] <= term_wait_q[t] + 1'b1;
+      for (int c = 0; c < DetContexts; c++) begin
+        if (!det_cx_out_valid_q[c] || det_cx_take[c]) begin
+          term_wait_q[c] <= '0;
+        end else if (term_wait_q[c] != TermWaitWidth'(TermWaitMax)) begin
+          term_wait_q[c] <= term_wait_q[c] + 1'b1;
         end
       end
     end
   end
 
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_term_wait
+  for (genvar c = 0; c < DetContexts; c++) begin : g_term_wait
     a_granted_term_arrives :
     assert property (@(posedge clk) disable iff (!rst_n)
-        term_wait_q[t] != TermWaitWidth'(TermWaitMax))
-    else $error("tenant %0d: granted term has had no chunk for %0d cycles", t, TermWaitMax);
+        term_wait_q[c] != TermWaitWidth'(TermWaitMax))
+    else $error("context %0d: granted term has had no chunk for %0d cycles", c, TermWaitMax);
+  end
+
+  // One term of a bag in flight, and a grant only for a context that holds a bag
+  a_one_term_per_bag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_grant_any |-> det_cx_active_q[det_grant_ctx] && !det_cx_popped_q[det_grant_ctx] &&
+      !det_cx_out_valid_q[det_grant_ctx]);
+
+  a_grant_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) det_grant_any |=> mg_cp_term_grant_valid);
+
+  a_admit_free_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_admit_any |-> !det_cx_active_q[det_admit_ctx]);
+
+  // BAG CONTEXTS
+  // A slot is held by at most one context that has not popped, so a chunk or an end finds one.
+  logic [NUM_TENANTS-1:0] slot_twice;
+
+  always_comb begin
+    slot_twice = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      for (int i = 0; i < MG_DET_BAGS; i++) begin
+        for (int j = i + 1; j < MG_DET_BAGS; j++) begin
+          int a;
+          int b;
+          a = t * MG_DET_BAGS + i;
+          b = t * MG_DET_BAGS + j;
+          if (det_cx_active_q[a] && !det_cx_popped_q[a] && det_cx_active_q[b] &&
+              !det_cx_popped_q[b] && det_cx_slot_q[a] == det_cx_slot_q[b]) begin
+            slot_twice[t] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_slot_one_context :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_twice == '0);
+
+  // ORDER TRACE
+  // Only the youngest bag of a tenant is open, and every trace entry of the tenant is its.
+  logic [NUM_TENANTS-1:0] det_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_open_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (slots_det_start_valid && int'(slots_det_start_tenant) == t) begin
+          det_open_q[t] <= 1'b1;
+        end else if (slots_det_end_valid && int'(slots_det_end_tenant) == t) begin
+          det_open_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_det_start_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slots_det_start_valid |-> !det_open_q[slots_det_start_tenant]);
+
+  a_trace_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_mg_trace_valid != '0 |-> det_open_q[sp_mg_trace_tenant]);
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_trace
+    a_trace_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        MG_TRACE_POS_W'(det_wpos[t] - det_oldest_pos[t]) <= MG_TRACE_POS_W'(MG_TRACE_DEPTH));
   end
 
   // QUOTA
@@ -231,14 +324,14 @@ module cnmp_host_merge_chk
   a_chunk_once :
   assert property (@(posedge clk) disable iff (!rst_n) lane_repeat == '0);
 
-  // READ-MODIFY-WRITE
-  // Every address read in s1 must not have an accepted update between its read and its write.
+  // WRITER READS
+  // The writer reads the bank without a forward, so no accepted update may be between s1 and
+  // s6 at its read.
   mg_addr_t [PendStages-1:1][MG_LANES-1:0] pend_addr_q;
   logic [PendStages-1:1][MG_LANES-1:0] pend_valid_q;
   logic [MG_LANES-1:0][MG_BANK_W-1:0] write_bank_q;
   logic [MG_LANES-1:0] write_valid_q;
   mg_addr_t wr_addr_s1_q;
-  logic [MG_LANES-1:0] lane_hazard;
   logic wr_hazard;
   logic bank_clash;
 
@@ -272,21 +365,12 @@ module cnmp_host_merge_chk
   end
 
   always_comb begin
-    lane_hazard = '0;
-    wr_hazard   = 1'b0;
-    bank_clash  = 1'b0;
+    wr_hazard  = 1'b0;
+    bank_clash = 1'b0;
     for (int l = 0; l < MG_LANES; l++) begin
       for (int s = 1; s < PendStages; s++) begin
-        for (int k = 0; k < MG_LANES; k++) begin
-          if (in_lane_valid_s1[l] && pend_valid_q[s][k] &&
-              pend_addr_q[s][k].slot == in_lane_s1[l].chunk.hdr.merge_slot &&
-              pend_addr_q[s][k].chunk == in_lane_s1[l].chunk.hdr.chunk) begin
-            lane_hazard[l] = 1'b1;
-          end
-          if (l == 0 && in_wr_rd_valid_s1 && pend_valid_q[s][k] &&
-              pend_addr_q[s][k] == wr_addr_s1_q) begin
-            wr_hazard = 1'b1;
-          end
+        if (in_wr_rd_valid_s1 && pend_valid_q[s][l] && pend_addr_q[s][l] == wr_addr_s1_q) begin
+          wr_hazard = 1'b1;
         end
       end
       for (int k = 0; k < MG_LANES; k++) begin
@@ -308,14 +392,118 @@ module cnmp_host_merge_chk
     end
   end
 
-  a_no_lost_update :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_hazard == '0);
-
   a_writer_reads_final :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_hazard);
 
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
+
+  // NO LOST UPDATE
+  // Each address keeps its own first-update flag, cleared at bag start, and a copy of its last
+  // sum taken in s6. At the adder input every operand must be -0.0 for the first update of its
+  // address, else the sum of the previous update, whether it was read or forwarded.
+  localparam int Addresses = MERGE_SLOTS * ChunksMax;
+  localparam logic [PAYLOAD_W-1:0] FirstOperand = {CHUNK_FP32{MG_NEG_ZERO}};
+
+  logic [ChunksMax-1:0] updated_q[MERGE_SLOTS];
+  logic [PAYLOAD_W-1:0] last_sum_q[Addresses];
+  logic [MG_LANES-1:0] first_s2_q;
+  logic [MG_LANES-1:0] first_s3_q;
+  logic [MG_LANES-1:0] lost_update;
+  int unsigned forward_s2_count;
+  int unsigned forward_s3_count;
+
+  function automatic int address_index(mg_addr_t addr);
+    return int'(addr.slot) * ChunksMax + int'(addr.chunk);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        updated_q[s] <= '0;
+      end
+    end else begin
+      if (sp_mg_bag_start_valid) begin
+        updated_q[sp_mg_bag_start.merge_slot] <= '0;
+      end
+      for (int l = 0; l < MG_LANES; l++) begin
+        if (in_lane_valid_s1[l] && slots_add_accept_s1[l]) begin
+          updated_q[in_lane_s1[l].chunk.hdr.merge_slot][in_lane_s1[l].chunk.hdr.chunk] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < MG_LANES; l++) begin
+      first_s2_q[l] <= !updated_q[in_lane_s1[l].chunk.hdr.merge_slot][in_lane_s1[l].chunk.hdr.chunk];
+      if (add_valid_q[AddLast][l]) begin
+        last_sum_q[address_index(add_ctl_q[AddLast][l].addr)] <= add_sum_s6[l];
+      end
+    end
+    first_s3_q <= first_s2_q;
+  end
+
+  always_comb begin
+    lost_update = '0;
+    for (int l = 0; l < MG_LANES; l++) begin
+      logic [PAYLOAD_W-1:0] expected;
+      expected = last_sum_q[address_index(add_ctl_s3[l].addr)];
+      for (int k = 0; k < MG_LANES; k++) begin
+        if (add_valid_q[AddLast][k] && add_ctl_q[AddLast][k].addr == add_ctl_s3[l].addr) begin
+          expected = add_sum_s6[k];
+        end
+        for (int s = 4; s < AddLast; s++) begin
+          if (add_valid_s3[l] && add_valid_q[s][k] &&
+              add_ctl_q[s][k].addr == add_ctl_s3[l].addr) begin
+            lost_update[l] = 1'b1;
+          end
+        end
+      end
+      if (first_s3_q[l]) begin
+        expected = FirstOperand;
+      end
+      if (add_valid_s3[l] && add_a_s3[l] != expected) begin
+        lost_update[l] = 1'b1;
+      end
+    end
+  end
+
+  a_no_lost_update :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_update == '0);
+
+  // Forwarded adds are counted so that a run shows it reached them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_s2_count <= 0;
+      forward_s3_count <= 0;
+    end else begin
+      int unsigned into_s2;
+      int unsigned into_s3;
+      into_s2 = 0;
+      into_s3 = 0;
+      for (int l = 0; l < MG_LANES; l++) begin
+        into_s2 += (add_valid_s2[l] && add_written_s2[l] && add_fwd_s2[l] != '0) ? 1 : 0;
+        into_s3 += (add_valid_s3[l] && add_fwd_s3[l] != '0) ? 1 : 0;
+      end
+      forward_s2_count <= forward_s2_count + into_s2;
+      forward_s3_count <= forward_s3_count + into_s3;
+    end
+  end
+
+  for (genvar l = 0; l < MG_LANES; l++) begin : g_forward
+    c_forward_s2 :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        add_valid_s2[l] && add_written_s2[l] && add_fwd_s2[l] != '0);
+
+    c_forward_s3 :
+    cover property (@(posedge clk) disable iff (!rst_n) add_valid_s3[l] && add_fwd_s3[l] != '0);
+  end
+
+  final begin
+    $display("cnmp_host_merge_chk: %0d adds forwarded into s2, %0d into s3", forward_s2_count,
+             forward_s3_count);
+  end
 
   a_writer_read_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_wr_rd_go |-> wr_in_rd_valid);
