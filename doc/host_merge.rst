@@ -408,9 +408,9 @@ Each tenant samples the cancel flag of one of its contexts per cycle, turning
 over all eight, so a context sees a stop or abort of its bag within eight
 cycles. A cancelled context drops its entry and its granted term, reads and
 grants nothing more, and pops with ``done`` clear once the bag has ended.
-A term granted in those eight cycles is read by the port and its chunks are
-dropped at the tag check. The slot is fenced only after the pop, so no grant
-goes to a fenced rank slot.
+The grant stage also checks the cancel flag of the offered bag's slot, so no
+term of a stopped or aborted bag is granted in those eight cycles. The slot
+is fenced only after the pop, so no grant goes to a fenced rank slot.
 
 A cancelled bag does not hold the splitter. As the ring head its ``limit``
 counts as the oldest position, which follows the write position while the
@@ -456,6 +456,17 @@ For deterministic mode the checker asserts:
   its oldest position;
 * a trace write names a tenant with an open deterministic bag;
 * no two contexts that have not popped hold the same slot.
+
+A smoke testbench of the merge alone, which is not part of the test suite, ran
+from random initial state with these assertions on. It gave one tenant 300
+deterministic bags of dim 32 with up to 150 indices over eight destinations,
+four of them of 1,500 indices so that the trace wraps, with terms made ready
+at random and up to ten bags open, so bags waited in the list and finished out
+of order. Every vector matched a chain of C ``float`` adds in index order. It
+also ran 300 default-mode bags of three tenants on up to eight sources with
+exact integer partials, in which adds were forwarded into s2 and s3. The unit
+tests ``host_merge_*`` and the system tests had not finished when these notes
+were written.
 
 Limits
 ------

@@ -258,7 +258,8 @@ module cnmp_host_mg_det
   // TERM OFFERS
   // Each tenant offers one context with an entry and no term outstanding per cycle. Its term
   // count is looked up in the next cycle, and the context is checked again there, so a grant
-  // in between is never repeated.
+  // in between is never repeated. The offered bag's cancel flag is checked there too, so no
+  // term of a stopped bag is granted while the sampler has not reached its context.
   logic [Contexts-1:0] cx_offer;
   logic [NUM_TENANTS-1:0] offer_valid_q;
   logic [NUM_TENANTS-1:0][MG_DET_BAG_W-1:0] offer_bag_q;
@@ -334,7 +335,7 @@ module cnmp_host_mg_det
     for (int t = 0; t < NUM_TENANTS; t++) begin
       logic [CtxWidth-1:0] ctx;
       ctx = {TENANT_W'(t), offer_bag_q[t]};
-      grant_req[t] = offer_valid_q[t] && cx_offer[ctx] &&
+      grant_req[t] = offer_valid_q[t] && cx_offer[ctx] && !slots_det_cancel[cx_slot_q[ctx]] &&
           terms_nz_q[cx_ent_q[ctx].dest][cx_ent_q[ctx].rank_slot];
     end
   end
