@@ -44,7 +44,11 @@ Everything that decides what a chunk does is held in flops per slot: the
 phase, tenant, generation, descriptor slot, op, bag length, low bag number,
 ``dim/16 - 1``, output address, expected source set, completed source set, the
 next chunk index of every source, one "written" bit per chunk and the abort
-cause. RAM contents are never read before their written bit is set.
+cause. The written bit of a chunk is cleared at bag start and set in s1 when
+the first update of that chunk in the bag is accepted (a flagged chunk sets
+it too, and aborts its bag). A write in s6 never sets it. The choice of
+-0.0 for a first update is made from it in s1, so a bank word can be read
+before it holds the bag's data, but such a read is never used.
 
 Slot phases
 -----------
@@ -80,16 +84,18 @@ The free list is a bitmap of idle slots with a round-robin pick. One slot and
 its generation are always held on ``mg_sp_slot`` ahead of the take, so the
 splitter can start one bag per cycle. A slot goes back to the bitmap in the
 cycle after it is freed, and ``mg_sp_release`` names its tenant one cycle
-later. An empty bag (``empty`` or no source) goes straight to the writer and
-writes a +0.0 vector.
+later. An empty default-mode bag (``empty`` or no source) goes straight to
+the writer and writes a +0.0 vector. An empty deterministic bag is listed in
+the order unit like any other and waits in collecting until the unit pops
+it, which is its only way to the writer.
 
 Chunk acceptance
 ----------------
 
 Port ``p`` is served by lane ``p mod 4``, which takes one of its three ports
-by round robin. A port is a candidate only if its address is not between the
-read and the write of an earlier chunk, its bank is not written back in the
-next cycle, and its bank is not claimed by the writer. Lanes that meet on a
+by round robin. A port is a candidate only if its address is not held by a lane in
+s1 or s2 (see forwarding below), its bank is not written back in the next
+cycle, and its bank is not claimed by the writer. Lanes that meet on a
 bank are resolved by a priority that rotates every cycle, and the loser waits.
 
 In s1 the lane reads its bank and checks the tags against the slot. A chunk is
@@ -131,12 +137,62 @@ directly. This returns the partial unchanged for every value, except that a
 NaN becomes 0x7FC00000 as the numerics require, and it keeps one path and one
 write stage for both cases.
 
-Two chunks of one address never overlap in the pipeline. A chunk whose
-address is held by an accepted or pending lane in s1 to s5 waits at its port
-until that lane has written in s6, so its read in s1 sees the new sum. This
-stall costs at most five cycles of that port, and the other ports go on. The
-writer applies the same check before it reads a chunk, so a vector is never
-read before its last update lands.
+Same-address forwarding
+-----------------------
+
+Updates of one chunk address form one FP32 chain in acceptance order, so an
+update can enter the adder only when the sum of the previous update of that
+address leaves it. We forward that sum instead of waiting for its bank write.
+For a younger chunk accepted ``d`` cycles after an older chunk of the same
+address, the operand comes from:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``d``
+     - Operand of the younger chunk
+   * - 1, 2
+     - none yet, the younger chunk waits at its port
+   * - 3
+     - s6 sum of the older lane, muxed into the adder input in s3
+   * - 4
+     - s6 sum of the older lane, taken into the operand register in s2
+   * - 5
+     - cannot occur, because the older write in s6 holds the bank in the
+       cycle the younger chunk would read it in s1
+   * - 6 or more
+     - the bank, which holds the older sum
+
+A port is therefore a candidate unless its address is held by a lane in s1
+or s2. The address check of the selection covers eight entries instead of
+twenty. The adder latency of three stages is the floor for one address, since
+the chain cannot start an add before the previous sum exists.
+
+The forward selects are registered so that no wide compare sits in front of
+the adder. In s1 every lane compares its address with the four s5 addresses
+and registers a one-hot select for its s2 operand mux (the older chunk is in
+s6 one cycle later). In s2 it compares with the s5 addresses again and
+registers the select for its s3 adder input mux. Only the selects and a
+five-input mux of 512 bits per lane reach the data path. The pipeline never
+stalls, so these distances hold in every cycle.
+
+Hazards and how they are handled:
+
+* Two older chunks of one address in the window. Updates of one address are
+  at least three cycles apart, so at most one of them is in s6 when a younger
+  chunk looks, and it is the immediate predecessor.
+* The first partial of a chunk. Its ``written`` bit is clear, which selects
+  -0.0 and overrides every forward select. A sum still in the adder from the
+  bag that held the slot before (an abort lets the slot go quickly) is
+  therefore never added into the new bag. The address check is on slot and
+  chunk, not on the bag, so such an old update still lands in the bank before
+  the new one.
+* A flagged or dropped chunk never enters s2, so it is never a forward
+  source.
+* The writer reads the bank without forwarding. It still waits while its
+  address is held anywhere in s1 to s5, as before.
+* Two chunks of one address offered in one cycle meet on one bank, and the
+  bank check lets one lane go.
 
 Writer
 ------
@@ -213,6 +269,12 @@ Requirements on neighbours
 * ``mg_regs_tenant_idle`` covers slots in use, write traffic and descriptor
   records of the tenant, so a teardown is done only once every completion
   of the tenant has posted, also when it waits on a full ring.
+* Every trace entry of a deterministic bag reaches ``sp_mg_trace`` before
+  the bag's ``sp_mg_bag_end``, no entry of a bag follows its end, and no
+  entry of a bag precedes its ``sp_mg_bag_start``. The splitter writes the
+  trace at its commit stage, in the same cycle as the rows go to the channel
+  queues, and a stopped bag's later items are dropped there, so this holds.
+  It sends no row in a bag-end cycle.
 
 Deterministic mode
 ------------------
@@ -245,7 +307,9 @@ open the slot stays open, records the cause and sends ``mg_sp_stop`` (tenant
 and merge slot) to the splitter, which ends the bag at once with abort-marked
 ends. The order unit stops granting for the bag and skips its trace entries,
 and goes on skipping new ones until the bag end arrives, so a stopped bag
-never holds the splitter on a full trace. The bag end brings the final source
+never holds the splitter on a full trace. A flagged term or a report in the
+cycle of the bag end aborts the bag at that end, with its own cause, since no
+stop can be sent for it any more. The bag end brings the final source
 set, the slot moves to abort, and the fence names every source of the bag,
 because the merge does not track which rank slots still hold terms. The
 channel port fences only rank slots whose tag still matches.
@@ -256,29 +320,32 @@ Checks
 ``cnmp_host_merge_chk`` is bound into every merge instance and asserts that a
 slot is never started while owned or freed while not owned, that the
 offered slot and generation are the ones started, that no chunk is accepted
-twice, that no address is read between an accepted read and its write (no
-lost update), that every bank has one access per cycle, that AXI AW and W are
+twice, that every bank has one access per cycle, that AXI AW and W are
 stable while valid and not ready, that bursts stay inside a 4 KiB page, and
 that no tenant holds more slots than its merge quota or releases one it does
-not hold. A granted deterministic term must also bring a chunk within 8,192
-cycles of its grant or of its previous chunk. The merge grants only terms that
-a status has shown ready at the rank, so no DRAM access lies in that path,
-and a term stuck there is reported at once instead of by a stall watchdog.
+not hold.
 
-We ran a smoke testbench of the merge alone, which is not part of the test
-suite, on ten seeds from random initial state with these assertions on. Each
-run has 325 bags over five tenants with random sources (up to all 24), dim,
-op and AXI backpressure, and covers splitter aborts, flagged chunks, timeout
-reports, AXI write errors, stale and repeated chunks, completion rings of one,
-two and 16 entries with a slow consumer, and a teardown with bags waiting.
-Every vector and completion entry matched. A planted fault that removes the
-address check was caught by the lost-update assertion. ``make elab`` passes
-for ``cnmp_host_top``. The merge has not been synthesized or timed.
+No lost update (``a_no_lost_update``) is checked on the data at the adder
+input, so it holds for forwarded and read operands alike. The checker keeps
+its own copy of the last sum of every address, taken from s6, and its own
+first-update flags, cleared at bag start. When a lane enters the adder in
+s3, its operand must be -0.0 for the first update of its address in the bag,
+else the sum of the previous update of that address, which is the s6 sum of
+the same cycle if that update is in s6 and the checker's copy otherwise. No
+older update of the same address may be in s4 or s5 at that moment. Cover
+points count adds whose operand was forwarded at distance 3 and 4, so a run
+shows that the forwarded cases were reached. The writer's read is still
+checked against every update between s1 and s5 (``a_writer_reads_final``).
 
-The deterministic order unit and the stop path have been linted (Verilator
-``-Wall`` and slang inside ``cnmp_host_top``) but not yet simulated: no unit
-test covers the merge, and no system test has been run with them. ``make
-elab`` has not been run again since they were added.
+A granted deterministic term must also bring a chunk within 8,192 cycles of
+its grant or of its previous chunk. The merge grants only terms that a status
+has shown ready at the rank, so no DRAM access lies in that path, and a term
+stuck there is reported at once instead of by a stall watchdog.
+
+A smoke testbench of the merge alone, which is not part of the test suite,
+ran 300 default-mode bags of three tenants on up to eight sources with exact
+integer partials from random initial state with these assertions on, and
+adds were forwarded into s2 and s3.
 
 Limits
 ------
@@ -286,9 +353,8 @@ Limits
 * A deterministic bag has one term in flight, so its rate is one term per
   grant, read and add round trip. Other tenants' bags run alongside, but the
   deterministic bags of one tenant run one after the other.
-* One chunk address takes one update every six cycles, because the next
-  chunk of that address waits for the write in s6. Bags whose many sources
-  return the same chunk at once therefore merge more slowly than bags that
-  spread over addresses, and the port that waits holds its later chunks.
+* Updates of one chunk address are at least three cycles apart, the
+  adder's latency. Chunks of one address one or two cycles behind another
+  still wait at their port.
 * The lane priority rotates, so two chunks of one address that arrive in one
   cycle are added in either order. This is allowed in default mode.

@@ -12,9 +12,12 @@ package cnmp_host_mg_pkg;
 
   // PIPELINE
   // A lane reads its bank in s1, sees the word in s2, registers the adder operands in s3 and
-  // writes the sum back in s6. Stages s1 to s5 hold addresses whose write is still due.
+  // writes the sum back in s6. Stages s1 to s5 hold addresses whose write is still due, and a
+  // sum in s6 is forwarded to a lane of the same address in s2 or s3.
   localparam int MG_ADD_LATENCY = 3;
   localparam int MG_BUSY_STAGES = 4;  // s2 to s5, kept by the add unit
+  localparam int MG_WAIT_STAGES = 1;  // s2, with s1 the stages a same-address chunk waits for
+  localparam int MG_FWD_STAGE = 5;  // compared one cycle before its sum is forwarded
   localparam int MG_DIV_LATENCY = 11;
   localparam int MG_W_DEPTH = 16;  // write data beats buffered
   localparam int MG_B_DEPTH = 16;  // write bursts awaiting B
@@ -56,6 +59,11 @@ package cnmp_host_mg_pkg;
     logic [MSLOT_W-1:0] slot;
     logic [CHUNK_W-1:0] chunk;
   } mg_addr_t;
+
+  typedef struct packed {
+    mg_addr_t addr;
+    logic [MG_BANK_W-1:0] bank;
+  } mg_lane_ctl_t;
 
   // WRITER JOBS
   typedef struct packed {
