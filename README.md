@@ -151,11 +151,24 @@ script of ABC is used.
 | `cnmp_rank_top` | 1,238,293 | 157,964 | 34 | -868 ps | 8,310 | 3 h 24 min, 6,083 CPU-seconds, 3.3 GB peak, on a loaded machine |
 | `cnmp_host_top` | not finished | | | | | see below |
 
-The worst rank paths (55 to 58 logic levels) start at the mailbox head entry
-and run through the decoder's candidate logic into the scheduler's pick and
-back into the decoder's term place ring (`ring_used_q`) and slot flags in the
-same cycle. No unit run showed them, because they cross units. They have not
-been fixed yet.
+The failing endpoints fall in three groups, read from the run's netlist with
+OpenSTA:
+
+- The mailbox, decoder and scheduler (1,900 endpoints, worst -868 ps). The
+  paths start at the mailbox head entry, run through the decoder's candidate
+  logic into the scheduler's pick and come back into the decoder's term place
+  ring (`ring_used_q`), slot flags and FIFO pointers in the same cycle, over
+  55 to 58 logic levels. No unit run showed them, because they cross units.
+- The reduction's slot table and step unit (3,400 endpoints, worst -504 ps).
+  A slot lookup of the step unit feeds the slot table's update and comes back
+  into the step unit in one cycle.
+- The reduction lanes (2,500 endpoints, worst -397 ps). A format and mode bit
+  of the step register drives 225 loads through one inverter (909 ps) before
+  each lane's multiplier. The synthesis netlist is not buffered, so part of
+  this group is the missing buffer tree, and the rest is the multiplier's
+  first stage behind it.
+
+No fix has been made yet.
 
 The first host run stopped at the flow's memory check after 76 minutes,
 because the merge slot table, the merge write FIFO and the 16 reciprocal
@@ -228,9 +241,10 @@ Each line is a listed known issue. A test named here stays in the suite and
 does not fail CI.
 
 - `cnmp_rank_top` misses 533 MHz when synthesized whole, by 868 ps on its
-  worst path and on 8,310 endpoints (`make synth-rank`). The worst paths go
-  from the mailbox through the scheduler's pick back into the decoder in one
-  cycle. No fix has been made yet.
+  worst path and on 8,310 endpoints (`make synth-rank`): a loop from the
+  mailbox through the scheduler's pick back into the decoder, a loop between
+  the reduction's step unit and slot table, and an unbuffered fan-out into
+  the 32 lanes (see Synthesis and layout). No fix has been made yet.
 - `cnmp_host_top` has not been synthesized whole. Its first run stopped on
   the memory check, and the run after the fix had not finished.
 - `sys_rst_rank` fails. Its bags on the reset rank are now refused and
