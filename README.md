@@ -154,7 +154,7 @@ script of ABC is used.
 The failing endpoints fall in three groups, read from the run's netlist with
 OpenSTA:
 
-- The mailbox, decoder and scheduler (1,900 endpoints, worst -868 ps). The
+- The mailbox, decoder and scheduler (2,100 endpoints, worst -868 ps). The
   paths start at the mailbox head entry, run through the decoder's candidate
   logic into the scheduler's pick and come back into the decoder's term place
   ring (`ring_used_q`), slot flags and FIFO pointers in the same cycle, over
@@ -162,7 +162,8 @@ OpenSTA:
 - The reduction's slot table and step unit (3,400 endpoints, worst -504 ps).
   A slot lookup of the step unit feeds the slot table's update and comes back
   into the step unit in one cycle.
-- The reduction lanes (2,500 endpoints, worst -397 ps). A format and mode bit
+- The reduction lanes and their unpack registers (2,800 endpoints, worst
+  -397 ps). A format and mode bit
   of the step register drives 225 loads through one inverter (909 ps) before
   each lane's multiplier. The synthesis netlist is not buffered, so part of
   this group is the missing buffer tree, and the rest is the multiplier's
