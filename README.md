@@ -25,8 +25,10 @@ partial sums for 16 isolated tenants.
 | --- | --- |
 | `rtl/` | RTL and file lists (`common.f`, `ram_model.f`, `rank.f`, `host.f`, checkers in `chk.f`, `rank_chk.f`, `host_chk.f`) |
 | `rtl/common/` | package, FP32 units, Hsiao SEC-DED, RAM wrappers, FIFOs, arbiters |
-| `syn/` | ASAP7 RAM tiling onto fakeram7 and fakeregfile macros, Yosys elaboration script |
+| `syn/` | ASAP7 flow configuration and constraints of each top, RAM tiling onto fakeram7 and fakeregfile macros, timing and layout check scripts, Yosys elaboration script |
 | `dv/` | reference model, unit and top-level testbenches, protocol models, test inputs in `dv/tests/cases/` |
+| `dv/formal/`, `dv/coverage/`, `dv/gate/` | SymbiYosys harnesses, coverage rules and lists, gate-level testbenches |
+| `dv/mutants/` | the 30 mutants, applied to copies of the design by `make mutants` |
 | `dv/planted/` | deliberate test bugs for the checkers and monitors, applied to copies of the design by `make planted` |
 | `doc/` | interface specification, architecture, unit notes, design review, verification plan |
 | `include/` | register header for software |
