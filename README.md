@@ -175,10 +175,13 @@ No fix has been made yet.
 
 The first host run stopped at the flow's memory check after 76 minutes,
 because the merge slot table, the merge write FIFO and the 16 reciprocal
-tables of the MEAN division were read as memories of over 4,096 bits. They
-are now packed arrays and a packed constant, which synthesis maps to flops
-and logic. A second host run was started on that tree and had not finished
-when these notes were written.
+tables of the MEAN division were read as memories of over 4,096 bits. The
+slot table and the FIFO are now packed arrays, which synthesis maps to flops.
+A second run then stopped at the same check on the reciprocal tables alone,
+because synthesis turns a multiplexer of constants into a ROM of 7,936 bits.
+The host configuration now allows memories of up to 8,192 bits, so the ROMs
+map to logic. A unit run of the merge writer with this setting passed the
+check. No whole host run has been made since.
 
 Unit runs from earlier trees (every one meets the clock alone) are listed in
 `doc/verification.rst`. `make pnr` lays out the units listed in `syn/pnr.mk`
@@ -248,8 +251,9 @@ does not fail CI.
   mailbox through the scheduler's pick back into the decoder, a loop between
   the reduction's step unit and slot table, and an unbuffered fan-out into
   the 32 lanes (see Synthesis and layout). No fix has been made yet.
-- `cnmp_host_top` has not been synthesized whole. Its first run stopped on
-  the memory check, and the run after the fix had not finished.
+- `cnmp_host_top` has not been synthesized whole. Two runs stopped at the
+  flow's memory check (see Synthesis and layout), and no run has been made
+  since the last fix.
 - `sys_rst_rank` fails. Its bags on the reset rank are now refused and
   flagged, but a granted deterministic term of tenant 2 at that rank never
   reaches the merge, and `a_granted_term_arrives` of the merge checker fires
