@@ -165,12 +165,11 @@ that none exists yet.
      - Protocol model (``make model``) and the channel port unit tests
        ``host_chan_host_reset``, ``host_chan_host_reset_traffic``,
        ``host_chan_rank_reset`` and ``host_chan_rank_reset_traffic``. System
-       tests ``sys_rst_host`` and ``sys_rst_both`` (host reset, and host and
-       rank reset together, under traffic) pass. Bags that reach a reset rank
-       before its tables are written again are refused there and their slots
-       freed by abort slot, which ``rank_invalid_table`` checks at the rank.
-       ``sys_rst_rank`` (one rank reset under traffic) stays a known issue
-       until it has been run on that rule.
+       tests ``sys_rst_host``, ``sys_rst_rank`` and ``sys_rst_both`` (host
+       reset, one rank reset, and host and rank reset together, under
+       traffic) pass. Bags that reach a reset rank before its tables are
+       written again are refused there and their slots freed by abort slot,
+       which ``rank_invalid_table`` checks at the rank.
 
 Second review
 -------------

@@ -525,7 +525,9 @@ Credits, slots and ordering
   packet has been discarded and every read already issued has drained. A
   slot whose ``last`` packet has been handled is freed once its reads have
   drained. Abort slot of a slot that is free or open for another tenant is
-  ignored and is not an error.
+  ignored and is not an error. Terms that an aborted deterministic slot
+  still holds are dropped when it becomes free, so a later bag on the slot
+  shows only its own terms in ``term_avail``.
 * Abort tenant discards the tenant's FIFO and frees every slot of the tenant
   once its reads have drained, without waiting for a ``last`` packet.
   ``tenant_idle`` then rises. The host sends nothing more for the tenant until

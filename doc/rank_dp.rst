@@ -174,10 +174,12 @@ first cause, and ``touched`` per copy, set at the issue of a step that writes
 data. ``rd_res_complete`` is the end mark flag with no allocation
 outstanding, while the slot is active. Every sum of the slot is then in the
 write-back buffer or a bank, and every result read issued from the next
-cycle on sees it. The end mark flag is also dropped while the slot is
-inactive, because the open notice reaches the reduction one cycle after
-``slots_state`` shows the new bag, and an old completion must not show for it
-in between.
+cycle on sees it. The end mark flag and the term count are also dropped
+while the slot is inactive, because the open notice reaches the reduction one
+cycle after ``slots_state`` shows the new bag, and an old completion must not
+show for it in between. A deterministic slot freed by abort slot can still
+hold unpopped terms, and a status read in that cycle would otherwise offer
+them to the host as terms of the new bag.
 
 The data of a poisoned burst is not added, and neither is any burst of a slot
 that is aborted or not active. They are still counted.

@@ -691,17 +691,16 @@ last term or, after an abort, until a later status shows it free.
        alone gets reset rank, with the link start checks of
        ``sys_rst_host``. After software writes rank 0's registers again, new
        descriptors must be exact with no new protocol error
-     - known issue. Before the rule for tables that are not valid, the run
-       on seed 72 failed at cycle 1,464, about 520 cycles after the reset,
-       with 20 link monitor errors, the first that slot 0 of rank 0 was
-       given to tenant 0 while tenant 2 still held it. Read from the code
-       (no trace was taken), the first chunk read of tenant 2's bag on a
-       table that the reset had cleared freed the slot at the rank, the
-       later reads came back empty, and the port freed the slot on an empty
-       drain read after the merge's abort, while the monitor, counting four
-       chunks from the host's table, still held it. The rank now keeps such a slot until abort slot
-       and the port sends abort slot on a flagged chunk, but the test has
-       not been run on that change
+     - passes (13,800 cycles, 59 of tenant 0's bags and 68 of tenant 2's
+       aborted by the reset, tenant 1 exact). With the rule for tables that
+       are not valid, seed 72 first stopped at cycle 56,954 on
+       ``a_granted_term_arrives``. A flagged term from rank 0 aborted a
+       deterministic bag of tenant 0 while its slot at rank 1 still held 11
+       terms. Abort slot freed that slot with the term count left standing,
+       and a status read in the cycle tenant 2's next bag opened the slot
+       showed the 11 terms as the new bag's. The merge granted one, the rank
+       answered empty and the port dropped it. The reduction now clears the
+       term count while a slot is inactive
    * - ``sys_rst_both``
      - host and rank 0 reset together under traffic, then the host and rank
        registers written again and new descriptors exact, with the link start

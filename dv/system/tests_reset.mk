@@ -30,8 +30,3 @@ sys_rank_quota_CMD := $(call sys_run,sys_rank_quota,77)
 TESTS_OUTSIDE_CI += sys_teardown_all
 sys_teardown_all_DEPS := $(SYS_TB_ALL)
 sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
-
-# Known issues, one reason each
-# sys_rst_rank: not yet run since reads stopped freeing a slot whose table the reset cleared,
-#   and the port gives such a slot back through abort slot.
-KNOWN_FAIL += sys_rst_rank

@@ -118,7 +118,9 @@ module cnmp_rank_rd_slots
               cause_q[slot] <= pipe_slots_done_cause;
             end
           end
-          if (term_here != pop_here) begin
+          if (!slots_active[slot]) begin
+            avail_q[slot] <= '0;
+          end else if (term_here != pop_here) begin
             avail_q[slot] <= term_here ? avail_q[slot] + TERM_COUNT_W'(1)
                 : avail_q[slot] - TERM_COUNT_W'(1);
           end
@@ -148,8 +150,8 @@ module cnmp_rank_rd_slots
   end
 
   // OUTPUTS
-  // A freed slot drops its end mark at once, so a new bag on it never shows the old
-  // completion in the cycles before its open notice arrives.
+  // A freed slot drops its end mark and its terms at once, so a new bag on it never shows the
+  // old completion or the unpopped terms of an aborted bag before its open notice arrives.
   always_comb begin
     for (int slot = 0; slot < RANK_SLOTS; slot++) begin
       rd_res_complete[slot] = slots_active[slot] && end_seen_q[slot] && (outstanding_q[slot] == '0);
