@@ -91,7 +91,9 @@ This list names only what runs in the tests listed under Testing.
   tests: bounds, ECC and timeout errors of 16 tenants, corrected errors, AXI
   read and write errors, a term poisoned during its split, design review R2,
   stale partials after slot reuse and generation wrap), and resets and
-  packet boundaries (`sys_rst_host`, `sys_rst_both`, `sys_window_mid_row`,
+  packet boundaries (`sys_rst_host`, a reset of one rank under traffic with
+  bags refused at that rank until software writes its tables again
+  (`sys_rst_rank`), `sys_rst_both`, `sys_window_mid_row`,
   `sys_mid_bag_switch`, `sys_teardown`, `sys_rank_quota`).
 - All 12 channels of two ranks on their own build, run by name:
   `sys_all_channels` and `sys_teardown_all`.
@@ -235,7 +237,8 @@ make and the summed count as its last line.
 The last `.ci/run`, on a clean clone with an empty HOME, ran its make in
 2,272 s on 8 jobs (lint 6, test 161, elab 2, formal 6, mutants 30 passed,
 none failed), while the rank synthesis, the host synthesis and a unit layout
-ran on the same machine. Its `make coverage` then failed 13 cover points that
+ran on the same machine. `sys_rst_rank` was a known issue in that run and
+has passed since, with the rank fix that came after it. Its `make coverage` then failed 13 cover points that
 no test reaches. They were entered in `dv/coverage/cover_known.tsv` with
 their reasons, and `make coverage` on the same data passed (160 passed, 0
 failed). The longest checks were the merge slot proof (487 CPU-seconds), the
@@ -254,10 +257,6 @@ does not fail CI.
 - `cnmp_host_top` has not been synthesized whole. Two runs stopped at the
   flow's memory check (see Synthesis and layout), and no run has been made
   since the last fix.
-- `sys_rst_rank` fails. Its bags on the reset rank are now refused and
-  flagged, but a granted deterministic term of tenant 2 at that rank never
-  reaches the merge, and `a_granted_term_arrives` of the merge checker fires
-  at cycle 56,954.
 - A tenant's deterministic bags are merged one after another with one term
   in flight per bag (11.5 cycles per term in `host_merge_det_rate`, 40.2
   cycles per index in `sys_det_rate`). Merging several bags of one tenant
