@@ -237,12 +237,14 @@ make and the summed count as its last line.
 The last `.ci/run`, on a clean clone with an empty HOME, ran its make in
 2,272 s on 8 jobs (lint 6, test 161, elab 2, formal 6, mutants 30 passed,
 none failed), while the rank synthesis, the host synthesis and a unit layout
-ran on the same machine. `sys_rst_rank` was a known issue in that run and
-has passed since, with the rank fix that came after it. Its `make coverage` then failed 13 cover points that
+ran on the same machine. Its `make coverage` then failed 13 cover points that
 no test reaches. They were entered in `dv/coverage/cover_known.tsv` with
 their reasons, and `make coverage` on the same data passed (160 passed, 0
 failed). The longest checks were the merge slot proof (487 CPU-seconds), the
-host elaboration (450) and `sys_det_rate` (385).
+host elaboration (450) and `sys_det_rate` (385). `sys_rst_rank` was a known
+issue in that run. The rank fix that came after it was tested with every
+rank test, the channel port tests, `rank_invalid_table` and ten system tests
+of resets and errors, and the rank lint, not with a whole `.ci/run`.
 
 ## Known issues
 
