@@ -15,10 +15,14 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 
 # HIERARCHY
 # A flat run maps a top in one ABC call, which did not finish in 40 minutes on the
-# reduction datapath alone. Modules above about 1,000 NAND2 equivalents are kept and each
-# is mapped once, so the 32 lanes and the 12 channel ports cost one ABC call each.
+# reduction datapath alone. Modules above about 1,000 NAND2 equivalents are kept, and each
+# kept module is mapped once.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
+# By default the slang front end gives every instance a module of its own, so 32 lanes
+# still cost 32 ABC calls. Instance caching lets instances with equal parameters share one
+# module, which is mapped once.
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
 
 # The stock adder map places half and full adders of a size the platform marks dont-use,
 # so it is left empty and ABC maps the adders.
