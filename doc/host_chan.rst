@@ -3,8 +3,10 @@ Host channel port
 
 ``cnmp_host_chan_port`` joins the splitter and the merge to one channel of the
 host DDR5 controller, and through it to the two rank engines of that channel.
-The host holds 12 instances, one per channel, each with its channel number in
-the parameter ``CHANNEL``. Every port keeps one ordered request stream per rank
+The host holds 12 instances, one per channel, each with its channel number on
+the input ``top_cp_channel``, which the top ties to a constant. The number is a
+port and not a parameter so that the 12 instances share one module, which
+synthesis maps once. Every port keeps one ordered request stream per rank
 on the shared channel request port, so packets and reads to one rank reach it
 in the order the port chose.
 
@@ -65,6 +67,10 @@ interface specification.
      - in
      - 1
      - clock and the host's synchronized reset
+   * - ``top_cp_channel``
+     - in
+     - 4
+     - channel number, a constant of the top
    * - ``regs_cfg``
      - in
      - ``host_cfg_t``
@@ -80,7 +86,7 @@ interface specification.
    * - ``regs_cp_rreg_valid``, ``_dest``, ``_write``, ``_addr``, ``_wdata``
      - in
      - 1, 5, 1, 16, 32
-     - indirect rank register access, taken when ``dest / 2`` is ``CHANNEL``
+     - indirect rank register access, taken when ``dest / 2`` is ``top_cp_channel``
    * - ``cp_regs_rreg_done``, ``cp_regs_rreg_rdata``
      - out
      - 1, 32
@@ -112,7 +118,7 @@ interface specification.
    * - ``cp_mg_chunk_valid``, ``cp_mg_chunk``, ``mg_cp_chunk_ready``
      - out, out, in
      - 1, ``host_chunk_t``, 1
-     - chunk read from a rank, source ``2*CHANNEL + rank``
+     - chunk read from a rank, source ``2*top_cp_channel + rank``
    * - ``cp_mg_timeout_valid``, ``cp_mg_timeout``, ``mg_cp_timeout_ready``
      - out, out, in
      - 1, ``host_abort_report_t``, 1
@@ -129,7 +135,7 @@ interface specification.
    * - ``mg_cp_term_grant_valid``, ``_dest``, ``_slot``
      - in
      - 1, 5, 5
-     - grant of one term, taken when ``dest / 2`` is ``CHANNEL``
+     - grant of one term, taken when ``dest / 2`` is ``top_cp_channel``
    * - ``host_ctl_req_valid``, ``ctl_host_req_ready``, ``host_ctl_req``
      - out, in, out
      - 1, 1, ``chan_req_t``

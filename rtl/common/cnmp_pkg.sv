@@ -8,6 +8,7 @@ package cnmp_pkg;
   localparam int RANKS_PER_CHANNEL = 2;
   localparam int NUM_DEST = 24;
   localparam int DEST_W = 5;
+  localparam int CHANNEL_W = 4;
   localparam int MERGE_SLOTS = 256;
   localparam int MSLOT_W = 8;
   localparam int GEN_W = 4;

@@ -2,11 +2,10 @@
 module cnmp_host_chan_port
   import cnmp_pkg::*;
   import cnmp_host_cp_pkg::*;
-#(
-    parameter int CHANNEL = 0
-) (
+(
     input logic clk,
     input logic rst_n,
+    input logic [CHANNEL_W-1:0] top_cp_channel,
 
     // CONFIGURATION
     // verilator lint_off UNUSEDSIGNAL
@@ -185,15 +184,15 @@ module cnmp_host_chan_port
 
   logic [NUM_TENANTS-1:0] regs_teardown;
 
-  assign present[0] = regs_cfg.channel_mask[CHANNEL];
-  assign present[1] = regs_cfg.channel_mask[CHANNEL] && regs_cfg.second_rank_mask[CHANNEL];
+  assign present[0] = regs_cfg.channel_mask[top_cp_channel];
+  assign present[1] = regs_cfg.channel_mask[top_cp_channel]
+      && regs_cfg.second_rank_mask[top_cp_channel];
 
   // CHANNEL QUEUE
-  cnmp_host_cp_queue #(
-      .CHANNEL(CHANNEL)
-  ) u_queue (
+  cnmp_host_cp_queue u_queue (
       .clk              (clk),
       .rst_n            (rst_n),
+      .port_channel     (top_cp_channel),
       .sp_cp_valid      (sp_cp_valid),
       .sp_cp_entry      (sp_cp_entry),
       .cp_sp_ready      (cp_sp_ready),
@@ -244,11 +243,10 @@ module cnmp_host_chan_port
   assign timer_tick = (now_q & timer_mask_q) == '0;
 
   // RESPONSES
-  cnmp_host_cp_read #(
-      .CHANNEL(CHANNEL)
-  ) u_read (
+  cnmp_host_cp_read u_read (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_channel      (top_cp_channel),
       .ctl_host_rsp_valid(ctl_host_rsp_valid),
       .ctl_host_rsp      (ctl_host_rsp),
       .poll_drain        (poll_drain),
@@ -291,12 +289,10 @@ module cnmp_host_chan_port
         .pack_open_q     (pack_open_q[r])
     );
 
-    cnmp_host_cp_slots #(
-        .CHANNEL(CHANNEL),
-        .RANK   (r)
-    ) u_slots (
+    cnmp_host_cp_slots u_slots (
         .clk                (clk),
         .rst_n              (rst_n),
+        .port_source        ({top_cp_channel, 1'(r)}),
         .regs_tables        (regs_tables),
         .timer_enable       (timer_enable_q),
         .timer_tick         (timer_tick),
@@ -394,9 +390,9 @@ module cnmp_host_chan_port
     assign link_hold[r] = slots_link_hold[r] || pack_pkt_valid[r];
 
     assign term_grant[r] = mg_cp_term_grant_valid
-        && mg_cp_term_grant_dest == DEST_W'(2 * CHANNEL + r);
+        && mg_cp_term_grant_dest == {top_cp_channel, 1'(r)};
 
-    assign rreg_start[r] = regs_cp_rreg_valid && regs_cp_rreg_dest == DEST_W'(2 * CHANNEL + r)
+    assign rreg_start[r] = regs_cp_rreg_valid && regs_cp_rreg_dest == {top_cp_channel, 1'(r)}
         && present[r];
   end
 
@@ -432,7 +428,7 @@ module cnmp_host_chan_port
   // ABORT
   // The fence waits until every entry queued before the abort has reached the slot table.
   assign abort_apply = abort_pend_q && abort_wait_q == '0;
-  assign abort_take  = mg_cp_abort.sources[2*CHANNEL+:Ranks];
+  assign abort_take  = mg_cp_abort.sources[2*top_cp_channel+:Ranks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -468,7 +464,7 @@ module cnmp_host_chan_port
     if (!rst_n) begin
       rreg_absent_done_q <= 1'b0;
     end else begin
-      rreg_absent_done_q <= regs_cp_rreg_valid && regs_cp_rreg_dest[DEST_W-1:1] == 4'(CHANNEL)
+      rreg_absent_done_q <= regs_cp_rreg_valid && regs_cp_rreg_dest[DEST_W-1:1] == top_cp_channel
           && !present[regs_cp_rreg_dest[0]];
     end
   end

@@ -2,11 +2,10 @@
 module cnmp_host_cp_queue
   import cnmp_pkg::*;
   import cnmp_host_cp_pkg::*;
-#(
-    parameter int CHANNEL = 0
-) (
+(
     input logic clk,
     input logic rst_n,
+    input logic [CHANNEL_W-1:0] port_channel,
 
     // SPLITTER
     input  logic                          sp_cp_valid,
@@ -116,7 +115,7 @@ module cnmp_host_cp_queue
           tenant: queue_out_entry.tenant,
           merge_slot: queue_out_entry.merge_slot,
           gen: queue_out_entry.gen,
-          source: DEST_W'(2 * CHANNEL) + DEST_W'(queue_out_entry.rank),
+          source: {port_channel, queue_out_entry.rank},
           cause: CAUSE_LINK
       };
 

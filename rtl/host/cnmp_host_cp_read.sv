@@ -2,11 +2,10 @@
 module cnmp_host_cp_read
   import cnmp_pkg::*;
   import cnmp_host_cp_pkg::*;
-#(
-    parameter int CHANNEL = 0
-) (
+(
     input logic clk,
     input logic rst_n,
+    input logic [CHANNEL_W-1:0] port_channel,
 
     // CHANNEL RESPONSES
     input logic                              ctl_host_rsp_valid,
@@ -169,7 +168,7 @@ module cnmp_host_cp_read
   );
 
   assign cp_mg_chunk = '{
-          source: DEST_W'(2 * CHANNEL) + DEST_W'(fifo_out_data.rank),
+          source: {port_channel, fifo_out_data.rank},
           hdr: rsp_hdr_t'({{(HDR_W - CP_RSP_HDR_USED) {1'b0}}, fifo_out_data.hdr}),
           payload: fifo_out_data.payload
       };

@@ -2,12 +2,10 @@
 module cnmp_host_cp_slots
   import cnmp_pkg::*;
   import cnmp_host_cp_pkg::*;
-#(
-    parameter int CHANNEL = 0,
-    parameter int RANK = 0
-) (
+(
     input logic clk,
     input logic rst_n,
+    input logic [DEST_W-1:0] port_source,
 
     // CONFIGURATION
     input host_table_t [NUM_TABLES-1:0] regs_tables,
@@ -84,7 +82,6 @@ module cnmp_host_cp_slots
     output logic        [NUM_TENANTS-1:0] slots_tenant_open
 );
 
-  localparam logic [DEST_W-1:0] Source = DEST_W'(2 * CHANNEL + RANK);
 
   typedef logic [RANK_SLOTS-1:0] slot_mask_t;
 
@@ -529,7 +526,7 @@ module cnmp_host_cp_slots
           tenant: tag_q[timeout_idx].tenant,
           merge_slot: tag_q[timeout_idx].merge_slot,
           gen: tag_q[timeout_idx].gen,
-          source: Source,
+          source: port_source,
           cause: link_report_q[timeout_idx] ? CAUSE_LINK : CAUSE_TIMEOUT
       };
 

@@ -393,11 +393,10 @@ module cnmp_host_top
 
   for (genvar c = 0; c < AllChannels; c++) begin : g_chan
     if (c < NUM_CHANNELS) begin : g_port
-      cnmp_host_chan_port #(
-          .CHANNEL(c)
-      ) u_chan_port (
+      cnmp_host_chan_port u_chan_port (
           .clk                   (clk),
           .rst_n                 (host_rst_n),
+          .top_cp_channel        (CHANNEL_W'(c)),
           .regs_cfg              (regs_cfg),
           .regs_tenant_cfg       (regs_tenant_cfg),
           .regs_tables           (regs_tables),

@@ -180,11 +180,10 @@ module tb_host_chan_port;
   tb_bag lost_queue[$];
 
   // DUT
-  cnmp_host_chan_port #(
-      .CHANNEL(Channel)
-  ) u_dut (
+  cnmp_host_chan_port u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .top_cp_channel        (CHANNEL_W'(Channel)),
       .regs_cfg              (regs_cfg),
       .regs_tenant_cfg       (regs_tenant_cfg),
       .regs_tables           (regs_tables),

@@ -2,11 +2,10 @@
 module cnmp_host_chan_port_chk
   import cnmp_pkg::*;
   import cnmp_host_cp_pkg::*;
-#(
-    parameter int CHANNEL = 0
-) (
+(
     input logic clk,
     input logic rst_n,
+    input logic [CHANNEL_W-1:0] top_cp_channel,
 
     // CHANNEL
     input logic      host_ctl_req_valid,
@@ -259,7 +258,7 @@ module cnmp_host_chan_port_chk
 
   a_chunk_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cp_mg_chunk_valid |-> cp_mg_chunk.source[DEST_W-1:1] == 4'(CHANNEL))
+      cp_mg_chunk_valid |-> cp_mg_chunk.source[DEST_W-1:1] == top_cp_channel)
   else $error("chunk tagged with another channel");
 
   a_timeout_stable :
@@ -272,7 +271,7 @@ module cnmp_host_chan_port_chk
 
   a_abort_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mg_cp_abort_valid && mg_cp_abort.sources[2*CHANNEL+:Ranks] != '0 |-> !abort_pend_q)
+      mg_cp_abort_valid && mg_cp_abort.sources[2*top_cp_channel+:Ranks] != '0 |-> !abort_pend_q)
   else $error("abort arrived while the previous one is still pending");
 
 endmodule

@@ -1,9 +1,8 @@
 // Binds the channel port checker.
-bind cnmp_host_chan_port cnmp_host_chan_port_chk #(
-    .CHANNEL(CHANNEL)
-) u_chan_port_chk (
+bind cnmp_host_chan_port cnmp_host_chan_port_chk u_chan_port_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .top_cp_channel       (top_cp_channel),
     .host_ctl_req_valid   (host_ctl_req_valid),
     .ctl_host_req_ready   (ctl_host_req_ready),
     .host_ctl_req         (host_ctl_req),
