@@ -274,7 +274,7 @@ AXI4 master. Reads use INCR bursts of up to 64 beats that never cross a 4 KiB
 boundary, with ``arsize`` 6. Up to 32 reads are outstanding. R data returns in
 any order across IDs and in order within one ID, and ``m_axi_rready`` is high
 whenever reset is released. Writes (result vectors and completion entries)
-use INCR bursts with full or partial strobes. A completion entry is written
+use INCR bursts with every strobe set. A completion entry is written
 only after the B responses of every vector it covers. ``rresp`` or ``bresp``
 other than OKAY is an error (see Errors).
 

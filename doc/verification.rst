@@ -1367,18 +1367,18 @@ out at a reduced size. Only ``make synth`` times them. The reduction
 datapath, the result unit and the whole splitter, descriptor fetch and merge
 contain them and are also left to ``make synth``.
 
-============================================== ============== ==================================================
-Unit                                           Cells          Reason
-============================================== ============== ==================================================
-``cnmp_rank_acc``                              172,344        16 fakeram7_256x256 macros and their ports
-``cnmp_rank_read_return``                      136,653        return buffer and 16 Hsiao decoders
-``cnmp_host_regs``                             110,303        register file of 16 tenants, 64 tables, interleave
-``cnmp_host_chan_port``                        90,572         one port, its channel number an input
-``cnmp_host_df_rings``                         79,804         state of the 16 rings
-``cnmp_rank_res_fold``                         about 122,000  48 FP32 adders, counted as 48 laid-out adders
-``cnmp_host_mg_add``                           not counted    64 FP32 adders and the 256 KiB slot memory
-``cnmp_host_mg_slots``, ``cnmp_host_mg_writer`` not counted    slot table, write FIFO and 16 reciprocal tables
-============================================== ============== ==================================================
+=============================================== ============= ==================================================
+Unit                                            Cells         Reason
+=============================================== ============= ==================================================
+``cnmp_rank_acc``                               172,344       16 fakeram7_256x256 macros and their ports
+``cnmp_rank_read_return``                       136,653       return buffer and 16 Hsiao decoders
+``cnmp_host_regs``                              110,303       register file of 16 tenants, 64 tables, interleave
+``cnmp_host_chan_port``                         90,572        one port, its channel number an input
+``cnmp_host_df_rings``                          79,804        state of the 16 rings
+``cnmp_rank_res_fold``                          about 122,000 48 FP32 adders, counted as 48 laid-out adders
+``cnmp_host_mg_add``                            not counted   64 FP32 adders and the 256 KiB slot memory
+``cnmp_host_mg_slots``, ``cnmp_host_mg_writer`` not counted   slot table, write FIFO and 16 reciprocal tables
+=============================================== ============= ==================================================
 
 The adder lane of ``cnmp_host_mg_add`` is laid out as ``cnmp_fp32_add``. A
 unit run of the merge writer passed the flow's memory check, and no cell
