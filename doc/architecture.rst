@@ -154,15 +154,20 @@ Memories
      - single-port
    * - Host prefetch buffer
      - 32 KiB
-     - per-tenant regions
+     - 2 banks of 256 x 512 bits (indices, and offsets with weights), in
+       per-tenant regions
      - 1R1W
    * - Host order trace
-     - 10 KiB
-     - 16 tenants x 1,024 destinations
+     - 20 KiB
+     - 16 tenants x 1,024 entries of 10 bits, 2048 x 80 bits
+     - 1R1W
+   * - Host chunk buffers
+     - 13.4 KiB
+     - 12 channel ports x 16 x 573 bits
      - 1R1W
    * - Rank accumulators
      - 128 KiB
-     - 4 banks of 256 x 1024 bits
+     - 4 banks, each two halves of 256 x 512 bits
      - single-port
    * - Rank return buffer
      - 8 KiB

@@ -295,8 +295,10 @@ ties, exact cancellation, overflow and underflow) and random operands.
      - the encoder against the independent check bits, then for each of 292
        words no error, all 39 single-bit errors and all 741 double-bit errors
 
-We ran ``make test TESTS_FILTER=fp_`` and all six tests passed. We also ran
-the pipelined tests on a longer vector set (``--repeat 20 --seed 7 --out``
-to a build folder, read with ``+vectors=<file>``) and the divider on every
-length from 1 to 65535 with three sets of sums, and these passed. The units
-have not yet been synthesized or timed.
+``make test TESTS_FILTER=fp_`` runs the six tests on the committed vectors.
+A longer vector set can be written to a build folder with ``--repeat 20
+--seed 7 --out`` and read with ``+vectors=<file>``, and the pipelined tests
+and the divider at every length from 1 to 65535 have passed on such sets.
+The adder, multiplier and dequantizer have also been synthesized and laid
+out alone, and each meets 533 MHz at both corners (*Centaury-NMP
+verification*, section Layout). The divider has not been laid out.

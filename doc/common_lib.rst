@@ -89,7 +89,8 @@ ASAP7 mapping
 ~~~~~~~~~~~~~
 
 An array of 4,096 bits or less stays in flops, because the flow refuses a larger memory
-(``SYNTH_MEMORY_MAX_BITS``). A larger array is tiled onto macros by generate. We pick the macro that
+(``SYNTH_MEMORY_MAX_BITS``, raised to 8,192 for the host so that the reciprocal tables of the MEAN
+division map to logic). A larger array is tiled onto macros by generate. We pick the macro that
 needs the fewest tiles and, among those, the one with the fewest unused bits. Width tiles share the
 address, and depth tiles are selected by the upper address bits. The row of the last read is
 registered and selects the read data the cycle after the read.
@@ -99,21 +100,21 @@ reading of the fakeram views. The wrapper therefore keeps the last read word in 
 register and returns it while no new read has been made. Note that this register costs ``WIDTH``
 flops per RAM and adds a 2:1 mux after the macro output.
 
-.. list-table:: Tiling of the sizes in the design
+.. list-table:: Tiling of the sizes in the design, with the instance count in parentheses
    :header-rows: 1
 
    * - RAM
      - Port type
      - Depth x width
      - Macros
-   * - Host merge slot bank
+   * - Host merge slot bank (16)
      - 1rw
      - 256 x 512
      - 2 x ``fakeram7_256x256``
-   * - Rank accumulator bank
+   * - Rank accumulator half bank (8)
      - 1rw
-     - 256 x 1024
-     - 4 x ``fakeram7_256x256``
+     - 256 x 512
+     - 2 x ``fakeram7_256x256``
    * - Rank return buffer
      - 1r1w
      - 128 x 512
@@ -124,12 +125,16 @@ flops per RAM and adds a 2:1 mux after the macro output.
      - 10 x ``fakeregfile_128x64``
    * - Host order trace
      - 1r1w
-     - 1024 x 80
-     - 16 x ``fakeregfile_128x64`` (8 deep, 2 wide)
-   * - Host prefetch buffer
+     - 2048 x 80
+     - 32 x ``fakeregfile_128x64`` (16 deep, 2 wide)
+   * - Host prefetch bank (2)
      - 1r1w
-     - 512 x 512
-     - 32 x ``fakeregfile_128x64`` (4 deep, 8 wide)
+     - 256 x 512
+     - 16 x ``fakeregfile_128x64`` (2 deep, 8 wide)
+   * - Channel port chunk buffer (12)
+     - 1r1w, in ``cnmp_fifo_ram``
+     - 16 x 573
+     - 9 x ``fakeregfile_64x64``
 
 The register-file macros are written with the mask at all ones. ``syn/asap7/ram.f`` lists the
 wrapper sources, ``syn/asap7/ram_models.f`` the macro models, and ``syn/asap7/ram/macros.mk`` the
@@ -294,5 +299,10 @@ FIFO, arbiter and encoder tests run on seeds 1 and 7, and the RAM test on seed 1
      - exhaustive for widths 1 to 13, random sparse values at 16, 24, 32, 33, 48 and 64
    * - ``lib_ram``
      - the testbench runs once on the behavioral RAMs and once on the ASAP7 tiling with the macro
-       models, at the six sizes above and at flop-mapped and ragged sizes, checking every read
-       against a reference array, and the two read-data traces must match
+       models, at 256 x 512 and 256 x 1024 (1rw), at 128 x 512, 128 x 640, 1024 x 80 and 512 x 512
+       (1r1w), and at flop-mapped and ragged sizes, checking every read against a reference array,
+       and the two read-data traces must match
+
+The sizes of ``lib_ram`` are those of an earlier organization of the accumulators, the order
+trace and the prefetch buffer. The order trace (2048 x 80), the prefetch banks (256 x 512, 1r1w)
+and the chunk buffer (16 x 573) are tiled by the same generate code but are not among its sizes.

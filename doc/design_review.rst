@@ -131,13 +131,12 @@ that none exists yet.
        packet and frees the tenant's slots without a last instruction.
      - Splitter unit tests ``host_splitter_errors`` and
        ``host_splitter_teardown`` end every bag. ``sys_err_axi_read`` puts
-       an AXI read error in the middle of a 3,000-index bag and finds every
-       rank slot free and every credit returned afterwards, but it is a known
-       issue because the completion entry does not count the bags that were
-       never dispatched. ``sys_teardown`` tears a tenant down with slots
-       held at both ranks of a channel and finds every slot and credit
-       returned, but is a known issue on its completion entries.
-       ``sys_teardown_all`` does the same over 24 ranks and passes.
+       an AXI read error in the middle of a 3,000-index bag and checks that
+       every rank slot is free, every credit returned and every bag counted in
+       the completion entry. ``sys_teardown`` tears a tenant down with slots
+       held at both ranks of a channel, with the same checks and every bag of
+       a fetched descriptor completed, and ``sys_teardown_all`` does the same
+       over 24 ranks.
    * - R9
      - A bag aborted at the merge leaves its other partials alive. With a
        merge quota of 1 the 4-bit generation wraps in 16 bags and the old

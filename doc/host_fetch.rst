@@ -233,67 +233,57 @@ come from the descriptor, ring and error rules of the interface
 specification. Item boundaries are free, so indices and weights
 are compared as one sequence per bag.
 
+``make test`` runs every test below on seeds 1 and 7.
+
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Content
-     - Result
    * - ``host_desc_fetch_basic``
      - 2 tenants, 12 descriptors of short bags
-     - pass on seeds 1 to 10
    * - ``host_desc_fetch_random``
      - 16 tenants with random weights, caps, rings and regions, long bags,
        misaligned arrays, 60% AR ready, 70% R valid, 50% pops
-     - pass on seeds 1 to 10
    * - ``host_desc_fetch_errors``
      - every refusal rule, decreasing offsets, bags past 65,535, AXI errors
        on descriptors, offsets and indices
-     - pass on seeds 1 to 10
+   * - ``host_desc_fetch_offsets_error``
+     - six descriptors of 40 bags one at a time, each with the second of the
+       three lines of its offsets read failing, and every index read checked
+       against the end of the indices that the first line covers
    * - ``host_desc_fetch_teardown``
      - teardown of one tenant of four in the middle of 3,000-index bags
-     - pass on seeds 1 to 10
    * - ``host_desc_fetch_reset``
      - reset under traffic, then new traffic
-     - pass on seeds 1 to 10
    * - ``host_desc_fetch_rate``
-     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle;
-       requires 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
-       misaligned against the indices
-     - 3.99 and 3.16 to 3.18 on seeds 1 to 10
-
-With the completion model in place the six tests were run again on seeds 1
-and 7 only, and passed (rate 3.99 and 3.15 to 3.16).
+     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle.
+       It requires 3.6 indices per cycle for SUM and 3.0 for WSUM with
+       weights misaligned against the indices, and measured 3.99 and 3.15 to
+       3.16
    * - ``host_regs_directed``
      - reset values, unmapped reads, field masks and strobes, read-only
        registers, error log, interrupts, counters, link up, teardown, rank
        access, doorbell bursts and strobes with backpressure
-     - pass on seeds 1 to 8
    * - ``host_regs_errlog``
      - two errors of one tenant and of two tenants in one cycle, a clear
        against a set, then random errors from both sources, descriptor
        starts, completions and counters against a log model, with random
        reads and clears
-     - pass on seeds 1 and 7
    * - ``host_regs_irq``
      - masking, clear against set, then random events, masks with strobes
        and clears, ``irq`` compared with the model on every cycle
-     - pass on seeds 1 and 7
    * - ``host_regs_rank_access``
-     - 88 accesses to every destination with answers after 1 to 40
-       cycles, writes and a done of another channel while busy, data of
-       absent ranks
-     - pass on seeds 1 and 7
+     - 88 accesses to every destination with answers after 1 to 40 cycles,
+       writes and a done of another channel while busy, data of absent ranks
    * - ``host_regs_header``
      - every macro and enumerator of ``include/cnmp_regs.h``, compiled
        through DPI-C, against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg``
        codes and layouts, and every symbol of the header checked
-     - pass on seeds 1 and 7
 
-Both modules lint clean under Verilator ``-Wall`` and slang inside
-``cnmp_host_top``, and both elaborate in Yosys without latch, loop or
-undriven net. Neither has been synthesized or timed, and neither has run in
-a system test.
+Both units also run in every system test. The register block and the ring
+state of the fetch (``cnmp_host_df_rings``) have been synthesized alone, and
+neither has been laid out.
 
 Open points
 -----------

@@ -394,8 +394,8 @@ linked list over slot numbers, and enters the ring in start order.
      - end position once the bag has ended, else the tenant's write position
    * - ``ended``, ``cancel``
      - bag end seen, stop or abort seen
-   * - ``entry``, ``entry_valid``, ``read_pend``
-     - next entry read from the trace and not yet granted
+   * - ``ent``, ``ent_valid``, ``rd_pend``
+     - next entry read from the trace and not yet granted, trace read issued
    * - ``out_valid``, ``out_dest``, ``out_chunk``
      - term granted, its source and next chunk
    * - ``popped``
@@ -530,11 +530,6 @@ Cover points count sums held behind a read, sums replaced in the entry and
 reads served by the entry. The merge checker also asserts that no port
 offers a chunk for 1,024 cycles without it being taken
 (``a_port_wait_bound``), and reports the longest wait of a run.
-
-A smoke testbench of the merge alone, which is not part of the test suite,
-ran 300 default-mode bags of three tenants on up to eight sources with exact
-integer partials from random initial state with these assertions on, and
-adds were forwarded into s2 and s3.
 
 ``cnmp_host_mg_det_chk`` is bound into every merge instance as well and
 keeps its own copy of each tenant's trace, written from ``sp_mg_trace``, with

@@ -178,10 +178,12 @@ aborted bag leaves the entries of the rows it sent. The trace-full flag stops
 the tenant's items at selection, and the close token then sends its open
 packets, so the ranks can return the terms that free the trace.
 
-Not yet built
--------------
+Limits
+------
 
-* A bag end in the same cycle as the last index when the queues have room.
+The bag end is not merged into the cycle of the last index, even when the
+queues have room for both, so every bag costs the splitter one cycle more
+than its index items.
 
 Checks and tests
 ----------------

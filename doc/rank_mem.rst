@@ -275,12 +275,10 @@ serves more than four hits while an older request to it waits for another row.
      - every request of that slot leaves by discard or RD, exactly once,
        and only that slot's requests are discarded
 
-One scheduler synthesized alone (stock OpenROAD flow synthesis, ASAP7 RVT)
-has 55,930 cells and 7,663 um2, 39% of it flops. OpenSTA at the slow corner,
-before placement, with 300 ps input and output delays, gives a worst setup
-slack of 532 ps at 1,876 ps. The worst path runs from ``win_ds_act_allow``
-through the ACT/PRE pick into its candidate register. Placement and routing
-were not run.
+One scheduler synthesized alone meets the clock, with its figures in
+*Centaury-NMP verification*, section Unit synthesis. Its worst path runs from
+``win_ds_act_allow`` through the ACT/PRE pick into its candidate register. It
+has not been laid out.
 
 The address generator has no unit testbench of its own. It is covered by the
 rank engine tests.
