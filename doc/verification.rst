@@ -305,7 +305,7 @@ Test plan
 ---------
 
 The tables name the tests as ``make test-<name>`` runs them. The tests of the
-unit testbenches are listed in the unit notes, and those that measure a
+other unit testbenches are listed in the unit notes, and those that measure a
 target are named under Targets. A test on the known-issues list stays in
 the suite (``KNOWN_FAIL`` in the ``tests.mk`` of its testbench).
 
