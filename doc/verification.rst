@@ -140,21 +140,14 @@ constructor makes when none is given.
      - queries and state. ``notes`` lists stimulus that the specification
        leaves undefined, and dropped packets
 
-Each slot (``cnmp_rank_slot``) holds the tags of its first packet and its
-terms in index order. A term (``cnmp_term``) holds its position, destination,
-local row, weight, poison flag and cause, the elements ``x``, the FP32 term
-``p`` and the float64 product ``exact``. Row ``j`` of the slot goes to copy
-``j mod 4``.
-
-A default-mode chunk is checked element by element against the float64 sum
-of the slot's terms, with the bound ``(n+1)*2^-24*sum(|w*x|) + (n+1)*2^-150``,
-where ``n`` is the slot's row count. A value equal bit for bit to
-``fold_terms`` is also accepted, which covers the cases where the bound alone
-is too tight (overflow of a partial sum). Infinities and NaN are order
-independent and are checked exactly. A deterministic term is compared bit
-for bit. Tags, ``term``, ``term_seq`` (deterministic only), ``error`` and
-``cause`` are compared exactly, with the freedoms listed under model
-readings.
+A slot (``cnmp_rank_slot``) keeps the tags of its first packet and its terms
+(``cnmp_term``) in index order, each with its elements ``x``, FP32 term ``p``
+and float64 product ``exact``. A default-mode chunk is checked element by
+element against the float64 sum of the slot's terms within
+``(n+1)*2^-24*sum(|w*x|) + (n+1)*2^-150`` (``n`` the slot's row count), or
+equal bit for bit to ``fold_terms``, which covers an overflowing partial sum.
+Infinities and NaN are checked exactly, deterministic terms bit for bit, and
+the header fields exactly, with the freedoms listed under model readings.
 
 System model
 ~~~~~~~~~~~~
@@ -188,16 +181,12 @@ destination in ``ranks[2*channel + rank]``.
      - one vector, every vector of a descriptor in an image prefilled with
        ``fill`` (aborted bags must still hold it), one completion entry
 
-``cnmp_desc_expect`` holds the descriptor, ``desc_index``, the completion
-address ``cpl_addr`` and ``phase``, the refusal and AXI error flags and one
-``cnmp_bag_expect`` per bag. Its ``completion()`` gives the expected
-``cpl_t``. A ``cnmp_bag_expect`` holds the bag's first index position,
-length, abort flag, first cause and cause mask, the terms in index order, the
-deterministic value ``det_value`` (index-order chain, through the MEAN
-division) and ``sum_ref``, the float64 reference with its bound and one value
-reachable in default mode (per-rank folds merged in order of first index).
-In default mode the bound uses the bag length as ``n``, and MEAN divides the
-sum and the bound by the bag length.
+A ``cnmp_desc_expect`` holds a descriptor's prediction and gives the expected
+``cpl_t`` with ``completion()``. Each of its ``cnmp_bag_expect`` entries holds
+the bag's terms in index order, its abort flag and causes, ``det_value`` (the
+index-order chain, through the MEAN division) and ``sum_ref`` (the float64
+reference with its bound, ``n`` being the bag length, and one value reachable
+in default mode).
 
 Model readings
 ~~~~~~~~~~~~~~
@@ -457,10 +446,9 @@ status shows it free.
      - submission rings of 4 and 2 descriptors, 12 descriptors each, every
        entry rewritten only once ``SQ_HEAD`` shows it fetched
    * - ``sys_all_channels``
-     - 12 channels of two ranks, 16 tenants at weights 1 to 15, every format
-       and op, random AXI backpressure. Reports index words, instruction
-       entries and chunks per cycle at the host ports and bursts per cycle per
-       rank, over the run and in its busiest 1,024 cycles (R5)
+     - 12 channels of two ranks, 16 tenants, every format and op, random AXI
+       backpressure. Reports the rates at the host ports and per rank, over
+       the run and in its busiest 1,024 cycles (R5)
    * - ``sys_det_r1``
      - the R1 bag on one rank and interleaved over both, next to two
        reorderings of it. Element 0 must be 0x3F800000, and the model's fold
@@ -485,11 +473,9 @@ status shows it free.
        whose burst share over 8,192 cycles must stay within 3 points of its
        weight share
    * - ``sys_det_random``
-     - three tenants with random merge quotas (1, 2, 4 or 64) and rank slot
-       quotas (2 to 8), mixed deterministic and default descriptors of up to
-       16 bags of up to 24 indices over tables of 64, 16 and 4 term places,
-       with a random poll interval, channel ready rate (40% to 100%) and
-       chunk read hold (up to 40 cycles)
+     - three tenants with random quotas, mixed deterministic and default
+       descriptors of short bags over tables of 64, 16 and 4 term places,
+       and a random poll interval, channel ready rate and chunk read hold
    * - ``sys_det_out_of_order``, ``sys_det_rank_speed``
      - one tenant's deterministic descriptors over ranks of different speeds
        (rank 1's window held closed for long spans, or rank 1's timing slow),
@@ -510,11 +496,10 @@ status shows it free.
        tenant 1 must have sent exactly the entries it could read
    * - ``sys_teardown``, ``sys_teardown_all``
      - tenant 0 is torn down once it holds a rank slot at every rank, next to
-       tenants that run on (R8). ``TSTATUS`` shows done and idle, every rank
-       gets abort tenant and no later instruction, every fetched descriptor
-       completes (unfinished bags with cause 9), unfetched ones never do, the
-       counters are exact, every slot and credit is back, and the other
-       tenants log no error. The second runs six tenants over 24 ranks
+       tenants that run on (R8), over one channel and over 24 ranks. Every
+       rank gets abort tenant and no later instruction, every fetched
+       descriptor completes (unfinished bags with cause 9) and no other does,
+       and every slot and credit comes back
    * - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``
      - host ``rst_n`` for 3 to 30 cycles, rank 0's ``rst_n``, or both, under
        traffic of three tenants (R10, S3), then the registers written again.
@@ -530,10 +515,8 @@ status shows it free.
        and 16, and 80 bags each. The port monitor checks both quotas at every
        bag, and the three small quotas must be reached
    * - ``sys_reg_map``
-     - every host register at reset from random initial state, every field
-       written with random values and read back twice, byte strobes,
-       read-only registers, unmapped words (read 0, writes ignored),
-       ``pslverr`` low, write-1-to-clear bits, a second reset, and the
+     - every host register at reset and under random writes with strobes,
+       unmapped words, write-1-to-clear bits and a second reset, and the
        register package against ``include/cnmp_regs.h`` through DPI-C
    * - ``sys_reg_rank_indirect``
      - every rank register of both ranks through ``RANK_REG_*`` while tenant
@@ -560,12 +543,11 @@ status shows it free.
        backpressure. Only that descriptor or bag is affected, and every slot
        and credit comes back
    * - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``
-     - bag 1 of tenant 0 is aborted (timeout or bounds) while its rank 1 part
-       waits behind a closed window (R9). Bags run until the port monitor has
-       seen the merge slot given to another tenant and back, or given out 15
-       more times and back with the old generation. After rank 1 opens, no
-       chunk of the old part may come back and ``STALE_DROPS`` must not move.
-       The test fails if the reuse is not seen
+     - a bag is aborted (timeout or bounds) while its rank 1 part waits behind
+       a closed window (R9), and bags run until its merge slot has gone to
+       another tenant and back, or back with the old generation. After rank 1
+       opens no chunk of the old part may come back. The test fails if the
+       reuse is not seen
    * - ``sys_err_r2``
      - ``col_bits`` 1 and a table at an odd burst address, so both bursts of
        every 128-byte row sit on different subchannels, in 96 one-row bags
@@ -1435,17 +1417,14 @@ contents before they are written. In Verilator X becomes a random value, so
 only the Icarus runs test X itself.
 
 A whole netlist does not fit in one Verilator model on this machine (about
-17 kB a cell, some 20 GB for the rank), so the Verilator builds take two
-steps that keep the netlist's logic:
+17 kB a cell, some 20 GB for the rank), so the Verilator builds differ from
+the Icarus ones in two ways that keep the netlist's logic:
 
-* The flops and latches come from ``dv/gate/cnmp_gate_seq_cells.v``, which
-  gives each SEQ cell the function of its UDP for 0 and 1. Each model was
-  compared with its UDP in Icarus over 20,000 random steps with no
-  difference. The one case that differs, SETN released while RESETN is low,
-  cannot arise, because synthesis ties one of the two pins high on every
-  ``DFFASRHQNx1``.
+* Flops and latches come from ``dv/gate/cnmp_gate_seq_cells.v``, which gives
+  each SEQ cell the function of its UDP for 0 and 1, checked against the
+  UDPs in Icarus over 20,000 random steps. The one case that
+  differs, SETN released while RESETN is low, cannot arise, because
+  synthesis ties one of the two pins high.
 * ``dv/gate/cnmp_gate_share.py`` writes a copy of the netlist in which
-  modules that repeat under other names are one module, compared child
-  first. Every module with 2,000 or more cells of its own is a Verilator
-  hierarchical block, verilated in a process of its own, ``GATE_BLOCK_JOBS``
-  (2) at a time.
+  repeated modules are one module, and every module of 2,000 or more cells
+  is a hierarchical block, built ``GATE_BLOCK_JOBS`` (2) at a time.
