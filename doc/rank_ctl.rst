@@ -137,7 +137,10 @@ selects one:
 * a push loads an empty FIFO.
 
 The flags are therefore exactly what the lookups would give in the pick
-cycle, and the registers add no cycle to any pick. A row pick of one tenant
+cycle, and the registers add no cycle to any pick. The mailbox alone still
+misses the clock with these flags, on a path from the packet accept through
+the FIFO pointers and a 128-entry lookup into the flags (a listed known
+issue). A row pick of one tenant
 never changes the slot or ring of another tenant's head, because a slot is
 open for one tenant only and is freed only once its bag is closed and none
 of its packets is queued. The marker flag is set only if the slot of the due marker is still

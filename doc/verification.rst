@@ -1255,9 +1255,11 @@ Unit synthesis
 (1,876 ps at the slow corner, input and output delays of 20% of the period on
 every port). The port delays stand in for the neighbouring units, so a path
 that crosses units is timed exactly only in a whole-top run. The rows below
-are single runs on a loaded machine. Rows with a tree were run on that
-commit. The other rows come from an earlier tree and have not been rerun since
-the scheduler and slot changes, so they do not time the present RTL.
+are single runs on a loaded machine, on the tree named. Of the 667e08c rows,
+the channel port, the accumulators, the unpack, the slot table and the step
+unit have changed since, and the host registers and the FP units have not.
+Rows marked earlier come from an older tree and have not been rerun since
+the scheduler and slot changes.
 
 =========================================== ======= ======= ========== ====================== ==========
 Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros                 Setup slack
@@ -1285,8 +1287,9 @@ The worst paths of the host registers (28 to 31 levels) run from the merge's
 unsent-bag inputs into the error log. Of the other host parts,
 ``cnmp_host_mg_abort`` (401 cells), ``cnmp_host_sp_queue`` (8,386) and
 ``cnmp_host_mg_in`` (24,760) have been synthesized alone at the settings of
-``make pnr``, without a timing result. ``cnmp_host_desc_fetch``, the splitter
-and the merge have not been synthesized whole.
+``make pnr``. The merge input unit with its present lane pick misses the
+clock alone under ``make synth`` (a listed known issue). The descriptor
+fetch, the splitter and the merge have not been synthesized whole.
 
 Layout
 ------
