@@ -227,8 +227,8 @@ backpressured. The first cycle carries beats 0 to 7 (bytes 0 to 31 of the
 burst) and the second beats 8 to 15. Beat ``j`` of a cycle is
 ``dram_rank_rd_data[40j+39:40j]`` and holds ``{1'b0, check[6:0], data[31:0]}``,
 where ``data`` is bytes ``4i`` to ``4i+3`` of the burst for beat ``i`` and
-``check`` is the Hsiao (39,32) code of ``data`` (matrix in the common library
-note, section "Arithmetic and ECC"). The rank corrects one flipped bit and
+``check`` is the Hsiao (39,32) code of ``data`` (matrix in the note
+"Arithmetic and ECC", section "Hsiao matrix"). The rank corrects one flipped bit and
 flags two in each beat. Bit 39 is ignored.
 
 Address map
