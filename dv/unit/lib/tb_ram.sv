@@ -1,176 +1,89 @@
-// RAM wrapper unit test at the sizes the design uses, plus flop-mapped and ragged sizes.
+// RAM wrapper unit test at every size the two tops use, plus flop-mapped and ragged sizes.
 module tb_ram;
 
-  localparam int Cycles = 6000;
+  typedef struct packed {
+    logic two_port;
+    logic [15:0] depth;
+    logic [15:0] width;
+  } shape_t;
+
+  // SHAPES
   localparam int Harnesses = 12;
+  localparam int Passes = 4;
+  localparam shape_t Shapes[Harnesses] = '{
+      '{1'b0, 16'd256, 16'd512},  // host merge slot bank, rank accumulator half bank
+      '{1'b1, 16'd128, 16'd512},  // rank return buffer
+      '{1'b1, 16'd128, 16'd640},  // rank mailbox
+      '{1'b1, 16'd2048, 16'd80},  // host order trace
+      '{1'b1, 16'd256, 16'd512},  // host prefetch bank
+      '{1'b1, 16'd16, 16'd573},  // channel port chunk buffer, in cnmp_fifo_ram
+      '{1'b0, 16'd64, 16'd32},  // flops
+      '{1'b1, 16'd8, 16'd16},  // flops
+      '{1'b0, 16'd64, 16'd100},  // ragged width
+      '{1'b0, 16'd300, 16'd40},  // ragged depth
+      '{1'b1, 16'd64, 16'd80},  // ragged width
+      '{1'b1, 16'd100, 16'd46}  // ragged depth
+  };
+
+  // The random phase runs long enough to touch each row about four more times.
+  function automatic int random_cycles(shape_t shape);
+    return (int'(shape.depth) * 8 > 6000) ? int'(shape.depth) * 8 : 6000;
+  endfunction
+
+  function automatic int total_cycles(shape_t shape);
+    int sweep = shape.two_port ? 1 : 2;
+    return int'(shape.depth) * (Passes * sweep + 2) + random_cycles(shape) + 2;
+  endfunction
+
+  function automatic int watchdog_cycles();
+    int longest = 0;
+    foreach (Shapes[i]) begin
+      longest = (total_cycles(Shapes[i]) > longest) ? total_cycles(Shapes[i]) : longest;
+    end
+    return 2 * longest;
+  endfunction
 
   logic clk = 1'b0;
   int errors[Harnesses];
-  int reads[Harnesses];
+  int cycles[Harnesses];
   bit done[Harnesses];
 
   always #5 clk = ~clk;
 
-  // SIZES
-  // Depth x width: 1rw 256x512, 256x1024; 1r1w 128x512, 128x640, 1024x80, 512x512.
-  tb_ram_harness #(
-      .TWO_PORT(0),
-      .WIDTH   (512),
-      .DEPTH   (256),
-      .CYCLES  (Cycles)
-  ) u_1rw_256x512 (
-      .clk   (clk),
-      .errors(errors[0]),
-      .reads (reads[0]),
-      .done  (done[0])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(0),
-      .WIDTH   (1024),
-      .DEPTH   (256),
-      .CYCLES  (Cycles)
-  ) u_1rw_256x1024 (
-      .clk   (clk),
-      .errors(errors[1]),
-      .reads (reads[1]),
-      .done  (done[1])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(1),
-      .WIDTH   (512),
-      .DEPTH   (128),
-      .CYCLES  (Cycles)
-  ) u_1r1w_128x512 (
-      .clk   (clk),
-      .errors(errors[2]),
-      .reads (reads[2]),
-      .done  (done[2])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(1),
-      .WIDTH   (640),
-      .DEPTH   (128),
-      .CYCLES  (Cycles)
-  ) u_1r1w_128x640 (
-      .clk   (clk),
-      .errors(errors[3]),
-      .reads (reads[3]),
-      .done  (done[3])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(1),
-      .WIDTH   (80),
-      .DEPTH   (1024),
-      .CYCLES  (Cycles)
-  ) u_1r1w_1024x80 (
-      .clk   (clk),
-      .errors(errors[4]),
-      .reads (reads[4]),
-      .done  (done[4])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(1),
-      .WIDTH   (512),
-      .DEPTH   (512),
-      .CYCLES  (Cycles)
-  ) u_1r1w_512x512 (
-      .clk   (clk),
-      .errors(errors[5]),
-      .reads (reads[5]),
-      .done  (done[5])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(0),
-      .WIDTH   (32),
-      .DEPTH   (64),
-      .CYCLES  (Cycles)
-  ) u_1rw_64x32 (
-      .clk   (clk),
-      .errors(errors[6]),
-      .reads (reads[6]),
-      .done  (done[6])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(1),
-      .WIDTH   (16),
-      .DEPTH   (8),
-      .CYCLES  (Cycles)
-  ) u_1r1w_8x16 (
-      .clk   (clk),
-      .errors(errors[7]),
-      .reads (reads[7]),
-      .done  (done[7])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(0),
-      .WIDTH   (100),
-      .DEPTH   (64),
-      .CYCLES  (Cycles)
-  ) u_1rw_64x100 (
-      .clk   (clk),
-      .errors(errors[8]),
-      .reads (reads[8]),
-      .done  (done[8])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(0),
-      .WIDTH   (40),
-      .DEPTH   (300),
-      .CYCLES  (Cycles)
-  ) u_1rw_300x40 (
-      .clk   (clk),
-      .errors(errors[9]),
-      .reads (reads[9]),
-      .done  (done[9])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(1),
-      .WIDTH   (80),
-      .DEPTH   (64),
-      .CYCLES  (Cycles)
-  ) u_1r1w_64x80 (
-      .clk   (clk),
-      .errors(errors[10]),
-      .reads (reads[10]),
-      .done  (done[10])
-  );
-
-  tb_ram_harness #(
-      .TWO_PORT(1),
-      .WIDTH   (46),
-      .DEPTH   (100),
-      .CYCLES  (Cycles)
-  ) u_1r1w_100x46 (
-      .clk   (clk),
-      .errors(errors[11]),
-      .reads (reads[11]),
-      .done  (done[11])
-  );
+  // HARNESSES
+  for (genvar i = 0; i < Harnesses; i++) begin : g_shape
+    tb_ram_harness #(
+        .TWO_PORT     (Shapes[i].two_port),
+        .WIDTH        (int'(Shapes[i].width)),
+        .DEPTH        (int'(Shapes[i].depth)),
+        .PASSES       (Passes),
+        .RANDOM_CYCLES(random_cycles(Shapes[i]))
+    ) u_harness (
+        .clk   (clk),
+        .errors(errors[i]),
+        .cycles(cycles[i]),
+        .done  (done[i])
+    );
+  end
 
   // RESULT
   initial begin
     int total_errors = 0;
     int finished = 0;
+    int elapsed = 0;
     while (finished < Harnesses) begin
       @(posedge clk);
+      elapsed++;
+      if (elapsed > watchdog_cycles()) begin
+        $fatal(1, "TEST FAILED: watchdog after %0d cycles", elapsed);
+      end
       finished = 0;
       foreach (done[i]) finished += int'(done[i]);
     end
     for (int i = 0; i < Harnesses; i++) begin
-      $display("harness %0d: %0d reads, %0d errors", i, reads[i], errors[i]);
       total_errors += errors[i];
-      if (reads[i] < Cycles / 20) begin
-        $display("ERROR harness %0d read too little", i);
+      if (cycles[i] != total_cycles(Shapes[i])) begin
+        $display("ERROR harness %0d ran %0d cycles", i, cycles[i]);
         total_errors++;
       end
     end

@@ -27,7 +27,7 @@ $(BUILD_DIR)/sim/tb_prio_enc/Vtb_prio_enc: $(LIB_SRCS) $(LIB_TB)/tb_prio_enc.sv
 
 # RAM WRAPPERS
 # The same testbench runs on the behavioral RAMs and on the ASAP7 tiling, and both
-# read-data traces must match.
+# read-data traces must match. The ASAP7 run ends with the macros placed for each size.
 LIB_RAM_TB := $(LIB_TB)/tb_ram_harness.sv $(LIB_TB)/tb_ram.sv
 LIB_RAM_TRACES := $(BUILD_DIR)/results/lib_ram
 lib_ram_run = mkdir -p $(LIB_RAM_TRACES)/$(2) && rm -f $(LIB_RAM_TRACES)/$(2)/*.trace && \
@@ -43,7 +43,10 @@ lib_ram_CMD := $(call lib_ram_run,$(BUILD_DIR)/sim/tb_ram/Vtb_ram,model,1) && \
 $(BUILD_DIR)/sim/tb_ram/Vtb_ram: $(LIB_SRCS) $(LIB_RAM_TB)
 	$(call verilate,tb_ram,$(LIB_SIM) $(LIB_RAM_TB))
 
+LIB_RAM_ASAP7_TB := $(LIB_TB)/tb_ram_tiling_pkg.sv $(LIB_TB)/tb_ram_shape_report.sv \
+	$(LIB_TB)/tb_ram_macro_report.sv $(LIB_TB)/tb_ram_asap7.sv
+
 $(BUILD_DIR)/sim/tb_ram_asap7/Vtb_ram_asap7: $(call flist,$(COMMON_F)) $(COMMON_CHK_SRCS) $(RAM_ASAP7_SRCS) \
-		$(LIB_RAM_TB) $(LIB_TB)/tb_ram_asap7.sv
+		$(LIB_RAM_TB) $(LIB_RAM_ASAP7_TB)
 	$(call verilate,tb_ram_asap7,-f $(COMMON_F) -f $(RAM_ASAP7_F) -f $(RAM_ASAP7_MODELS_F) \
-		$(COMMON_CHK_SRCS) $(LIB_RAM_TB) $(LIB_TB)/tb_ram_asap7.sv)
+		$(COMMON_CHK_SRCS) $(LIB_RAM_TB) $(LIB_RAM_ASAP7_TB))
