@@ -299,10 +299,12 @@ FIFO, arbiter and encoder tests run on seeds 1 and 7, and the RAM test on seed 1
      - exhaustive for widths 1 to 13, random sparse values at 16, 24, 32, 33, 48 and 64
    * - ``lib_ram``
      - the testbench runs once on the behavioral RAMs and once on the ASAP7 tiling with the macro
-       models, at 256 x 512 and 256 x 1024 (1rw), at 128 x 512, 128 x 640, 1024 x 80 and 512 x 512
-       (1r1w), and at flop-mapped and ragged sizes, checking every read against a reference array,
-       and the two read-data traces must match
+       models, on every size the two tops instantiate (1rw 256 x 512, 1r1w 128 x 512, 128 x 640,
+       2048 x 80, 256 x 512 and 16 x 573) and on flop-mapped and ragged sizes. Every row is
+       written and read at least four times, the two-port wrapper also reads each row in the
+       cycle it is written (old word), every read is checked against a reference array, and the
+       two read-data traces must match
 
-The sizes of ``lib_ram`` are those of an earlier organization of the accumulators, the order
-trace and the prefetch buffer. The order trace (2048 x 80), the prefetch banks (256 x 512, 1r1w)
-and the chunk buffer (16 x 573) are tiled by the same generate code but are not among its sizes.
+The macros fakeram7_256x32, fakeram7_2048x39, fakeram7_128x64, fakeram_256x128 and
+fakeregfile_32x46 are picked by no size of the design or the test, so their models are not
+exercised.
