@@ -539,6 +539,36 @@ module cnmp_rank_cover
   cp_term_fifo_full_dim256 :
   cover property (@(posedge clk) disable iff (!rst_n) term_full_dim[15]);
 
+  // TERM COUNT ZERO WITH THE SLOT OPEN
+  // A slot drains when its term count falls to zero while it stays open and not aborted. The
+  // point counts the first term after each drain, so that a drain at the bag's end does not
+  // count.
+  logic [RANK_SLOTS-1:0][TERM_COUNT_W-1:0] term_avail_q;
+  logic [RANK_SLOTS-1:0] drained_q;
+  logic [RANK_SLOTS-1:0] open_det;
+  logic [RANK_SLOTS-1:0] term_after_zero;
+
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_drain
+    assign open_det[s] = slots_state[s].active && slots_state[s].det && !slots_state[s].aborted;
+    assign term_after_zero[s] = drained_q[s] && open_det[s] && (rd_res_term_avail[s] != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_avail_q <= '0;
+      drained_q <= '0;
+    end else begin
+      term_avail_q <= rd_res_term_avail;
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        if (!open_det[s] || term_after_zero[s]) drained_q[s] <= 1'b0;
+        else if ((term_avail_q[s] != '0) && (rd_res_term_avail[s] == '0)) drained_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  cp_term_count_zero_open :
+  cover property (@(posedge clk) disable iff (!rst_n) term_after_zero != '0);
+
   // ABORT AGAINST A CHUNK READ
   // Chunk reads of each slot that have been issued and not answered, answers being in order
   logic [RANK_SLOTS-1:0][3:0] chunk_reads_q;
@@ -560,10 +590,17 @@ module cnmp_rank_cover
     end
   end
 
+  // A read request of the same cycle is ordered ahead of the packet, so it counts as issued.
+  logic abort_slot_now;
+  logic abort_slot_read_now;
+
+  assign abort_slot_now = ctl_rank_pkt_wr_valid && (ctl_rank_pkt_wr_hdr.pkt_type == PKT_ABORT_SLOT);
+  assign abort_slot_read_now = ctl_rank_pkt_rd_valid && (ctl_rank_pkt_rd_req.kind == RD_CHUNK)
+      && (ctl_rank_pkt_rd_req.rank_slot == ctl_rank_pkt_wr_hdr.rank_slot);
+
   cp_abort_slot_chunk_read_issued :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ctl_rank_pkt_wr_valid && (ctl_rank_pkt_wr_hdr.pkt_type == PKT_ABORT_SLOT)
-      && (chunk_reads_q[ctl_rank_pkt_wr_hdr.rank_slot] != '0));
+      abort_slot_now && ((chunk_reads_q[ctl_rank_pkt_wr_hdr.rank_slot] != '0) || abort_slot_read_now));
 
   // SAME ROW FOR TWO TENANTS
   // Each read queue request is looked up by its DRAM location in a direct-mapped table of the
