@@ -39,6 +39,9 @@ module cnmp_host_cover
     input logic        [AllChannels-1:0]                  mg_cp_chunk_ready,
     input logic        [AllChannels-1:0][NUM_TENANTS-1:0] cp_regs_tenant_idle,
     input logic        [            2:0]                  mg_regs_stale_drop,
+    input logic               [AllChannels-1:0]           cp_mg_timeout_valid,
+    input host_abort_report_t [AllChannels-1:0]           cp_mg_timeout,
+    input logic               [AllChannels-1:0]           mg_cp_timeout_ready,
 
     // ERROR LOG
     input logic      df_regs_err_valid,
@@ -268,6 +271,159 @@ module cnmp_host_cover
 
   cp_two_chunks_one_merge_chunk :
   cover property (@(posedge clk) disable iff (!rst_n) same_merge_chunk);
+
+  // ABORT AGAINST A LAST CHUNK
+  // The unread sources of each default-mode bag are kept here, so that the chunk that
+  // completes a bag is known when the merge takes it. An abort meets that chunk when the
+  // merge takes a timeout report or another source's flagged chunk of the bag, or the bag's
+  // tenant starts its teardown, within MeetCycles cycles of it in either order.
+  localparam int MeetCycles = 2;
+
+  typedef struct packed {
+    logic valid;
+    logic [MSLOT_W-1:0] slot;
+    logic [TENANT_W-1:0] tenant;
+    logic [DEST_W-1:0] source;
+  } bag_event_t;
+
+  logic [MERGE_SLOTS-1:0][NUM_DEST-1:0] unread_q;
+  logic [MERGE_SLOTS-1:0][GEN_W-1:0] slot_gen_q;
+  logic [MERGE_SLOTS-1:0][TENANT_W-1:0] slot_tenant_q;
+  logic [MERGE_SLOTS-1:0][CHUNK_W-1:0] slot_last_chunk_q;
+  logic [MERGE_SLOTS-1:0] slot_det_q;
+  logic [CHANNELS-1:0] chunk_take;
+  logic [CHANNELS-1:0] chunk_tag_ok;
+  logic [CHANNELS-1:0] source_done;
+  bag_event_t [CHANNELS-1:0] last_now;
+  bag_event_t [CHANNELS-1:0] flag_now;
+  bag_event_t [CHANNELS-1:0] report_now;
+  logic [NUM_TENANTS-1:0] teardown_start;
+  bag_event_t [MeetCycles-1:0][CHANNELS-1:0] last_q;
+  bag_event_t [MeetCycles-1:0][CHANNELS-1:0] flag_q;
+  bag_event_t [MeetCycles-1:0][CHANNELS-1:0] report_q;
+  logic [MeetCycles-1:0][NUM_TENANTS-1:0] teardown_start_q;
+  logic abort_meets_last;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      host_chunk_t chunk;
+      host_abort_report_t report;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [MSLOT_W-1:0] slot;
+      logic [NUM_DEST-1:0] finishing;
+      chunk = cp_mg_chunk[c];
+      report = cp_mg_timeout[c];
+      slot = chunk.hdr.merge_slot;
+      chunk_take[c] = cp_mg_chunk_valid[c] && mg_cp_chunk_ready[c];
+      chunk_tag_ok[c] = chunk_take[c] && (chunk.hdr.rsp_type == RSP_CHUNK) && !chunk.hdr.term
+          && !slot_det_q[slot] && (chunk.hdr.gen == slot_gen_q[slot])
+          && (chunk.hdr.tenant == slot_tenant_q[slot]) && (chunk.source < DEST_W'(NUM_DEST))
+          && unread_q[slot][chunk.source];
+      source_done[c] = chunk_tag_ok[c] && !chunk.hdr.error && (chunk.hdr.chunk == slot_last_chunk_q[slot]);
+
+      // Two sources can finish one bag in the same cycle.
+      finishing = '0;
+      for (int d = 0; d < CHANNELS; d++) begin
+        if (source_done[d] && (cp_mg_chunk[d].hdr.merge_slot == slot)) finishing[cp_mg_chunk[d].source] = 1'b1;
+      end
+      last_now[c] = '{
+          valid: source_done[c] && ((unread_q[slot] & ~finishing) == '0),
+          slot: slot,
+          tenant: chunk.hdr.tenant,
+          source: chunk.source
+      };
+      flag_now[c] = '{
+          valid: chunk_tag_ok[c] && chunk.hdr.error,
+          slot: slot,
+          tenant: chunk.hdr.tenant,
+          source: chunk.source
+      };
+      report_now[c] = '{
+          valid: cp_mg_timeout_valid[c] && mg_cp_timeout_ready[c] && !slot_det_q[report.merge_slot]
+              && (report.gen == slot_gen_q[report.merge_slot])
+              && (report.tenant == slot_tenant_q[report.merge_slot])
+              && (unread_q[report.merge_slot] != '0),
+          slot: report.merge_slot,
+          tenant: report.tenant,
+          source: report.source
+      };
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      teardown_start[t] = regs_tenant_cfg[t].teardown && !teardown_q[t];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unread_q <= '0;
+      last_q <= '0;
+      flag_q <= '0;
+      report_q <= '0;
+      teardown_start_q <= '0;
+    end else begin
+      if (sp_mg_bag_start_valid) unread_q[sp_mg_bag_start.merge_slot] <= '0;
+      if (sp_mg_bag_end_valid) begin
+        unread_q[sp_mg_bag_end.merge_slot] <= (sp_mg_bag_end.empty || sp_mg_bag_end.abort_bag) ? '0
+            : sp_mg_bag_end.sources;
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (source_done[c] || flag_now[c].valid) begin
+          unread_q[cp_mg_chunk[c].hdr.merge_slot][cp_mg_chunk[c].source] <= 1'b0;
+        end
+      end
+      last_q <= {last_q[MeetCycles-2:0], last_now};
+      flag_q <= {flag_q[MeetCycles-2:0], flag_now};
+      report_q <= {report_q[MeetCycles-2:0], report_now};
+      teardown_start_q <= {teardown_start_q[MeetCycles-2:0], teardown_start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sp_mg_bag_start_valid) begin
+      slot_gen_q[sp_mg_bag_start.merge_slot] <= sp_mg_bag_start.gen;
+      slot_tenant_q[sp_mg_bag_start.merge_slot] <= sp_mg_bag_start.tenant;
+      slot_last_chunk_q[sp_mg_bag_start.merge_slot] <= CHUNK_W'((sp_mg_bag_start.dim >> 4) - 1'b1);
+      slot_det_q[sp_mg_bag_start.merge_slot] <= sp_mg_bag_start.det;
+    end
+  end
+
+  // The tenant of an event is used only against a teardown.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic meets(bag_event_t last, bag_event_t abort, logic other_source);
+    return last.valid && abort.valid && (last.slot == abort.slot)
+        && (!other_source || (last.source != abort.source));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Each last chunk is paired with aborts of its own cycle and the cycles before, and each
+  // abort with the last chunks of the cycles before.
+  always_comb begin
+    abort_meets_last = 1'b0;
+    for (int a = 0; a < CHANNELS; a++) begin
+      for (int b = 0; b < CHANNELS; b++) begin
+        if (meets(last_now[a], report_now[b], 1'b0) || meets(last_now[a], flag_now[b], 1'b1)) begin
+          abort_meets_last = 1'b1;
+        end
+        for (int k = 0; k < MeetCycles; k++) begin
+          if (meets(last_now[a], report_q[k][b], 1'b0) || meets(last_now[a], flag_q[k][b], 1'b1)
+              || meets(last_q[k][a], report_now[b], 1'b0) || meets(last_q[k][a], flag_now[b], 1'b1)) begin
+            abort_meets_last = 1'b1;
+          end
+        end
+      end
+      if (last_now[a].valid && teardown_start[last_now[a].tenant]) abort_meets_last = 1'b1;
+      for (int k = 0; k < MeetCycles; k++) begin
+        if ((last_now[a].valid && teardown_start_q[k][last_now[a].tenant])
+            || (last_q[k][a].valid && teardown_start[last_q[k][a].tenant])) begin
+          abort_meets_last = 1'b1;
+        end
+      end
+    end
+  end
+
+  cp_abort_last_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_meets_last);
 
   // ERROR CAUSES
   // Cause 11 never reaches the host log, because a rank counts a dropped packet only in its
