@@ -37,7 +37,7 @@ coverage:
 			> $(COVERAGE_DIR)/annotate.log || echo "coverage: verilator_coverage failed"; \
 	fi; \
 	python3 dv/coverage/coverage_report.py --data $(COVERAGE_DIR)/merged.dat --out $(COVERAGE_DIR) \
-		--exclusions $(COVERAGE_EXCLUSIONS) --known $(COVERAGE_KNOWN) $(COVERAGE_SOURCES) \
+		--exclusions $(COVERAGE_EXCLUSIONS) --known $(COVERAGE_KNOWN) --runs $$files -- $(COVERAGE_SOURCES) \
 		| tee $(COVERAGE_DIR)/report.txt; \
 	$(RUN_CHECKS) --summary $(COVERAGE_DIR) $(COVERAGE_DIR)/checks.manifest
 

@@ -99,6 +99,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known", required=True)
+    parser.add_argument("--runs", nargs="*", default=[],
+                        help="data file of each test run, for the testbench of each cover hit")
     parser.add_argument("sources", nargs="+")
     args = parser.parse_args()
 
@@ -207,15 +209,49 @@ def main():
 
     # COVER POINTS
     # A covergroup bin is named by its group, coverpoint and bin, a cover property by its label.
+    # A point counts for its top only in runs where its cover module sits inside that top, so
+    # a unit testbench that binds the module with other ports tied off adds nothing. Each run
+    # comes from one testbench, and covergroup bins carry no instance, so a run's bins take
+    # the instance of the cover properties of the same file in that run.
+    def cover_name(point):
+        return point.get("h", "") if point["t"] == "covergroup" else point.get("o", "")
+
+    def cover_top(source):
+        match = re.search(r"cnmp_(\w+?)_cover\.sv$", source)
+        return f"cnmp_{match.group(1)}_top" if match else None
+
     counts = {}
-    for point in points:
-        if point.get("t") in ("covergroup", "user"):
-            name = point.get("h", "") if point["t"] == "covergroup" else point.get("o", "")
-            counts[name] = counts.get(name, 0) + point["count"]
+    elsewhere = {}
+    runs = [run for run in args.runs if os.path.exists(run)] or [args.data]
+    for run in runs:
+        run_points = [p for p in read_points(run) if p.get("t") in ("covergroup", "user")]
+        inside = {}
+        bench = {}
+        for point in run_points:
+            if point["t"] != "user":
+                continue
+            top = cover_top(point.get("f", ""))
+            instance = point.get("h", "")
+            bench[point.get("f", "")] = instance.split(".")[0]
+            ok = top in TOPS and bool(TOPS[top].match(instance))
+            inside[point.get("f", "")] = inside.get(point.get("f", ""), True) and ok
+        for point in run_points:
+            name = cover_name(point)
+            source = point.get("f", "")
+            if inside.get(source, False):
+                counts[name] = counts.get(name, 0) + point["count"]
+            else:
+                counts.setdefault(name, 0)
+                if point["count"]:
+                    where = elsewhere.setdefault(name, {})
+                    tb = bench.get(source, "unknown")
+                    where[tb] = where.get(tb, 0) + point["count"]
     width = max((len(n) for n in covers), default=10)
     for name in covers:
         count = counts.get(name)
-        note = f"  known issue: {known[name]}" if name in known else ""
+        others = ", ".join(f"{tb} {n}" for tb, n in sorted(elsewhere.get(name, {}).items()))
+        note = f"  not counted: {others}" if others else ""
+        note += f"  known issue: {known[name]}" if name in known else ""
         shown = "absent" if count is None else str(count)
         print(f"cover {name:<{width}} {shown:>9}{note}")
         verdict(f"cover-{name}", bool(count), 1 if name in known else 0)
