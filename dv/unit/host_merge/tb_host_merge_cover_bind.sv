@@ -1,4 +1,4 @@
-// Binds the host cover module into the merge, with the ports of other units held idle.
+// Binds the host cover module into the merge, for hits kept apart from the host top.
 bind cnmp_host_merge cnmp_host_cover #(
     .CHANNELS(cnmp_pkg::NUM_CHANNELS)
 ) u_host_cover (
