@@ -100,6 +100,59 @@
     reg_expect(CNMP_ERR_CAUSES(1), 0, "ERR_CAUSES of tenant 1");
   endtask
 
+  // One-chunk bags stream while TIMEOUT steps through the range of their round trip, so that
+  // some timeouts run out as the bag's last chunk reaches the merge. Each such bag must be
+  // written or aborted and counted once, and only aborted bags may be logged.
+  task automatic test_sys_abort_last_chunk();
+    int unsigned dests[$] = '{0, 1};
+    int unsigned tag = 16'h3C00;
+    int unsigned aborted;
+    int unsigned bags = 0;
+    int unsigned step = 0;
+    logic [31:0] value;
+    bit posted;
+    longint unsigned start;
+    watchdog_cycles = 400000;
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0, 1, 8, 8, 64, 64);
+    add_table(52, 0, FMT_FP32, 16, dests, 64);
+    for (int d = 0; d < 24; d++) begin
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      random_bags(24, 3, 128, lengths, indices);
+      queue_desc(0, build_desc(op_e'(d % 3), FMT_FP32, 0, 52, 16, 16'(tag++), lengths, indices));
+      bags += lengths.size();
+    end
+    ring(0);
+
+    phase = "timeout sweep";
+    start = cycle;
+    do begin
+      reg_write(CNMP_TIMEOUT, 24 + 3 * (step % 80));
+      step++;
+      repeat (96) @(posedge clk);
+      posted = 1;
+      foreach (model.expected[0][i])
+        if (model.mem.read_line(model.expected[0][i].cpl_addr)[CPL_W-1] !== model.expected[0][i].cpl_phase)
+          posted = 0;
+    end while (!posted && cycle - start < 300000);
+    settle_tenant(0, 4000, 24'h3, 16'(1 << CAUSE_TIMEOUT), CAUSE_TIMEOUT, aborted);
+    reg_write(CNMP_TIMEOUT, 0);
+    finish_tenant(0, 1000);
+    expect_idle(4000);
+    tb_measure_int("sys_abort_last_chunk_timeout_steps", step);
+    tb_measure_int("sys_abort_last_chunk_bags_aborted", aborted);
+    tb_measure_int("sys_abort_last_chunk_bags_written", bags - aborted);
+    if (aborted == 0 || aborted == bags)
+      tb_fail($sformatf("%0d of %0d bags aborted, the sweep must leave some of each", aborted, bags));
+
+    phase = "error logs";
+    reg_expect(CNMP_ERR_COUNT(0), aborted, "ERR_COUNT of tenant 0");
+    reg_read(CNMP_ERR_CAUSES(0), value);
+    if (value != 32'(1 << CAUSE_TIMEOUT)) tb_fail($sformatf("tenant 0 ERR_CAUSES %h, expected timeout only", value));
+  endtask
+
   // TEST PROCESSES
   `CNMP_SYS_TEST("sys_ring_wrap", test_sys_ring_wrap())
   `CNMP_SYS_TEST("sys_err_protocol", test_sys_err_protocol())
+  `CNMP_SYS_TEST("sys_abort_last_chunk", test_sys_abort_last_chunk())
