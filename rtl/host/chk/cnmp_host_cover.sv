@@ -308,12 +308,9 @@ module cnmp_host_cover
     for (int c = 0; c < CHANNELS; c++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       host_chunk_t chunk;
-      host_abort_report_t report;
       /* verilator lint_on UNUSEDSIGNAL */
       logic [MSLOT_W-1:0] slot;
-      logic [NUM_DEST-1:0] finishing;
       chunk = cp_mg_chunk[c];
-      report = cp_mg_timeout[c];
       slot = chunk.hdr.merge_slot;
       chunk_take[c] = cp_mg_chunk_valid[c] && mg_cp_chunk_ready[c];
       chunk_tag_ok[c] = chunk_take[c] && (chunk.hdr.rsp_type == RSP_CHUNK) && !chunk.hdr.term
@@ -321,8 +318,19 @@ module cnmp_host_cover
           && (chunk.hdr.tenant == slot_tenant_q[slot]) && (chunk.source < DEST_W'(NUM_DEST))
           && unread_q[slot][chunk.source];
       source_done[c] = chunk_tag_ok[c] && !chunk.hdr.error && (chunk.hdr.chunk == slot_last_chunk_q[slot]);
+    end
 
-      // Two sources can finish one bag in the same cycle.
+    // Two sources can finish one bag in the same cycle.
+    for (int c = 0; c < CHANNELS; c++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      host_chunk_t chunk;
+      host_abort_report_t report;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [MSLOT_W-1:0] slot;
+      logic [NUM_DEST-1:0] finishing;
+      chunk = cp_mg_chunk[c];
+      report = cp_mg_timeout[c];
+      slot = chunk.hdr.merge_slot;
       finishing = '0;
       for (int d = 0; d < CHANNELS; d++) begin
         if (source_done[d] && (cp_mg_chunk[d].hdr.merge_slot == slot)) finishing[cp_mg_chunk[d].source] = 1'b1;
