@@ -34,14 +34,14 @@ module cnmp_host_cover
     input logic [     TENANT_W-1:0]     mg_regs_cpl_tenant,
 
     // CHANNEL PORTS AND MERGE
-    input logic        [AllChannels-1:0]                  cp_mg_chunk_valid,
-    input host_chunk_t [AllChannels-1:0]                  cp_mg_chunk,
-    input logic        [AllChannels-1:0]                  mg_cp_chunk_ready,
-    input logic        [AllChannels-1:0][NUM_TENANTS-1:0] cp_regs_tenant_idle,
-    input logic        [            2:0]                  mg_regs_stale_drop,
-    input logic               [AllChannels-1:0]           cp_mg_timeout_valid,
-    input host_abort_report_t [AllChannels-1:0]           cp_mg_timeout,
-    input logic               [AllChannels-1:0]           mg_cp_timeout_ready,
+    input logic               [AllChannels-1:0]                  cp_mg_chunk_valid,
+    input host_chunk_t        [AllChannels-1:0]                  cp_mg_chunk,
+    input logic               [AllChannels-1:0]                  mg_cp_chunk_ready,
+    input logic               [AllChannels-1:0][NUM_TENANTS-1:0] cp_regs_tenant_idle,
+    input logic               [            2:0]                  mg_regs_stale_drop,
+    input logic               [AllChannels-1:0]                  cp_mg_timeout_valid,
+    input host_abort_report_t [AllChannels-1:0]                  cp_mg_timeout,
+    input logic               [AllChannels-1:0]                  mg_cp_timeout_ready,
 
     // ERROR LOG
     input logic      df_regs_err_valid,
@@ -328,13 +328,19 @@ module cnmp_host_cover
       /* verilator lint_on UNUSEDSIGNAL */
       logic [MSLOT_W-1:0] slot;
       logic [NUM_DEST-1:0] finishing;
+      logic report_ok;
       chunk = cp_mg_chunk[c];
       report = cp_mg_timeout[c];
       slot = chunk.hdr.merge_slot;
       finishing = '0;
       for (int d = 0; d < CHANNELS; d++) begin
-        if (source_done[d] && (cp_mg_chunk[d].hdr.merge_slot == slot)) finishing[cp_mg_chunk[d].source] = 1'b1;
+        if (source_done[d] && (cp_mg_chunk[d].hdr.merge_slot == slot))
+          finishing[cp_mg_chunk[d].source] = 1'b1;
       end
+      report_ok = cp_mg_timeout_valid[c] && mg_cp_timeout_ready[c] && !slot_det_q[report.merge_slot]
+          && (report.gen == slot_gen_q[report.merge_slot])
+          && (report.tenant == slot_tenant_q[report.merge_slot])
+          && (unread_q[report.merge_slot] != '0);
       last_now[c] = '{
           valid: source_done[c] && ((unread_q[slot] & ~finishing) == '0),
           slot: slot,
@@ -348,10 +354,7 @@ module cnmp_host_cover
           source: chunk.source
       };
       report_now[c] = '{
-          valid: cp_mg_timeout_valid[c] && mg_cp_timeout_ready[c] && !slot_det_q[report.merge_slot]
-              && (report.gen == slot_gen_q[report.merge_slot])
-              && (report.tenant == slot_tenant_q[report.merge_slot])
-              && (unread_q[report.merge_slot] != '0),
+          valid: report_ok,
           slot: report.merge_slot,
           tenant: report.tenant,
           source: report.source
@@ -414,10 +417,13 @@ module cnmp_host_cover
           abort_meets_last = 1'b1;
         end
         for (int k = 0; k < MeetCycles; k++) begin
-          if (meets(last_now[a], report_q[k][b], 1'b0) || meets(last_now[a], flag_q[k][b], 1'b1)
-              || meets(last_q[k][a], report_now[b], 1'b0) || meets(last_q[k][a], flag_now[b], 1'b1)) begin
-            abort_meets_last = 1'b1;
-          end
+          logic abort_first;
+          logic last_first;
+          abort_first = meets(last_now[a], report_q[k][b], 1'b0) ||
+              meets(last_now[a], flag_q[k][b], 1'b1);
+          last_first = meets(last_q[k][a], report_now[b], 1'b0) ||
+              meets(last_q[k][a], flag_now[b], 1'b1);
+          if (abort_first || last_first) abort_meets_last = 1'b1;
         end
       end
       if (last_now[a].valid && teardown_start[last_now[a].tenant]) abort_meets_last = 1'b1;
