@@ -1,4 +1,4 @@
-// Binds the host cover module into the merge, with the ports of other units held idle.
+// Binds the host cover module into the merge, for hits kept apart from the host top.
 bind cnmp_host_merge cnmp_host_cover #(
     .CHANNELS(cnmp_pkg::NUM_CHANNELS)
 ) u_host_cover (
@@ -25,6 +25,9 @@ bind cnmp_host_merge cnmp_host_cover #(
     .mg_cp_chunk_ready    (mg_cp_chunk_ready),
     .cp_regs_tenant_idle  ('1),
     .mg_regs_stale_drop   (mg_regs_stale_drop),
+    .cp_mg_timeout_valid  (cp_mg_timeout_valid),
+    .cp_mg_timeout        (cp_mg_timeout),
+    .mg_cp_timeout_ready  (mg_cp_timeout_ready),
     .df_regs_err_valid    (1'b0),
     .df_regs_err          ('0),
     .mg_regs_err_valid    (mg_regs_err_valid),
