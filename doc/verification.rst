@@ -784,6 +784,9 @@ A point that no passed test hits fails its check, unless it stands in
        merge chunk in one cycle, abort slot against an issued chunk read
      - ``cp_stale_gen_after_reuse``, ``cp_two_chunks_one_merge_chunk``,
        ``cp_abort_slot_chunk_read_issued``
+   * - A term count of zero with its slot open, an abort against a bag's
+       last chunk
+     - ``cp_term_count_zero_open``, ``cp_abort_last_chunk``
    * - Teardown with bags in flight on every channel
      - ``cp_teardown_every_channel``
    * - AXI backpressure seen by the host (stalls on AR, AW and W, gaps between
@@ -801,9 +804,8 @@ A point that no passed test hits fails its check, unless it stands in
        ``subnormal``, ``inf``, ``nan`` and ``overflow`` and the formats
        ``fp32``, ``fp16``, ``bf16``, ``int8`` and ``int4`` (30 points)
 
-Three plan entries have no cover point: ``term_avail`` at zero with the slot
-still open, the abort of a bag against its last chunk, and an uncorrectable
-error in a parameter burst.
+One plan entry has no cover point: an uncorrectable error in a parameter
+burst.
 
 Some points need a rule to be observable in one cycle:
 
@@ -823,8 +825,15 @@ Some points need a rule to be observable in one cycle:
 * The same row is read for two tenants when a read queue request goes to a
   DRAM location (subchannel, bank group, bank, row and column) whose last
   request was for another tenant.
-* Abort slot meets an issued chunk read when the packet arrives while a
-  chunk read of that slot has no response yet.
+* Abort slot meets an issued chunk read when the packet arrives in the cycle
+  of a chunk read of that slot, or while such a read has no response yet.
+* A term count of zero with its slot open counts the first term of a
+  deterministic slot whose term count fell to zero while the slot stayed
+  open and was not aborted.
+* An abort meets a bag's last chunk when a timeout report, another source's
+  flagged chunk or a teardown start reaches the merge within two cycles of
+  the chunk that completes a default-mode bag. ``sys_abort_last_chunk``
+  steps ``TIMEOUT`` across the round trip of one-chunk bags to reach it.
 * An input kind is taken as a burst enters the reduction: the elements below
   ``dim`` for FP32, FP16 and BF16 rows, and the scale and bias for INT8 and
   INT4 rows (an FP16 subnormal parameter arrives as an FP32 below 2^-14). A
@@ -842,8 +851,12 @@ Some points need a rule to be observable in one cycle:
 
 The merge unit testbench binds ``cnmp_host_cover`` into the merge too, with
 the ports of the other units held idle, and is built with coverage like the
-top-level testbenches. It is the only testbench in CI with more than one
-channel port, so the points of two channels or 24 ranks come from it.
+top-level testbenches. Its hits do not count for the host top, because the
+idle ports could make a point count a tie-off. ``make coverage`` counts a
+point of a top only from runs whose cover module sits inside that top and
+prints the merge testbench's hits beside it as not counted. The points of
+two channel ports in one cycle and of 24 ranks need more than the one
+channel of the CI system build, so they stand in ``cover_known.tsv``.
 
 Formal proofs
 -------------
