@@ -626,11 +626,13 @@
     link_final_check();
   endtask
 
-  // Tenant 0 is torn down with bags in flight at every rank. Tenants 1 and 2 run on.
-  task automatic test_sys_teardown(bit all_channels);
+  // Tenant 0 is torn down with bags in flight at every rank while the other tenants run on.
+  // With det_only, every bag of tenant 0 and of the one tenant beside it is deterministic, and
+  // that tenant must still have bags in flight at the teardown.
+  task automatic test_sys_teardown(bit all_channels, bit det_only = 0);
     int unsigned dests[$];
     int unsigned tag = 16'h3400;
-    int unsigned tenants = all_channels ? 6 : 3;
+    int unsigned tenants = det_only ? 2 : all_channels ? 6 : 3;
     int unsigned rows = all_channels ? 8 : 64;
     logic [31:0] fetched;
     logic [31:0] value;
@@ -658,9 +660,18 @@
       int unsigned lengths[$];
       logic [31:0] indices[$];
       random_bags(16, 24 * dests.size(), rows * dests.size(), lengths, indices, 4 * dests.size());
-      queue_desc(0, build_desc(op_e'(i % 3), FORMATS[1], i == 3, 30, 32, 16'(tag++), lengths, indices));
+      queue_desc(0, build_desc(op_e'(i % 3), FORMATS[1], det_only || i == 3, 30, 32, 16'(tag++), lengths, indices));
     end
-    for (int t = 1; t < tenants; t++) queue_round(t, 30 + t, FORMATS[(t+1)%5], 32, rows * dests.size(), 3, 16, 12, tag);
+    if (det_only)
+      for (int i = 0; i < 4; i++) begin
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        random_bags(16, 40, rows * dests.size(), lengths, indices, 0);
+        queue_desc(1, build_desc(op_e'(i % 3), FORMATS[2], 1, 31, 32, 16'(tag++), lengths, indices));
+      end
+    else
+      for (int t = 1; t < tenants; t++)
+        queue_round(t, 30 + t, FORMATS[(t+1)%5], 32, rows * dests.size(), 3, 16, 12, tag);
     for (int t = 0; t < tenants; t++) ring(t);
 
     phase = "wait for tenant 0 at every rank";
@@ -672,6 +683,14 @@
     end while (!every_rank && cycle - start < 100000);
     if (!every_rank) tb_fail("tenant 0 never held a slot at every rank at once");
     repeat ($urandom_range(200, 0)) @(posedge clk);
+    if (det_only) begin
+      bit pending = 0;
+      int unsigned busy_ranks = 0;
+      foreach (model.expected[1][i]) if (!det_posted(model.expected[1][i])) pending = 1;
+      foreach (populated[i]) if (mon_open_slots(populated[i], 1) != 0) busy_ranks++;
+      if (!pending) tb_fail("tenant 1 had finished before the teardown of tenant 0");
+      tb_measure_int("sys_det_teardown_tenant1_ranks_busy", busy_ranks);
+    end
 
     phase = "teardown of tenant 0";
     reg_write(16'h1000, {24'd0, 4'(1), 3'b001, 1'b1});
@@ -849,7 +868,9 @@
   `CNMP_SYS_TEST("sys_rst_rank", test_sys_rst_rank())
   `CNMP_SYS_TEST("sys_rst_both", test_sys_rst_both())
   `CNMP_SYS_TEST("sys_teardown", test_sys_teardown(0))
+  `CNMP_SYS_TEST("sys_det_teardown", test_sys_teardown(0, 1))
   `CNMP_SYS_TEST("sys_teardown_all", test_sys_teardown(1))
+  `CNMP_SYS_TEST("sys_det_teardown_all", test_sys_teardown(1, 1))
   `CNMP_SYS_TEST("sys_mid_bag_switch", test_sys_mid_bag_switch())
   `CNMP_SYS_TEST("sys_window_mid_row", test_sys_window_mid_row())
   `CNMP_SYS_TEST("sys_rank_quota", test_sys_rank_quota())

@@ -14,6 +14,10 @@ TESTS += sys_teardown
 sys_teardown_DEPS := $(SYS_TB)
 sys_teardown_CMD := $(call sys_run,sys_teardown,74)
 
+TESTS += sys_det_teardown
+sys_det_teardown_DEPS := $(SYS_TB)
+sys_det_teardown_CMD := $(call sys_run,sys_det_teardown,88)
+
 TESTS += sys_mid_bag_switch
 sys_mid_bag_switch_DEPS := $(SYS_TB)
 sys_mid_bag_switch_CMD := $(call sys_run,sys_mid_bag_switch,75)
@@ -30,3 +34,13 @@ sys_rank_quota_CMD := $(call sys_run,sys_rank_quota,77)
 TESTS_OUTSIDE_CI += sys_teardown_all
 sys_teardown_all_DEPS := $(SYS_TB_ALL)
 sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
+
+# Both tenants deterministic, on the all-channel build, so it runs by name only.
+TESTS_OUTSIDE_CI += sys_det_teardown_all
+sys_det_teardown_all_DEPS := $(SYS_TB_ALL)
+sys_det_teardown_all_CMD := $(call sys_all_run,sys_det_teardown_all,89)
+
+# Known issues, one reason each
+# sys_det_teardown, sys_det_teardown_all: not run yet, so they count as failing. The testbench
+#   with them has passed the Verilator front end only.
+KNOWN_FAIL += sys_det_teardown sys_det_teardown_all
