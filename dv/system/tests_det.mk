@@ -60,5 +60,7 @@ sys_det_rate_all_CMD := timeout 6000 $(SYS_TB_ALL) +test=sys_det_rate_all +seed=
 
 # Known issues, one reason each
 # sys_det_formats_all: its one run had its INT4 table past the 64 table descriptors, so INT4 went
-#   unchecked. The table numbers are fixed, and the test has not been run since.
+#   unchecked. The table numbers are fixed, and the test has not been run since. The last
+#   all-channel build passed Verilator but stopped when the kernel killed one of its C++ compiles
+#   for lack of memory.
 KNOWN_FAIL += sys_det_formats_all
