@@ -18,12 +18,17 @@ PNR_HOST_UNITS ?= cnmp_host_mg_abort cnmp_host_sp_queue cnmp_host_sp_sel cnmp_ho
 	cnmp_host_df_pf cnmp_host_df_axi cnmp_host_mg_det cnmp_host_df_items cnmp_host_sp_pack
 PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
 
+# The ports of these units do not fit on the edge of a die sized at 40% utilization (2,455
+# pins of cnmp_rank_rd_step against 2,016 pin sites), so their die is sized lower.
+PNR_UTILIZATION_cnmp_rank_rd_step := 25
+pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
+
 # A unit of the list is small enough for one ABC call, and a flat netlist lets the resizer
 # work across the unit's own submodules.
 pnr_block = $(if $(filter $(1),$(PNR_HOST_UNITS)),host,rank)
 pnr_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/$(call pnr_block,$(1))/config.mk WORK_HOME=$(PNR_DIR) \
-	NUM_CORES=$(PNR_CORES) SYNTH_UNIT=$(1) SYNTH_HIERARCHICAL=0
+	NUM_CORES=$(PNR_CORES) SYNTH_UNIT=$(1) SYNTH_HIERARCHICAL=0 $(call pnr_utilization,$(1))
 pnr_reports = $(PNR_DIR)/reports/asap7/$(1:cnmp_%=%)/base
 pnr_log = $(PNR_DIR)/$(1).log
 
