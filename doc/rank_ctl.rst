@@ -56,9 +56,12 @@ region moved while the tenant is idle takes effect at the next packet. Beside
 each RAM entry a 21-bit flop entry holds what the read side must know
 without reading the RAM: slot, count, ``last``, the row cost
 (``row_bursts`` of the table, 1 if the table has 0) and the term size
-(``dim/16`` of the table, 1 if the table has 0). Each tenant also has a
-copy of its head entry, loaded on a push into an empty FIFO or from the flop
-entry after the head on a pop.
+(``dim/16`` of the table, 1 if the table has 0). Each tenant also keeps
+copies of its head entry and of the entry after it in registers. A pop moves
+the second copy to the head and refills it from the flop entry two places
+after the head, or from the arriving packet when only two were queued. A copy
+whose place lies beyond the count takes the packet in the input register
+whether or not it is accepted, so that no copy waits for the arrival checks.
 
 Credits count modulo 256 every packet that leaves a FIFO (popped, discarded
 or flushed) and every packet dropped on arrival. A flush adds the whole count
@@ -101,8 +104,8 @@ refuses a row.
 The pick is the latest signal in the cycle. Every tenant can be picked only
 as one of the scheduler's two candidates (``sched_mbx_cand_tenant``), so the
 decoder and the FIFOs prepare the read address, row index, slot, copy number
-and the flop entry after the head for both candidates, and the pick selects
-one of them. Each FIFO also computes its next count and pointers for both a
+and the refill of the entry after the head for both candidates, and the pick
+selects one of them. Each FIFO also computes its next count and pointers for both a
 pop and no pop, and the pop chooses between them.
 
 Row fields follow the packet. ``copy`` is a per-slot row count modulo 4,
@@ -124,17 +127,27 @@ pick and the updates that the pick makes into one cycle, on a path from the
 mailbox through the scheduler and back that does not meet the 1,876 ps
 clock.
 
-Each flag is computed one cycle ahead, from the state that the slot table
-takes in the next cycle (``slots_next_state``) and from the next ring count.
-It is prepared for every way the head can move in the cycle, and the pick
-selects one:
+Each flag is computed one cycle ahead, from the slot state, the aborts of
+the cycle and the next ring count. It is prepared for every way the head can
+move in the cycle, and the pick selects one:
 
 * the head is kept, with no row pick of the tenant;
 * a row pick keeps the head and may take a term place in its ring;
-* a row pick pops the head, and the next head is the flop entry after it, or
-  the packet written in this cycle when it was the only one;
+* a row pick pops the head, and the next head is the registered entry after
+  it, or the packet in the input register when the head was the only one;
 * the head is discarded (the same two choices of next head);
-* a push loads an empty FIFO.
+* the FIFO is empty, and the flags are those of the packet in the input
+  register.
+
+A slot named by a queued packet can change in the cycle only by an abort. It
+cannot open, and it is freed only once none of its packets is queued. A first
+packet finds its slot opening, with ``det`` from its own header, not aborted
+and with an empty ring. The flags therefore need neither the arrival checks
+nor the open and free terms of the slot table, and no flag depends on a
+lookup of the 128 flop entries. Taking the flags from the slot table next
+state and the entry after the head from the flop entries put the arrival
+checks and a 128-entry lookup in series with the pick, on paths that did not
+meet the clock.
 
 The flags are therefore exactly what the lookups would give in the pick
 cycle, and the registers add no cycle to any pick. A row pick of one tenant
@@ -346,7 +359,9 @@ most one of the three picks (holder, next holder, out of turn) is made, that
 the credit counts never pass capacity, that deficits stay bounded, that the open
 count of each tenant equals its active slots and never passes its quota,
 that an active slot or one being opened never shows free to a status read,
-and that the row stream holds while valid and not ready. The decoder checker
+that the registered head entry and the entry after it equal the flop entries
+they stand for, and that the row stream holds while valid and not ready. The
+decoder checker
 looks up every head's slot and ring in each cycle as the flags were once
 computed, and asserts that the registered head flags, the marker flags and
 ``mbx_sched_ready`` equal that lookup and that every pick is of its
@@ -432,7 +447,7 @@ Signals between the three modules
    * - ``slots_next_state``
      - 32 x ``slot_state_t``
      - slots, mbx
-     - the value ``slots_state`` takes in the next cycle, for the head flags
+     - the value ``slots_state`` takes in the next cycle, for the abort marker
    * - ``slots_mbx_quota_ok``
      - 16
      - slots, mbx

@@ -238,6 +238,17 @@ module cnmp_fv_rank_mailbox
       for (int t = 0; t < ActiveTenants; t++) begin
         assert (u_dut.count_q[t] <= regs_tenant_cfg[t].mbx_depth);
         assert (u_slots.open_count_q[t] <= regs_tenant_cfg[t].slot_quota);
+
+`ifndef FLAGS
+        // The head and the entry after it are kept in registers as copies of the flop entries.
+        // The flag proof leaves these to the order proof, as with them it ran past its limit.
+        if (u_dut.count_q[t] != '0) begin
+          assert (u_dut.head_entry_q[t] == u_dut.entry_q[u_dut.head_ptr_q[t]]);
+        end
+        if (u_dut.count_q[t] > MBX_DEPTH_W'(1)) begin
+          assert (u_dut.next_entry_q[t] == u_dut.entry_q[u_dut.head_next_ptr[t]]);
+        end
+`endif
       end
 
       if (tracking_q) begin

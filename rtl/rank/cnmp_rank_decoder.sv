@@ -15,15 +15,16 @@ module cnmp_rank_decoder
     input logic       [    RSLOT_W-1:0]                mbx_dec_open_slot,
     input logic       [ RANK_SLOTS-1:0]                mbx_dec_closed,
     input logic       [ RANK_SLOTS-1:0]                mbx_dec_queued,
+    input logic       [ RANK_SLOTS-1:0]                mbx_dec_abort_hit,
 
     // NEXT HEADS
     // verilator lint_off UNUSEDSIGNAL
     // Only the slot and term fields of a next head are used here.
-    input mbx_entry_t [            1:0] mbx_dec_cand_next,     // entry after each candidate's head
-    input mbx_entry_t                   mbx_dec_discard_next,
+    input mbx_entry_t [NUM_TENANTS-1:0] mbx_dec_next,        // entry after each head
     input mbx_entry_t                   mbx_dec_push_entry,
     // verilator lint_on UNUSEDSIGNAL
-    input logic       [NUM_TENANTS-1:0] mbx_dec_push,
+    input logic                         mbx_dec_push_first,
+    input logic                         mbx_dec_push_det,
     input logic       [NUM_TENANTS-1:0] mbx_dec_count_one,
 
     // SLOT TABLE
@@ -130,14 +131,15 @@ module cnmp_rank_decoder
   logic [RANK_SLOTS-1:0][TermHalvesWidth-1:0] term_halves_q;
   logic [RANK_SLOTS-1:0] ring_opened;
   logic [RANK_SLOTS-1:0] ring_popped;
-  logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_stay;  // next use without a pick
+  logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_freed;
+  logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_kept;  // next use of an open slot without a pick
 
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
       ring_opened[s] = mbx_dec_open_valid && (mbx_dec_open_slot == RSLOT_W'(s));
       ring_popped[s] = rd_mbx_term_free_valid && (rd_mbx_term_free_slot == RSLOT_W'(s));
-      ring_stay[s] = ring_opened[s] ? '0 :
-          ring_used_q[s] - (ring_popped[s] ? RingWidth'(term_halves_q[s]) : '0);
+      ring_freed[s]  = ring_used_q[s] - RingWidth'(term_halves_q[s]);
+      ring_kept[s]   = ring_popped[s] ? ring_freed[s] : ring_used_q[s];
     end
   end
 
@@ -217,9 +219,8 @@ module cnmp_rank_decoder
       cand_det[c] = slots_state[cand_slot[c]].det;
       cand_term_halves[c] = mbx_dec_head[tenant].term_halves;
       cand_pops[c] = !cand_marker[c] && last_row[tenant];
-      cand_takes[c] = !cand_marker[c] && !cand_end_only[c] && cand_det[c] &&
-          !ring_opened[cand_slot[c]];
-      cand_ring_taken[c] = ring_stay[cand_slot[c]] + RingWidth'(cand_term_halves[c]);
+      cand_takes[c] = !cand_marker[c] && !cand_end_only[c] && cand_det[c];
+      cand_ring_taken[c] = ring_kept[cand_slot[c]] + RingWidth'(cand_term_halves[c]);
       for (int t = 0; t < NUM_TENANTS; t++) begin
         cand_row_hit[c][t] = !cand_marker[c] && (tenant == TENANT_W'(t));
       end
@@ -338,6 +339,9 @@ module cnmp_rank_decoder
     end
   end
 
+  // A slot that opens holds no queued packet, so no pick can take a place in it in the same
+  // cycle. The open still wins, and the candidates leave it out to keep the arrival checks
+  // off the head flag paths.
   for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_ring
     logic taken;
 
@@ -348,10 +352,12 @@ module cnmp_rank_decoder
         ring_used_q[s]   <= '0;
         term_halves_q[s] <= '0;
       end else begin
-        if (ring_opened[s] || ring_popped[s] || taken) begin
-          ring_used_q[s] <= taken ? picked.ring_taken : ring_stay[s];
+        if (ring_opened[s]) begin
+          ring_used_q[s] <= '0;
+        end else if (ring_popped[s] || taken) begin
+          ring_used_q[s] <= taken ? picked.ring_taken : ring_kept[s];
         end
-        if (taken) begin
+        if (taken && !ring_opened[s]) begin
           term_halves_q[s] <= picked.term_halves;
         end
       end
@@ -360,8 +366,13 @@ module cnmp_rank_decoder
 
   // NEXT HEAD FLAGS
   // Flags of the head that each tenant shows in the next cycle: its own head kept, the head
-  // kept by a row pick that takes a term place, the packet after it, or the packet written
-  // now. A row pick of one tenant never changes the slots of another.
+  // kept by a row pick that takes a term place, the entry after it, or the packet in the
+  // input register. A row pick of one tenant never changes the slots of another. A slot that
+  // a queued packet names changes in this cycle only by an abort, because it cannot open and
+  // is freed only with none of its packets queued. A first packet finds its slot opening,
+  // with the flags of its own header and an empty ring, whether or not it is accepted. The
+  // arrival checks and the slot table next state therefore stay off these paths.
+  logic [RANK_SLOTS-1:0] slot_aborted_next;
   logic [NUM_TENANTS-1:0] keep_aborted;
   logic [NUM_TENANTS-1:0] keep_fits;
   logic [1:0] stay_fits;
@@ -369,6 +380,7 @@ module cnmp_rank_decoder
   logic [1:0] next_fits;
   logic [1:0] push_fits_after;
   logic push_aborted;
+  logic push_open_fits;
   logic push_fits;
   logic discard_aborted;
   logic discard_fits;
@@ -377,74 +389,85 @@ module cnmp_rank_decoder
   logic [COUNT_W-1:0] discard_count;
   logic [TermHalvesWidth-1:0] discard_halves;
 
-  assign push_slot = mbx_dec_push_entry.rank_slot;
-  assign push_aborted = slots_next_state[push_slot].aborted;
-  assign push_fits = term_fits(
-      mbx_dec_push_entry.count,
-      mbx_dec_push_entry.term_halves,
-      slots_next_state[push_slot].det,
-      ring_stay[push_slot]
-  );
-
   always_comb begin
-    if (mbx_dec_count_one[dec_mbx_discard_tenant]) begin
-      discard_slot   = mbx_dec_push_entry.rank_slot;
-      discard_count  = mbx_dec_push_entry.count;
-      discard_halves = mbx_dec_push_entry.term_halves;
-    end else begin
-      discard_slot   = mbx_dec_discard_next.rank_slot;
-      discard_count  = mbx_dec_discard_next.count;
-      discard_halves = mbx_dec_discard_next.term_halves;
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      slot_aborted_next[s] = slots_state[s].aborted || mbx_dec_abort_hit[s];
     end
   end
 
-  assign discard_aborted = slots_next_state[discard_slot].aborted;
-  assign discard_fits = term_fits(
-      discard_count, discard_halves, slots_next_state[discard_slot].det, ring_stay[discard_slot]
+  // PUSHED PACKET
+  assign push_slot = mbx_dec_push_entry.rank_slot;
+  assign push_aborted = !mbx_dec_push_first && slot_aborted_next[push_slot];
+  assign push_open_fits = term_fits(
+      mbx_dec_push_entry.count, mbx_dec_push_entry.term_halves, mbx_dec_push_det, '0
+  );
+  assign push_fits = mbx_dec_push_first ? push_open_fits : term_fits(
+      mbx_dec_push_entry.count,
+      mbx_dec_push_entry.term_halves,
+      slots_state[push_slot].det,
+      ring_kept[push_slot]
   );
 
+  // DISCARDED HEAD
+  assign discard_slot = mbx_dec_next[dec_mbx_discard_tenant].rank_slot;
+  assign discard_count = mbx_dec_next[dec_mbx_discard_tenant].count;
+  assign discard_halves = mbx_dec_next[dec_mbx_discard_tenant].term_halves;
+
+  always_comb begin
+    if (mbx_dec_count_one[dec_mbx_discard_tenant]) begin
+      discard_aborted = push_aborted;
+      discard_fits = push_fits;
+    end else begin
+      discard_aborted = slot_aborted_next[discard_slot];
+      discard_fits = term_fits(discard_count, discard_halves, slots_state[discard_slot].det,
+                               ring_kept[discard_slot]);
+    end
+  end
+
+  // KEPT HEADS
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       logic [RSLOT_W-1:0] slot;
 
       slot = mbx_dec_head[t].rank_slot;
-      keep_aborted[t] = slots_next_state[slot].aborted;
-      keep_fits[t] = term_fits(
-        mbx_dec_head[t].count,
-        mbx_dec_head[t].term_halves,
-        slots_next_state[slot].det,
-        ring_stay[slot]
-      );
+      keep_aborted[t] = slot_aborted_next[slot];
+      keep_fits[t] = term_fits(mbx_dec_head[t].count, mbx_dec_head[t].term_halves,
+                               slots_state[slot].det, ring_kept[slot]);
     end
   end
 
+  // PICKED HEADS
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       logic [TENANT_W-1:0] tenant;
-      logic [ RSLOT_W-1:0] head_slot;
-      logic [ RSLOT_W-1:0] next_slot;
+      logic [RSLOT_W-1:0] head_slot;
+      logic [RSLOT_W-1:0] next_slot;
+      logic [COUNT_W-1:0] next_count;
+      logic [TermHalvesWidth-1:0] next_halves;
 
       tenant = sched_mbx_cand_tenant[c];
       head_slot = mbx_dec_head[tenant].rank_slot;
-      next_slot = mbx_dec_cand_next[c].rank_slot;
+      next_slot = mbx_dec_next[tenant].rank_slot;
+      next_count = mbx_dec_next[tenant].count;
+      next_halves = mbx_dec_next[tenant].term_halves;
       stay_fits[c] = term_fits(
         mbx_dec_head[tenant].count,
         mbx_dec_head[tenant].term_halves,
-        slots_next_state[head_slot].det,
-        cand_takes[c] ? cand_ring_taken[c] : ring_stay[head_slot]
+        slots_state[head_slot].det,
+        cand_takes[c] ? cand_ring_taken[c] : ring_kept[head_slot]
       );
-      next_aborted[c] = slots_next_state[next_slot].aborted;
+      next_aborted[c] = slot_aborted_next[next_slot];
       next_fits[c] = term_fits(
-        mbx_dec_cand_next[c].count,
-        mbx_dec_cand_next[c].term_halves,
-        slots_next_state[next_slot].det,
-        (cand_takes[c] && (next_slot == cand_slot[c])) ? cand_ring_taken[c] : ring_stay[next_slot]
+        next_count,
+        next_halves,
+        slots_state[next_slot].det,
+        (cand_takes[c] && (next_slot == cand_slot[c])) ? cand_ring_taken[c] : ring_kept[next_slot]
       );
-      push_fits_after[c] = term_fits(
+      push_fits_after[c] = mbx_dec_push_first ? push_open_fits : term_fits(
         mbx_dec_push_entry.count,
         mbx_dec_push_entry.term_halves,
-        slots_next_state[push_slot].det,
-        (cand_takes[c] && (push_slot == cand_slot[c])) ? cand_ring_taken[c] : ring_stay[push_slot]
+        slots_state[push_slot].det,
+        (cand_takes[c] && (push_slot == cand_slot[c])) ? cand_ring_taken[c] : ring_kept[push_slot]
       );
     end
   end
@@ -468,7 +491,7 @@ module cnmp_rank_decoder
       end else if (discarded) begin
         aborted_d = discard_aborted;
         fits_d = discard_fits;
-      end else if (mbx_dec_push[t] && !mbx_dec_nonempty[t]) begin
+      end else if (!mbx_dec_nonempty[t]) begin
         aborted_d = push_aborted;
         fits_d = push_fits;
       end else begin

@@ -109,6 +109,7 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] tail_ptr_q;
   logic [NUM_TENANTS-1:0][MBX_DEPTH_W-1:0] count_q;
   mbx_entry_t [NUM_TENANTS-1:0] head_entry_q;
+  mbx_entry_t [NUM_TENANTS-1:0] next_entry_q;  // entry after the head, once two are queued
   mbx_entry_t entry_q[MBX_ENTRIES];
   logic [NUM_TENANTS-1:0] nonempty;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base;
@@ -116,11 +117,13 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] head_next_ptr;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] tail_next_ptr;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base_next_ptr;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] fetch_ptr;  // two entries after the head
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_region
     logic [LimitWidth-1:0] head_step;
     logic [LimitWidth-1:0] tail_step;
     logic [LimitWidth-1:0] base_step;
+    logic [LimitWidth-1:0] fetch_step;
 
     assign base[t] = regs_tenant_cfg[t].mbx_base;
     assign limit[t] = LimitWidth'(regs_tenant_cfg[t].mbx_base) +
@@ -132,6 +135,12 @@ module cnmp_rank_mailbox
     assign tail_next_ptr[t] = (tail_step == limit[t]) ? base[t] : tail_step[MBX_IDX_W-1:0];
     assign base_step = LimitWidth'(base[t]) + 1'b1;
     assign base_next_ptr[t] = (base_step == limit[t]) ? base[t] : base_step[MBX_IDX_W-1:0];
+
+    // Both steps are taken from the head at once rather than one after the other. They agree
+    // with two single steps for every region that lies within the RAM.
+    assign fetch_step = LimitWidth'(head_ptr_q[t]) + LimitWidth'(2);
+    assign fetch_ptr[t] = (head_step == limit[t]) ? base_next_ptr[t] :
+        ((fetch_step == limit[t]) ? base[t] : fetch_step[MBX_IDX_W-1:0]);
   end
 
   // ARRIVAL CHECKS
@@ -185,8 +194,7 @@ module cnmp_rank_mailbox
   // An empty deterministic bag has no term to deliver and is done at arrival, so it is
   // consumed here and never opens its slot. The host may reuse the slot as soon as the packet
   // is sent, before any end marker could have been reduced.
-  assign wr_empty_det = wr_hdr_q.first && wr_hdr_q.last && wr_hdr_q.det &&
-      (wr_hdr_q.count == '0);
+  assign wr_empty_det = wr_hdr_q.first && wr_hdr_q.last && wr_hdr_q.det && (wr_hdr_q.count == '0);
   assign wr_push = wr_accept && !wr_empty_det;
   assign wr_empty_done = wr_accept && wr_empty_det;
   assign wr_open = wr_push && wr_hdr_q.first;
@@ -227,9 +235,10 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0] flush;
   logic [NUM_TENANTS-1:0] drop;
   logic [NUM_TENANTS-1:0] count_one;
-  mbx_entry_t [1:0] cand_next_entry;
-  mbx_entry_t pop_next_entry;
-  mbx_entry_t discard_next_entry;
+  logic [NUM_TENANTS-1:0] count_two;
+  mbx_entry_t [1:0] cand_fetch_entry;
+  mbx_entry_t pop_fetch_entry;
+  mbx_entry_t discard_fetch_entry;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -240,25 +249,31 @@ module cnmp_rank_mailbox
       pop[t] = pick_pop[t] || discard_pop[t];
       flush[t] = is_reset || (is_abort_tenant && (wr_tenant == TENANT_W'(t)));
       count_one[t] = (count_q[t] == MBX_DEPTH_W'(1));
+      count_two[t] = (count_q[t] == MBX_DEPTH_W'(2));
     end
   end
 
-  // The entry after the head is fetched for both scheduler candidates, so a pick only
-  // selects between two ready values.
+  // ENTRY FETCH
+  // Every tenant keeps its head entry and the one after it in flops, so that the next head
+  // flags never wait for a lookup of the 128 flop entries. A pop refills the entry after
+  // the head from two places on. The refill is fetched for both scheduler candidates and
+  // the discarded tenant, and only ever feeds a register.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      cand_next_entry[c] = entry_q[head_next_ptr[sched_mbx_cand_tenant[c]]];
+      cand_fetch_entry[c] = entry_q[fetch_ptr[sched_mbx_cand_tenant[c]]];
     end
   end
 
   // The late pick selects with and-or terms, so that synthesis cannot move it in front of the
   // two entry lookups.
-  assign pop_next_entry = ({EntryWidth{!sched_mbx_pick_cand}} & cand_next_entry[0]) |
-      ({EntryWidth{sched_mbx_pick_cand}} & cand_next_entry[1]);
-  assign discard_next_entry = entry_q[head_next_ptr[dec_mbx_discard_tenant]];
+  assign pop_fetch_entry = ({EntryWidth{!sched_mbx_pick_cand}} & cand_fetch_entry[0]) |
+      ({EntryWidth{sched_mbx_pick_cand}} & cand_fetch_entry[1]);
+  assign discard_fetch_entry = entry_q[fetch_ptr[dec_mbx_discard_tenant]];
 
   // Next state is prepared for both pop outcomes and selected by the late pop.
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_fifo
+    logic [MBX_DEPTH_W-1:0] count_up;
+    logic [MBX_DEPTH_W-1:0] count_down;
     logic [MBX_DEPTH_W-1:0] count_stay;
     logic [MBX_DEPTH_W-1:0] count_pop;
     logic empty_stay;
@@ -269,8 +284,11 @@ module cnmp_rank_mailbox
     logic [MBX_IDX_W-1:0] tail_pop;
     logic [MBX_IDX_W-1:0] tail_pushed;
 
-    assign count_stay = count_q[t] + MBX_DEPTH_W'(push[t]);
-    assign count_pop = count_q[t] + MBX_DEPTH_W'(push[t]) - 1'b1;
+    // The push selects between counts stepped from the flops, as it is decided late.
+    assign count_up = count_q[t] + 1'b1;
+    assign count_down = count_q[t] - 1'b1;
+    assign count_stay = push[t] ? count_up : count_q[t];
+    assign count_pop = push[t] ? count_q[t] : count_down;
     assign empty_stay = (count_q[t] == '0) && !push[t];
     assign empty_pop = (count_q[t] == MBX_DEPTH_W'(1)) && !push[t];
     assign tail_pushed = (count_q[t] == '0) ? base_next_ptr[t] : tail_next_ptr[t];
@@ -301,13 +319,26 @@ module cnmp_rank_mailbox
       end
     end
 
+    // The packet in the input register is loaded into the place it would take whether or not
+    // it is accepted, so that no entry register waits for the arrival checks. A refused
+    // packet leaves the count unchanged, and a register beyond the count is never read.
     always_ff @(posedge clk) begin
-      if (pick_pop[t]) begin
-        head_entry_q[t] <= (count_q[t] == MBX_DEPTH_W'(1)) ? wr_entry : pop_next_entry;
-      end else if (discard_pop[t]) begin
-        head_entry_q[t] <= (count_q[t] == MBX_DEPTH_W'(1)) ? wr_entry : discard_next_entry;
-      end else if (push[t] && (count_q[t] == '0)) begin
+      if (pop[t]) begin
+        head_entry_q[t] <= count_one[t] ? wr_entry : next_entry_q[t];
+      end else if (count_q[t] == '0) begin
         head_entry_q[t] <= wr_entry;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop[t]) begin
+        if (count_two[t]) begin
+          next_entry_q[t] <= wr_entry;
+        end else begin
+          next_entry_q[t] <= pick_pop[t] ? pop_fetch_entry : discard_fetch_entry;
+        end
+      end else if (count_one[t]) begin
+        next_entry_q[t] <= wr_entry;
       end
     end
   end
@@ -346,6 +377,7 @@ module cnmp_rank_mailbox
   logic [1:0][RSLOT_W-1:0] cand_slot;
   logic [RSLOT_W-1:0] discard_slot;
   logic [RANK_SLOTS-1:0] owner_flush;
+  logic [RANK_SLOTS-1:0] abort_hit;  // marked aborted by the packet of this cycle
 
   assign cand_slot[0] = head_entry_q[sched_mbx_cand_tenant[0]].rank_slot;
   assign cand_slot[1] = head_entry_q[sched_mbx_cand_tenant[1]].rank_slot;
@@ -354,6 +386,8 @@ module cnmp_rank_mailbox
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
       owner_flush[s] = slots_state[s].active && flush[slots_state[s].tenant];
+      abort_hit[s] = owner_flush[s] || (is_abort_slot && (wr_slot == RSLOT_W'(s)) &&
+          slots_state[s].active && (slots_state[s].tenant == wr_tenant));
     end
   end
 
@@ -457,10 +491,11 @@ module cnmp_rank_mailbox
       .mbx_dec_open_slot     (wr_slot),
       .mbx_dec_closed        (bag_closed_q),
       .mbx_dec_queued        (slot_queued),
-      .mbx_dec_cand_next     (cand_next_entry),
-      .mbx_dec_discard_next  (discard_next_entry),
+      .mbx_dec_abort_hit     (abort_hit),
+      .mbx_dec_next          (next_entry_q),
       .mbx_dec_push_entry    (wr_entry),
-      .mbx_dec_push          (push),
+      .mbx_dec_push_first    (wr_hdr_q.first),
+      .mbx_dec_push_det      (wr_hdr_q.det),
       .mbx_dec_count_one     (count_one),
       .slots_state           (slots_state),
       .slots_next_state      (slots_next_state),

@@ -1,12 +1,17 @@
 // FIFO, pick and row stream checks of the mailbox and decoder.
 module cnmp_rank_mailbox_chk
   import cnmp_pkg::*;
+  import cnmp_rank_mbx_pkg::*;
 (
     input logic                                                clk,
     input logic                                                rst_n,
     input rank_tenant_cfg_t [NUM_TENANTS-1:0]                  regs_tenant_cfg,
     input logic             [NUM_TENANTS-1:0][MBX_DEPTH_W-1:0] count_q,
     input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] head_ptr_q,
+    input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] head_next_ptr,
+    input mbx_entry_t       [NUM_TENANTS-1:0]                  head_entry_q,
+    input mbx_entry_t       [NUM_TENANTS-1:0]                  next_entry_q,
+    input mbx_entry_t                                          entry_q              [MBX_ENTRIES],
     input logic             [NUM_TENANTS-1:0]                  push,
     input logic             [NUM_TENANTS-1:0]                  pick_pop,
     input logic             [NUM_TENANTS-1:0]                  discard_pop,
@@ -63,6 +68,15 @@ module cnmp_rank_mailbox_chk
 
     a_flush_empties :
     assert property (@(posedge clk) disable iff (!rst_n) flush[t] |=> count_q[t] == '0);
+
+    // The two entry registers must hold copies of the flop entries they stand for.
+    a_head_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[t] != '0) |-> head_entry_q[t] == entry_q[head_ptr_q[t]]);
+
+    a_next_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[t] > MBX_DEPTH_W'(1)) |-> next_entry_q[t] == entry_q[head_next_ptr[t]]);
   end
 
   a_accept_or_drop :
