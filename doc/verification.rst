@@ -1233,6 +1233,13 @@ make as lint, test, elab and mutants.
      - bounded, depth 6
      - ``a_push_in_region``, ``a_refuse_own_full``, ``a_pop_in_order``,
        ``a_queued_count``, ``a_count_range``, ``a_quota``
+   * - ``rank_mailbox_entries``
+     - The order properties, and the registered head entry and entry after
+       the head equal the flop entries they stand for. The deeper bound lets
+       a FIFO of three entries pop its third, which first happens at step 7.
+     - as above
+     - bounded, depth 8
+     - ``a_head_entry``, ``a_next_entry``
    * - ``rank_mailbox_flags``
      - The registered head flags of the decoder (head slot aborted, head
        term fits, abort marker on offer) and ``mbx_sched_ready`` equal a
@@ -1240,7 +1247,6 @@ make as lint, test, elab and mutants.
      - as above, with a slot freed only once its bag is closed and none of
        its packets is queued, and term places given back in any pattern
      - bounded, depth 8
-     - pass
      - ``a_marker_flags``, ``a_aborted_flags``, ``a_ready_flags``
    * - ``rank_rr_release_order``
      - The bursts of each deterministic slot are handed to the reduction in
@@ -1391,7 +1397,14 @@ minutes, so those invariants were not kept.
 
 The head flag proof ``rank_mailbox_flags`` came in after that run. Run
 alone with sby, it passed at depth 8 in 131 s of CPU time, and the mailbox
-order proof passed on the same RTL in 38 s.
+order proof passed on the same RTL in 38 s. Once the entry after each head
+was kept in a register, the flag proof passed at depth 8 in 125 s and the
+order proof in 38 s. With the two entry checks in the flag task as well, the
+flag proof had not reached depth 8 after 18 minutes, so they have a task of
+their own, which passed at depth 8 in 203 s. That task fails at step 7 when
+the refill is fetched from the entry after the head instead of the one after
+that, and the order proof at depth 6 does not. The same fault trips
+``a_next_entry`` in ``rank_random_2``.
 
 What the small configurations leave out:
 

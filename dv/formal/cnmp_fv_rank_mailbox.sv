@@ -239,9 +239,9 @@ module cnmp_fv_rank_mailbox
         assert (u_dut.count_q[t] <= regs_tenant_cfg[t].mbx_depth);
         assert (u_slots.open_count_q[t] <= regs_tenant_cfg[t].slot_quota);
 
-`ifndef FLAGS
+`ifdef ENTRIES
         // The head and the entry after it are kept in registers as copies of the flop entries.
-        // The flag proof leaves these to the order proof, as with them it ran past its limit.
+        // A third queued entry is first popped at step 7, past the depth of the order proof.
         if (u_dut.count_q[t] != '0) begin
           assert (u_dut.head_entry_q[t] == u_dut.entry_q[u_dut.head_ptr_q[t]]);
         end

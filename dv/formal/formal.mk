@@ -15,6 +15,7 @@ FORMAL_PROOFS := \
 	rank_rr_release_order:rank_rr_release:order \
 	rank_rr_release_reach:rank_rr_release:reach \
 	rank_mailbox_order:rank_mailbox:order \
+	rank_mailbox_entries:rank_mailbox:entries \
 	rank_mailbox_flags:rank_mailbox:flags \
 	rank_sched_first_pick:rank_sched:first_pick \
 	rank_sched_deficit:rank_sched:deficit \

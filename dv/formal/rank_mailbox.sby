@@ -1,6 +1,7 @@
 [tasks]
 reach
 order
+entries
 flags
 flags_reach
 
@@ -9,6 +10,8 @@ reach: mode cover
 reach: depth 6
 order: mode bmc
 order: depth 6
+entries: mode bmc
+entries: depth 8
 flags: mode bmc
 flags: depth 8
 flags_reach: mode cover
@@ -17,12 +20,14 @@ flags_reach: depth 8
 [engines]
 reach: smtbmc yices
 order: abc bmc3
+entries: abc bmc3
 flags: abc bmc3
 flags_reach: smtbmc yices
 
 [script]
 reach: read_slang cnmp_pkg.sv cnmp_rank_mbx_pkg.sv cnmp_prio_enc.sv cnmp_fifo_flop.sv cnmp_fv_ram_1r1w.sv cnmp_rank_decoder.sv cnmp_rank_mailbox.sv cnmp_rank_slots.sv cnmp_fv_rank_mailbox.sv --top cnmp_fv_rank_mailbox
 order: read_slang cnmp_pkg.sv cnmp_rank_mbx_pkg.sv cnmp_prio_enc.sv cnmp_fifo_flop.sv cnmp_fv_ram_1r1w.sv cnmp_rank_decoder.sv cnmp_rank_mailbox.sv cnmp_rank_slots.sv cnmp_fv_rank_mailbox.sv --top cnmp_fv_rank_mailbox
+entries: read_slang -D ENTRIES cnmp_pkg.sv cnmp_rank_mbx_pkg.sv cnmp_prio_enc.sv cnmp_fifo_flop.sv cnmp_fv_ram_1r1w.sv cnmp_rank_decoder.sv cnmp_rank_mailbox.sv cnmp_rank_slots.sv cnmp_fv_rank_mailbox.sv --top cnmp_fv_rank_mailbox
 flags: read_slang -D FLAGS cnmp_pkg.sv cnmp_rank_mbx_pkg.sv cnmp_prio_enc.sv cnmp_fifo_flop.sv cnmp_fv_ram_1r1w.sv cnmp_rank_decoder.sv cnmp_rank_mailbox.sv cnmp_rank_slots.sv cnmp_fv_rank_mailbox.sv --top cnmp_fv_rank_mailbox
 flags_reach: read_slang -D FLAGS cnmp_pkg.sv cnmp_rank_mbx_pkg.sv cnmp_prio_enc.sv cnmp_fifo_flop.sv cnmp_fv_ram_1r1w.sv cnmp_rank_decoder.sv cnmp_rank_mailbox.sv cnmp_rank_slots.sv cnmp_fv_rank_mailbox.sv --top cnmp_fv_rank_mailbox
 prep -top cnmp_fv_rank_mailbox
