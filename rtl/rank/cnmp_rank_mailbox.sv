@@ -255,9 +255,9 @@ module cnmp_rank_mailbox
 
   // ENTRY FETCH
   // Every tenant keeps its head entry and the one after it in flops, so that the next head
-  // flags never wait for a lookup of the 128 flop entries. A pop refills the entry after
-  // the head from two places on. The refill is fetched for both scheduler candidates and
-  // the discarded tenant, and only ever feeds a register.
+  // flags never wait for a lookup of the 128 flop entries. A pop refills the second copy with
+  // the entry two places after the head. The refill is fetched for both scheduler candidates
+  // and the discarded tenant, and it feeds only that register.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       cand_fetch_entry[c] = entry_q[fetch_ptr[sched_mbx_cand_tenant[c]]];
