@@ -928,6 +928,13 @@ or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s of wall time) fails.
      - bounded, depth 6
      - ``a_push_in_region``, ``a_refuse_own_full``, ``a_pop_in_order``,
        ``a_queued_count``, ``a_count_range``, ``a_quota``
+   * - ``rank_mailbox_entries``
+     - The order properties, and the registered head entry and entry after
+       the head equal the flop entries they stand for. The deeper bound lets
+       a FIFO of three entries pop its third, which first happens at step 7.
+     - as above
+     - bounded, depth 8
+     - ``a_head_entry``, ``a_next_entry``
    * - ``rank_mailbox_flags``
      - The decoder's registered head flags (slot aborted, term fits, marker
        on offer) and ``mbx_sched_ready`` equal a lookup of the slot table and
@@ -1012,6 +1019,14 @@ bounded proof. Deeper steps cost minutes each, and neither abc pdr nor a
 k-induction with helper invariants converged on these two harnesses, so they
 stay bounded. The mailbox harness has one more cover task, ``flags_reach``,
 outside ``make formal``.
+
+The mailbox keeps the entry after each tenant's head in a register, and the
+two checks of those registers have a task of their own,
+``rank_mailbox_entries`` (bounded, depth 8), because with them in the flag
+task the flag proof had not reached depth 8 after 18 minutes. The entry task
+fails at step 7 when the refill is fetched from the entry after the head
+instead of the one after that, which the order proof at depth 6 does not
+see. The same fault trips ``a_next_entry`` in ``rank_random_2``.
 
 What the small configurations leave out:
 
