@@ -15,6 +15,14 @@ module cnmp_tb_gate_host_reset;
   localparam int ChanReqWidth = 653;
   localparam int ChanRspWidth = 641;
 
+  localparam int HdrWidth = 128;
+
+  // Fields of chan_req_t that steer a request
+  localparam int ReqRankBit = ChanReqWidth - 1;
+  localparam int ReqWriteBit = ChanReqWidth - 2;
+  localparam int ReqPktTypeLsb = ChanReqWidth - 2 - HdrWidth;
+  localparam int ReqRdKindLsb = 9;
+
   localparam int ResetCycles = 16;
   localparam int RunCycles = 200;
 
@@ -106,6 +114,7 @@ module cnmp_tb_gate_host_reset;
 
   int unsigned cycle;
   int unsigned errors;
+  int unsigned requests;
 
   cnmp_host_top u_dut (
       .clk(clk),
@@ -215,6 +224,28 @@ module cnmp_tb_gate_host_reset;
     end
   end
 
+  // The host starts the link of every rank once it leaves reset, so channel requests are
+  // expected here. Payload and fields that the request type leaves unused are not checked.
+  always @(negedge clk) begin
+    logic [ChanReqWidth-1:0] request;
+    if (rst_n) begin
+      for (int c = 0; c < Channels; c++) begin
+        if (host_ctl_req_valid[c] === 1'b1) begin
+          requests++;
+          request = host_ctl_req[c*ChanReqWidth+:ChanReqWidth];
+          check_known($sformatf("host_ctl_req[%0d].rank", c), request[ReqRankBit], 1);
+          check_known($sformatf("host_ctl_req[%0d].write", c), request[ReqWriteBit], 1);
+          if (request[ReqWriteBit] === 1'b1) begin
+            check_known($sformatf("host_ctl_req[%0d].hdr.pkt_type", c), request[ReqPktTypeLsb+:4],
+                        4);
+          end else if (request[ReqWriteBit] === 1'b0) begin
+            check_known($sformatf("host_ctl_req[%0d].rd_req.kind", c), request[ReqRdKindLsb+:2], 2);
+          end
+        end
+      end
+    end
+  end
+
   // CLOCK AND RESET
   initial begin
     clk = 1'b0;
@@ -227,6 +258,7 @@ module cnmp_tb_gate_host_reset;
   initial begin
     cycle = 0;
     errors = 0;
+    requests = 0;
     rst_n = 1'b0;
     m_axi_awready = 1'b1;
     m_axi_wready = 1'b1;
@@ -272,7 +304,12 @@ module cnmp_tb_gate_host_reset;
     #0.5 rst_n = 1'b1;
     repeat (RunCycles) @(posedge clk);
 
-    if (errors == 0) $display("TEST PASSED %0d cycles after reset, every control output known", RunCycles);
+    if (errors == 0)
+      $display(
+          "TEST PASSED %0d cycles after reset, every control output known, %0d channel requests",
+          RunCycles,
+          requests
+      );
     else $display("TEST FAILED %0d unknown control output bits", errors);
     $finish;
   end

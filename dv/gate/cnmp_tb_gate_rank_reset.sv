@@ -67,6 +67,17 @@ module cnmp_tb_gate_rank_reset;
     end
   endtask
 
+  task automatic check_value(input string name, input logic [1023:0] value,
+                             input logic [1023:0] expected, input int width);
+    for (int i = 0; i < width; i++) begin
+      if (value[i] !== expected[i]) begin
+        errors++;
+        if (errors <= 20)
+          $display("ERROR cycle %0d: %s[%0d] is %b, not %b", cycle, name, i, value[i], expected[i]);
+      end
+    end
+  endtask
+
   // Outputs are sampled on the falling edge, half a cycle after the flops that drive them.
   always @(negedge clk) begin
     if (rst_n) begin
@@ -74,6 +85,16 @@ module cnmp_tb_gate_rank_reset;
       check_known("rank_ctl_win_released", rank_ctl_win_released, 1);
       check_known("rank_dram_cmd_valid", rank_dram_cmd_valid, Subchannels);
       check_known("rank_dram_cmd", rank_dram_cmd, Subchannels * DramCmdWidth);
+    end
+  end
+
+  // No read and no grant is given, so the rank holds no window, issues nothing and answers
+  // nothing, from reset on.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_value("rank_ctl_pkt_rsp_valid", rank_ctl_pkt_rsp_valid, 1'b0, 1);
+      check_value("rank_ctl_win_released", rank_ctl_win_released, 1'b1, 1);
+      check_value("rank_dram_cmd_valid", rank_dram_cmd_valid, '0, Subchannels);
     end
   end
 
@@ -103,7 +124,8 @@ module cnmp_tb_gate_rank_reset;
     #0.5 rst_n = 1'b1;
     repeat (RunCycles) @(posedge clk);
 
-    if (errors == 0) $display("TEST PASSED %0d cycles after reset, every control output known", RunCycles);
+    if (errors == 0)
+      $display("TEST PASSED %0d cycles after reset, every control output known", RunCycles);
     else $display("TEST FAILED %0d unknown control output bits", errors);
     $finish;
   end

@@ -19,12 +19,18 @@ GATE_VL_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/cnmp_
 GATE_RAMS := $(call flist,$(RAM_ASAP7_MODELS_F))
 
 # RESET FROM X, ICARUS
+# Icarus gives every cell instance a scope of its own, at about 11.6 kB a cell, which is some
+# 14 GB on the rank. The copy that it reads therefore has each combinational cell as assigns
+# built from the gate primitives of its platform model, which give the same 0, 1, X and Z
+# results. Flops, latches and clock gates stay instances of the platform's UDP models.
 # A port width that does not match the netlist is only a warning in Icarus, so the build fails
 # on any port warning.
 gate_icarus = mkdir -p $(GATE_DIR) && \
 	test -f $(2) || { echo "no netlist $(2)"; exit 1; } && \
-	iverilog -g2012 -s $(1) -o $(GATE_DIR)/$(1).vvp dv/gate/$(1).sv $(2) $(GATE_RAMS) $(GATE_CELLS) \
-		> $(GATE_DIR)/$(1).build.log 2>&1 || { cat $(GATE_DIR)/$(1).build.log; exit 1; } && \
+	{ python3 dv/gate/cnmp_gate_inline.py $(2) $(GATE_DIR)/$(1)_netlist.v $(GATE_CELLS) && \
+		iverilog -g2012 -s $(1) -o $(GATE_DIR)/$(1).vvp dv/gate/$(1).sv $(GATE_DIR)/$(1)_netlist.v \
+		$(GATE_RAMS) $(GATE_CELLS); } > $(GATE_DIR)/$(1).build.log 2>&1 || \
+		{ cat $(GATE_DIR)/$(1).build.log; exit 1; } && \
 	! grep -i "port.*expects\|padding\|pruning\|unknown module" $(GATE_DIR)/$(1).build.log && \
 	vvp -n $(GATE_DIR)/$(1).vvp
 
