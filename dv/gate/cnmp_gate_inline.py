@@ -1,4 +1,3 @@
-"""Writes a copy of a netlist for Icarus with every combinational cell as one assign."""
 import argparse
 import re
 import sys
