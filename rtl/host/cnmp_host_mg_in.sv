@@ -5,7 +5,8 @@ module cnmp_host_mg_in
 #(
     localparam int BusyEntries = MG_BUSY_STAGES * MG_LANES,
     localparam int PortWaitEntries = MG_WAIT_STAGES * MG_LANES,  // s2 entries come first
-    localparam int GroupIdxWidth = $clog2(MG_PORTS_PER_LANE)
+    localparam int GroupIdxWidth = $clog2(MG_PORTS_PER_LANE),
+    localparam int BufferEntries = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +39,15 @@ module cnmp_host_mg_in
     return addr.slot[MG_BANK_W-1:0] + addr.chunk;
   endfunction
 
+  host_chunk_t [NUM_CHANNELS-1:0][BufferEntries-1:0] entry_q;
+  logic [NUM_CHANNELS-1:0][BufferEntries-1:0][MG_BANK_W-1:0] entry_bank_q;
+  logic [NUM_CHANNELS-1:0][BufferEntries-1:0] entry_valid_q;
+  logic [NUM_CHANNELS-1:0] fill_idx_q;  // entry the next chunk goes to
+  logic [NUM_CHANNELS-1:0] head_idx_q;  // oldest entry
+  host_chunk_t [NUM_CHANNELS-1:0] head;
+  logic [NUM_CHANNELS-1:0] head_valid;
+  logic [NUM_CHANNELS-1:0] port_push;
+  logic [NUM_CHANNELS-1:0] port_take;
   mg_addr_t [NUM_CHANNELS-1:0] port_addr;
   logic [NUM_CHANNELS-1:0][MG_BANK_W-1:0] port_bank;
   logic [NUM_CHANNELS-1:0][NUM_CHANNELS-1:0] port_same_bank;
@@ -68,6 +78,55 @@ module cnmp_host_mg_in
     return busy;
   endfunction
 
+  // INPUT BUFFERS
+  // Every port writes a two-entry buffer, and the lanes pick from its oldest entry. Ready is
+  // the buffer not being full, so it comes from flops and no path runs from the offered
+  // chunks through the picks back to the ports. The second entry takes the chunk that ready
+  // let in while the oldest one waits, which keeps one chunk per cycle per port. An entry is
+  // written only from the port, so the picks steer the lane registers and two pointer bits
+  // but no buffer data.
+  always_comb begin
+    for (int p = 0; p < NUM_CHANNELS; p++) begin
+      port_push[p] = cp_mg_chunk_valid[p] && entry_valid_q[p] != '1;
+      head[p] = entry_q[p][head_idx_q[p]];
+      head_valid[p] = entry_valid_q[p][head_idx_q[p]];
+    end
+  end
+
+  assign mg_cp_chunk_ready = port_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+      fill_idx_q <= '0;
+      head_idx_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_CHANNELS; p++) begin
+        if (port_push[p]) begin
+          entry_valid_q[p][fill_idx_q[p]] <= 1'b1;
+          fill_idx_q[p] <= !fill_idx_q[p];
+        end
+        if (port_take[p]) begin
+          entry_valid_q[p][head_idx_q[p]] <= 1'b0;
+          head_idx_q[p] <= !head_idx_q[p];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_CHANNELS; p++) begin : g_port_buf
+    for (genvar e = 0; e < BufferEntries; e++) begin : g_entry
+      always_ff @(posedge clk) begin
+        if (port_push[p] && fill_idx_q[p] == 1'(e)) begin
+          entry_q[p][e] <= cp_mg_chunk[p];
+          entry_bank_q[p][e] <= bank_of(
+              '{slot: cp_mg_chunk[p].hdr.merge_slot, chunk: cp_mg_chunk[p].hdr.chunk}
+          );
+        end
+      end
+    end
+  end
+
   // CANDIDATES
   // A chunk waits while an earlier chunk of the same address is in s1 or s2, because the
   // earlier sum can be forwarded only from s6 into s2 or s3. The writer reads the bank without
@@ -77,9 +136,9 @@ module cnmp_host_mg_in
 
   always_comb begin
     for (int p = 0; p < NUM_CHANNELS; p++) begin
-      port_addr[p] = '{slot: cp_mg_chunk[p].hdr.merge_slot, chunk: cp_mg_chunk[p].hdr.chunk};
-      port_bank[p] = bank_of(port_addr[p]);
-      port_cand[p] = cp_mg_chunk_valid[p] && !addr_busy(
+      port_addr[p] = '{slot: head[p].hdr.merge_slot, chunk: head[p].hdr.chunk};
+      port_bank[p] = entry_bank_q[p][head_idx_q[p]];
+      port_cand[p] = head_valid[p] && !addr_busy(
         port_addr[p],
         PortWaitEntries,
         in_lane_valid_s1,
@@ -212,7 +271,7 @@ module cnmp_host_mg_in
 
   always_comb begin
     for (int p = 0; p < NUM_CHANNELS; p++) begin
-      mg_cp_chunk_ready[p] = lane_go[p%MG_LANES] && int'(lane_idx[p%MG_LANES]) == p / MG_LANES;
+      port_take[p] = lane_go[p%MG_LANES] && int'(lane_idx[p%MG_LANES]) == p / MG_LANES;
     end
   end
 
@@ -228,7 +287,7 @@ module cnmp_host_mg_in
   for (genvar l = 0; l < MG_LANES; l++) begin : g_lane_reg
     always_ff @(posedge clk) begin
       if (lane_go[l]) begin
-        in_lane_s1[l] <= '{chunk: cp_mg_chunk[l+MG_LANES*int'(lane_idx[l])], bank: lane_bank[l]};
+        in_lane_s1[l] <= '{chunk: head[l+MG_LANES*int'(lane_idx[l])], bank: lane_bank[l]};
       end
     end
   end
