@@ -7,6 +7,7 @@ rtl/host/chk/cnmp_host_merge_chk.sv
 rtl/host/chk/cnmp_host_mg_det_chk.sv
 rtl/host/chk/cnmp_host_mg_cpl_chk.sv
 rtl/host/chk/cnmp_host_mg_add_chk.sv
+rtl/host/chk/cnmp_host_mg_in_chk.sv
 rtl/host/chk/cnmp_host_mg_bind.sv
 rtl/host/chk/cnmp_host_desc_fetch_chk.sv
 rtl/host/chk/cnmp_host_regs_chk.sv

@@ -4,7 +4,8 @@ HOST_MERGE_BIN := $(BUILD_DIR)/sim/tb_host_merge/Vtb_host_merge
 HOST_MERGE_RTL := $(filter rtl/host/cnmp_host_mg_% rtl/host/cnmp_host_merge.sv,$(call flist,$(HOST_F)))
 HOST_MERGE_CHK := $(filter rtl/common/%,$(CHK_SRCS)) rtl/host/chk/cnmp_host_merge_chk.sv \
 	rtl/host/chk/cnmp_host_mg_det_chk.sv rtl/host/chk/cnmp_host_mg_cpl_chk.sv \
-	rtl/host/chk/cnmp_host_mg_add_chk.sv rtl/host/chk/cnmp_host_mg_bind.sv rtl/host/chk/cnmp_host_cover.sv \
+	rtl/host/chk/cnmp_host_mg_add_chk.sv rtl/host/chk/cnmp_host_mg_in_chk.sv \
+	rtl/host/chk/cnmp_host_mg_bind.sv rtl/host/chk/cnmp_host_cover.sv \
 	$(HOST_MERGE_TB)/tb_host_merge_cover_bind.sv
 HOST_MERGE_TB_SRCS := dv/model/cnmp_model_pkg.sv $(HOST_MERGE_TB)/tb_host_merge.sv
 HOST_MERGE_DEPS := $(HOST_MERGE_TB_SRCS) $(wildcard $(HOST_MERGE_TB)/*.svh) $(MODEL_DPI)

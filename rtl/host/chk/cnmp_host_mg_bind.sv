@@ -98,6 +98,22 @@ bind cnmp_host_merge cnmp_host_mg_det_chk u_det_chk (
     .det_oldest_pos        (u_det.oldest_pos)
 );
 
+bind cnmp_host_mg_in cnmp_host_mg_in_chk u_in_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cp_mg_chunk_valid(cp_mg_chunk_valid),
+    .cp_mg_chunk      (cp_mg_chunk),
+    .mg_cp_chunk_ready(mg_cp_chunk_ready),
+    .entry_valid_q    (entry_valid_q),
+    .head_idx_q       (head_idx_q),
+    .head             (head),
+    .head_bank        (port_bank),
+    .head_valid       (head_valid),
+    .port_take        (port_take),
+    .in_lane_valid_s1 (in_lane_valid_s1),
+    .in_lane_s1       (in_lane_s1)
+);
+
 bind cnmp_host_mg_cpl cnmp_host_mg_cpl_chk u_cpl_chk (
     .clk               (clk),
     .rst_n             (rst_n),
