@@ -6,7 +6,11 @@ module tb_host_merge;
 
   localparam int TraceLanes = 4;
   localparam int StallCycles = 20000;
-  localparam int AbortSettle = 8;  // cycles after which a handshaked source counts as read
+  // The merge holds handed-over chunks in a buffer per port and decides an abort against a
+  // chunk by the order in which it handles them, which the ports do not see. A source whose
+  // last chunk was handed over this many cycles or fewer on either side of the aborting
+  // chunk, or before another aborting event, may therefore count as read or unread.
+  localparam int AbortSettle = 64;
   localparam longint unsigned OutBase = 64'h0000_0001_0000_0000;
   localparam longint unsigned CqRegion = 64'h0000_0002_0000_0000;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -238,6 +242,7 @@ module tb_host_merge;
     longint end_cycle = 0;
     longint abort_cycle = 0;
     longint trigger = -1;  // cycle of the event that aborts the bag
+    bit trigger_chunk = '0;  // the event is a flagged chunk, which waits in a buffer too
     logic [NUM_CHANNELS-1:0] acks_pending = '0;
     int chunks_left[NUM_DEST];
     longint src_done[NUM_DEST];
@@ -789,7 +794,10 @@ module tb_host_merge;
         end else begin
           b.chunks_left[s.source]--;
           if (b.chunks_left[s.source] == 0) b.src_done[s.source] = cycle;
-          if (ch.hdr.error && b.trigger < 0) b.trigger = cycle;
+          if (ch.hdr.error && b.trigger < 0) begin
+            b.trigger = cycle;
+            b.trigger_chunk = 1'b1;
+          end
           if (b.abort_seen || ch.hdr.error || b.flag_source >= 0 || b.timeout_source >= 0 ||
               b.split_abort || sp_teardown[b.tenant])
             chunks_maybe_drop++;
@@ -1264,12 +1272,13 @@ module tb_host_merge;
           if (srcs != b.sources)
             fail($sformatf("%s deterministic abort names %h, the bag has %h", bag_name(b), srcs, b.sources));
         end else begin
-          // Chunks taken after the aborting event are dropped, so their sources stay unread.
+          // Chunks handled after the aborting event are dropped, so their sources stay unread.
           longint at = b.trigger >= 0 ? b.trigger : cycle;
+          longint after = b.trigger_chunk ? at + AbortSettle : at;
           for (int d = 0; d < NUM_DEST; d++) begin
             bit flagged_last = d == b.flag_source && b.flag_chunk == b.dim / CHUNK_FP32 - 1;
             bit unread = b.sources[d] && !flagged_last &&
-                (b.chunks_left[d] > 0 || d == b.flag_source || !b.ended || b.src_done[d] > at);
+                (b.chunks_left[d] > 0 || d == b.flag_source || !b.ended || b.src_done[d] > after);
             bit read = b.sources[d] && !flagged_last && !unread && b.src_done[d] >= 0 &&
                 at - b.src_done[d] > AbortSettle;
             if (unread && !srcs[d])
