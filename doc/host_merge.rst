@@ -14,7 +14,8 @@ units.
    * - Module
      - Work
    * - ``cnmp_host_mg_in``
-     - picks up to four chunks of different banks per cycle from the 12 ports
+     - buffers two chunks per port and picks up to four chunks of different
+       banks per cycle from the 12 ports
    * - ``cnmp_host_mg_slots``
      - slot state, free list, tag check, hand-off to the writer and the abort
        sequencer
@@ -143,8 +144,18 @@ is its only way to the writer.
 Chunk acceptance
 ----------------
 
+Every port writes a two-entry buffer in the merge, and the lanes pick from
+the oldest entry of each buffer. ``mg_cp_chunk_ready`` is the port's valid
+while its buffer is not full, so ready comes from flops and no path runs from
+the offered chunks through the picks back to the ports. The second entry
+holds the chunk let in while the oldest one waits, so a port still hands over
+one chunk per cycle. The bank of a chunk is worked out as it enters the
+buffer. A chunk therefore spends at least one cycle in the buffer before it
+can be picked, and the buffers keep the order of each port.
+
 Port ``p`` is served by lane ``p mod 4``, which takes one of its three ports.
-A port is a candidate only if its address is not held by a lane in s1 or s2
+A port is a candidate only if its oldest entry is valid, its address is not
+held by a lane in s1 or s2
 (see forwarding below), its bank is not held back for the write buffer, and
 its bank is not claimed by the writer. The lanes then pick one after
 another, starting each cycle with the next lane in turn:
@@ -188,7 +199,7 @@ Read-modify-write pipeline
    * - Stage
      - Work
    * - s0
-     - input selection and handshake
+     - input selection from the port buffers
    * - s1
      - bank read, tag check and slot update
    * - s2
@@ -293,6 +304,13 @@ the slot, logs the cause on ``mg_regs_err`` and counts the bag as aborted. If
 no source is unread the slot is freed at once. In a collecting slot the
 writer pick wins over an abort of the same cycle, so a timeout report that
 meets the last chunk is dropped as stale, and a bag is counted exactly once.
+
+An abort is decided against the chunks in the order in which they reach s1.
+Chunks wait in the port buffers for different times, so this order can
+differ from the order of the handshakes at the ports. A source whose last
+chunk was handed over shortly before a timeout report, or shortly before or
+after a flagged chunk of the same bag, can therefore count as read or as
+unread.
 A teardown request aborts every collecting slot of the tenant with
 ``CAUSE_TEARDOWN``. Slots that are still open wait for the splitter's
 abort-marked bag end.
@@ -530,6 +548,14 @@ Cover points count sums held behind a read, sums replaced in the entry and
 reads served by the entry. The merge checker also asserts that no port
 offers a chunk for 1,024 cycles without it being taken
 (``a_port_wait_bound``), and reports the longest wait of a run.
+
+``cnmp_host_mg_in_chk`` keeps its own queue of the chunks each port handed
+over and the lanes have not yet taken. It asserts that a port never hands
+over a chunk to a full buffer, that the buffer holds as many entries as the
+queue, that the oldest entry equals the head of the queue with the bank of
+its address, that a picked chunk reaches its lane in s1 unchanged, that a
+lane takes at most one port per cycle, and that ready returns in the cycle
+after a pick.
 
 A smoke testbench of the merge alone, which is not part of the test suite,
 ran 300 default-mode bags of three tenants on up to eight sources with exact
