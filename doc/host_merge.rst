@@ -605,7 +605,7 @@ Limits
   to seven cycles for its offer.
 * Updates of one chunk address are at least three cycles apart, the
   adder's latency. Chunks of one address one or two cycles behind another
-  still wait at their port.
+  still wait in their port buffer.
 * The lane priority rotates, so two chunks of one address that arrive in one
   cycle are added in either order. This is allowed in default mode.
 * The rate test takes 3.93 chunks per cycle against the design point of 4
@@ -616,3 +616,6 @@ Limits
   The pick is greedy, so an earlier lane can take the one bank a later lane
   needed when that lane had more than one bank at the start. A second entry
   per bank would remove most hold-backs at 8 Kbit of flops more.
+* The port buffers take 24 entries of ``host_chunk_t``, about 15.5 Kbit of
+  flops. They add a cycle between a port's handshake and s1, which every
+  term of a deterministic bag pays once in its round trip.
