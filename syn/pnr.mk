@@ -4,7 +4,7 @@
 # Each unit of the list is laid out alone by the stock flow from the configuration and
 # constraints of its top, through detailed route, and is then checked by syn/pnr_check.tcl.
 # The lists run smallest first by the cell counts of flat unit synthesis. The host parts
-# after cnmp_host_mg_in have not been synthesized alone, so they follow in order of source
+# after cnmp_host_sp_sel have not been synthesized alone, so they follow in order of source
 # size. Units of over about 65,000 cells are left off and timed only by make synth, as
 # none takes its sizes as parameters (cnmp_host_sp_map 76,933, cnmp_host_mg_in 81,871 with
 # its port buffers, cnmp_host_sp_slots 122,023).
