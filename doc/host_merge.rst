@@ -398,6 +398,8 @@ linked list over slot numbers, and enters the ring in start order.
      - next entry read from the trace and not yet granted
    * - ``out_valid``, ``out_dest``, ``out_chunk``
      - term granted, its source and next chunk
+   * - ``parked``
+     - entry found with its term count at zero, left out of the offers
    * - ``popped``
      - bag handed back to the slots, waiting to retire
 
@@ -413,22 +415,43 @@ search covers only contexts already in the ring.
 Every context steps through its bag as follows.
 
 #. A context with no entry, no read pending, no cancel and ``pos`` short of
-   ``limit`` asks for a trace read. One read per cycle is given over the 128
-   contexts by round robin.
-#. Each tenant offers one of its contexts that holds an entry and has no term
-   granted, by round robin over its eight. In the next cycle the offered
-   entry's term count is looked up in the registered nonzero flags of
+   ``limit`` asks for a trace read. One read per cycle is picked over the
+   128 contexts by round robin. The pick is registered and the read is
+   issued from it in the next cycle, when ``pos`` moves on, and the entry
+   returns one cycle after the issue. ``read_pend`` is set from the pick to
+   the return.
+#. Each tenant offers one of its contexts that holds an entry, has no term
+   granted and is not parked, by round robin over its eight. The offer
+   registers the context's entry and slot. In the next cycle the entry's
+   term count is looked up in the registered nonzero flags of
    ``cp_mg_terms`` and the context is checked again, and one tenant with a
    ready term is granted by round robin. There is at most one grant per
-   cycle over the merge, and the port interface is unchanged.
+   cycle over the merge, and the port interface is unchanged. An offered
+   context whose term count is zero is parked.
 #. The next entry of the bag is read while the granted term's chunks come
    in. A term chunk in s1 belongs to the context of its tenant whose slot,
    ``out_dest`` and ``out_chunk`` match it. Its last chunk ends the term.
 #. A context that has ended, has read up to ``limit`` and has no entry,
    read or term outstanding hands its slot to the writer
-   (``det_slots_pop``). One pop is given per cycle over all contexts.
+   (``det_slots_pop``). One pop is picked per cycle over all contexts. The
+   context is marked popped at the pick, and the pop leaves from the
+   registered pick one cycle later.
 #. The ring head retires once popped, and the tenant's retired position
    moves to its ``limit``.
+
+A parked context is woken when any nonzero flag of its entry's destination
+rises. The rise is registered, so a flag that rises in the cycle of the
+check shows as a rise in the next cycle, and a wake wins over a park, so
+no rise is missed. Parking keeps contexts that wait on a closed window out
+of the offers, and a ready term of another context of the tenant is offered
+at once instead of waiting for its turn.
+
+The admission takes the tenant picked by round robin in the cycle before.
+A tenant is not picked in the cycle after its own pick, and only an
+admission lowers a list count or fills a ring place, so the pick still
+holds when it is used. The picks of reads, pops and admissions are
+registered to keep each 128-way or 16-way round robin apart from the
+multiplexers it drives.
 
 A bag has at most one term granted and not yet received, so its
 terms reach the adders one at a time in index order and the chain is
@@ -554,19 +577,31 @@ start position to its end position, the count at ``sp_mg_bag_start`` and at
 * the oldest position of a tenant moves forward only and never past its
   write position (``a_trace_free_in_order``), and never past an entry that an
   uncancelled bag has not yet read, allowing the one entry a context holds
-  (``a_trace_free_kept``). Trace space is therefore given back in order;
+  (``a_trace_free_kept``). A bag that has ended with every entry granted
+  holds no entry, since its pop can leave after its context retired. Trace
+  space is therefore given back in order;
 * the write position is never more than 1,024 entries ahead of the oldest
   position, a trace write names a tenant with an open deterministic bag, and
   a tenant's bag starts only after its previous one ended;
 * at most one grant per cycle, no grant for a context whose term is still
   outstanding, and no two contexts that have not popped hold one slot;
+* every registered pick is still good where it is used: an admission finds
+  its tenant's list nonempty and its ring not full (``a_admit_pick_holds``),
+  a read issue names an active context with its read pending
+  (``a_read_issue_pending``), a pop pick names a popped context
+  (``a_pop_pick_held``), and an offer that is still offerable carries the
+  context's own entry and slot (``a_offer_entry_current``);
+* a parked context holds an entry whose term flag is clear or has a rise of
+  its destination due (``a_parked_not_ready``), so no ready term stays
+  parked;
 * a granted term brings a chunk within 8,192 cycles of its grant or of its
   previous chunk, for each context. The merge grants only terms that a
   status has shown ready at the rank, so no DRAM access lies in that path.
 
 At the end of a run the checker prints how many bags popped ahead of an older
 bag of their tenant, how many bags entered the ring in the cycle of their own
-end, and the most terms of one tenant in flight at once.
+end, the most terms of one tenant in flight at once, and the longest time an
+entry with its term flag set waited for its grant.
 
 Limits
 ------
@@ -574,9 +609,10 @@ Limits
 * A deterministic bag has one term in flight, so a single bag still runs at
   one term per grant, read and add round trip. Only a tenant with several
   deterministic bags open gains from the windows, up to eight at a time.
-* A tenant offers its contexts in turn without knowing which term is ready,
-  so with several contexts waiting on a slow rank a ready term can wait up
-  to seven cycles for its offer.
+* Parked contexts on one destination are all woken by a rise of any flag of
+  that destination, so contexts waiting on a busy rank are still offered in
+  turn with a ready term of the same tenant. A ready term then waits up to
+  seven cycles for its offer, as it did for every rank before parking.
 * Updates of one chunk address are at least three cycles apart, the
   adder's latency. Chunks of one address one or two cycles behind another
   still wait at their port.

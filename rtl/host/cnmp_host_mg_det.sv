@@ -75,6 +75,7 @@ module cnmp_host_mg_det
   logic [Contexts-1:0] cx_out_valid_q;  // term granted, chunks still due
   logic [Contexts-1:0][DEST_W-1:0] cx_out_dest_q;
   logic [Contexts-1:0][CHUNK_W-1:0] cx_out_chunk_q;
+  logic [Contexts-1:0] cx_parked_q;  // found with no term ready, out of the offers
 
   // TENANT RINGS AND LISTS
   // Bags enter the ring of eight in start order. A bag that starts while the ring is full
@@ -132,11 +133,18 @@ module cnmp_host_mg_det
 
   // ADMISSION
   // One bag per cycle moves from a list into its ring, which keeps the slot records behind a
-  // single read.
+  // single read. The tenant is picked one cycle ahead and registered, so the pick and the slot
+  // record reads sit in separate cycles. A picked tenant is not picked again in the next cycle,
+  // and only an admission lowers its list count or raises its ring count, so its request
+  // still holds when the admission is made.
   logic [NUM_TENANTS-1:0] admit_req;
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_TENANTS-1:0] admit_grant;
   // verilator lint_on UNUSEDSIGNAL
+  logic [TENANT_W-1:0] admit_pick_tenant;
+  logic admit_pick_any;
+  logic admit_pick_q;
+  logic [TENANT_W-1:0] admit_pick_tenant_q;
   logic [TENANT_W-1:0] admit_tenant;
   logic admit_any;
   logic [MSLOT_W-1:0] admit_slot;
@@ -148,7 +156,8 @@ module cnmp_host_mg_det
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      admit_req[t] = list_count_q[t] != '0 && ring_count_q[t] != CountWidth'(MG_DET_BAGS);
+      admit_req[t] = list_count_q[t] != '0 && ring_count_q[t] != CountWidth'(MG_DET_BAGS) &&
+          !(admit_pick_q && int'(admit_pick_tenant_q) == t);
     end
   end
 
@@ -158,11 +167,26 @@ module cnmp_host_mg_det
       .clk          (clk),
       .rst_n        (rst_n),
       .in_req       (admit_req),
-      .in_advance   (admit_any),
+      .in_advance   (admit_pick_any),
       .out_grant    (admit_grant),
-      .out_grant_idx(admit_tenant),
-      .out_valid    (admit_any)
+      .out_grant_idx(admit_pick_tenant),
+      .out_valid    (admit_pick_any)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_pick_q <= 1'b0;
+      admit_pick_tenant_q <= '0;
+    end else begin
+      admit_pick_q <= admit_pick_any;
+      if (admit_pick_any) begin
+        admit_pick_tenant_q <= admit_pick_tenant;
+      end
+    end
+  end
+
+  assign admit_any = admit_pick_q;
+  assign admit_tenant = admit_pick_tenant_q;
 
   // A new context starts where the ring's newest bag ends. That bag has ended, because a
   // younger one has started, and its limit has stopped at its end position.
@@ -209,12 +233,17 @@ module cnmp_host_mg_det
   end
 
   // TRACE READS
+  // The pick over 128 contexts is registered and the read is issued from it in the next
+  // cycle, so the pick and the position multiplexer sit in separate cycles. A context holds
+  // its read pending from the pick until the entry returns, and its position moves at issue.
   logic [Contexts-1:0] read_req;
   // verilator lint_off UNUSEDSIGNAL
   logic [Contexts-1:0] read_grant;
   // verilator lint_on UNUSEDSIGNAL
   logic [CtxWidth-1:0] read_ctx;
   logic read_any;
+  logic read_issue_q;
+  logic [CtxWidth-1:0] read_issue_ctx_q;
   logic rd_valid_q;
   logic [CtxWidth-1:0] rd_ctx_q;
 
@@ -237,32 +266,43 @@ module cnmp_host_mg_det
       .out_valid    (read_any)
   );
 
-  assign det_trace_rd_valid  = read_any;
-  assign det_trace_rd_tenant = read_ctx[CtxWidth-1:MG_DET_BAG_W];
-  assign det_trace_rd_pos    = cx_pos_q[read_ctx];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_issue_q <= 1'b0;
+      read_issue_ctx_q <= '0;
       rd_valid_q <= 1'b0;
+      rd_ctx_q <= '0;
     end else begin
-      rd_valid_q <= read_any;
+      read_issue_q <= read_any;
+      rd_valid_q   <= read_issue_q;
+      if (read_any) begin
+        read_issue_ctx_q <= read_ctx;
+      end
+      if (read_issue_q) begin
+        rd_ctx_q <= read_issue_ctx_q;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_any) begin
-      rd_ctx_q <= read_ctx;
-    end
-  end
+  assign det_trace_rd_valid  = read_issue_q;
+  assign det_trace_rd_tenant = read_issue_ctx_q[CtxWidth-1:MG_DET_BAG_W];
+  assign det_trace_rd_pos    = cx_pos_q[read_issue_ctx_q];
 
   // TERM OFFERS
   // Each tenant offers one context with an entry and no term outstanding per cycle. Its term
   // count is looked up in the next cycle, and the context is checked again there, so a grant
   // in between is never repeated. The offered bag's cancel flag is checked there too, so no
   // term of a stopped bag is granted while the sampler has not reached its context.
+  // The offered entry and slot are registered with the offer. A context keeps both while it
+  // stays offerable, because only a grant or a cancel ends its entry.
+  // A context whose term count was zero at its check is parked and not offered until a term
+  // flag of its destination rises, so a ready term does not wait behind contexts that are
+  // stuck on a closed window.
   logic [Contexts-1:0] cx_offer;
   logic [NUM_TENANTS-1:0] offer_valid_q;
-  logic [NUM_TENANTS-1:0][MG_DET_BAG_W-1:0] offer_bag_q;
+  logic [NUM_TENANTS-1:0][MG_DET_BAGS-1:0] offer_hot_q;  // offered context, one-hot
+  mg_trace_entry_t [NUM_TENANTS-1:0] offer_ent_q;
+  logic [NUM_TENANTS-1:0][MSLOT_W-1:0] offer_slot_q;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -273,13 +313,12 @@ module cnmp_host_mg_det
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_offer
     logic [MG_DET_BAGS-1:0] offer_req;
-    // verilator lint_off UNUSEDSIGNAL
     logic [MG_DET_BAGS-1:0] offer_grant;
-    // verilator lint_on UNUSEDSIGNAL
     logic [MG_DET_BAG_W-1:0] offer_idx;
     logic offer_any;
 
-    assign offer_req = cx_offer[t*MG_DET_BAGS+:MG_DET_BAGS];
+    assign offer_req = cx_offer[t*MG_DET_BAGS+:MG_DET_BAGS] &
+        ~cx_parked_q[t*MG_DET_BAGS+:MG_DET_BAGS];
 
     cnmp_arb_rr #(
         .N(MG_DET_BAGS)
@@ -296,11 +335,15 @@ module cnmp_host_mg_det
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         offer_valid_q[t] <= 1'b0;
-        offer_bag_q[t]   <= '0;
+        offer_hot_q[t]   <= '0;
+        offer_ent_q[t]   <= '0;
+        offer_slot_q[t]  <= '0;
       end else begin
         offer_valid_q[t] <= offer_any;
         if (offer_any) begin
-          offer_bag_q[t] <= offer_idx;
+          offer_hot_q[t]  <= offer_grant;
+          offer_ent_q[t]  <= cx_ent_q[t*MG_DET_BAGS+int'(offer_idx)];
+          offer_slot_q[t] <= cx_slot_q[t*MG_DET_BAGS+int'(offer_idx)];
         end
       end
     end
@@ -310,33 +353,56 @@ module cnmp_host_mg_det
   // Nonzero term counts, registered. A grant lowers its count before the same bag can ask for
   // that rank slot again, because the term's chunks have to arrive first, and no other bag
   // holds the rank slot.
+  logic [NUM_DEST-1:0][RANK_SLOTS-1:0] terms_nz;
   logic [NUM_DEST-1:0][RANK_SLOTS-1:0] terms_nz_q;
+  logic [NUM_DEST-1:0] terms_rise_q;  // a flag of the destination was raised
+  logic [NUM_TENANTS-1:0] term_ready;
+  logic [NUM_TENANTS-1:0] park_req;
+  logic [Contexts-1:0] cx_park;
+  logic [Contexts-1:0] cx_wake;
+  logic [NUM_TENANTS-1:0] offer_still;  // offered context still offerable
   logic [NUM_TENANTS-1:0] grant_req;
-  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_TENANTS-1:0] grant_tenants;
-  // verilator lint_on UNUSEDSIGNAL
   logic [TENANT_W-1:0] grant_tenant;
   logic grant_any;
-  logic [CtxWidth-1:0] grant_ctx;
+  logic [Contexts-1:0] cx_grant;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DEST; d++) begin
+      for (int s = 0; s < RANK_SLOTS; s++) begin
+        terms_nz[d][s] = cp_mg_terms[d][s] != '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      terms_nz_q <= '0;
+      terms_nz_q   <= '0;
+      terms_rise_q <= '0;
     end else begin
+      terms_nz_q <= terms_nz;
       for (int d = 0; d < NUM_DEST; d++) begin
-        for (int s = 0; s < RANK_SLOTS; s++) begin
-          terms_nz_q[d][s] <= cp_mg_terms[d][s] != '0;
-        end
+        terms_rise_q[d] <= |(terms_nz[d] & ~terms_nz_q[d]);
       end
     end
   end
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic [CtxWidth-1:0] ctx;
-      ctx = {TENANT_W'(t), offer_bag_q[t]};
-      grant_req[t] = offer_valid_q[t] && cx_offer[ctx] && !slots_det_cancel[cx_slot_q[ctx]] &&
-          terms_nz_q[cx_ent_q[ctx].dest][cx_ent_q[ctx].rank_slot];
+      offer_still[t] = offer_valid_q[t] &&
+          (cx_offer[t*MG_DET_BAGS+:MG_DET_BAGS] & offer_hot_q[t]) != '0;
+      term_ready[t] = terms_nz_q[offer_ent_q[t].dest][offer_ent_q[t].rank_slot];
+      grant_req[t] = offer_still[t] && !slots_det_cancel[offer_slot_q[t]] && term_ready[t];
+      park_req[t] = offer_still[t] && !term_ready[t];
+    end
+  end
+
+  // A flag that rises in the cycle of the check is seen as a rise one cycle later, and a wake
+  // wins over a park, so no rise is missed.
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      cx_park[c] = park_req[tenant_of(c)] && offer_hot_q[tenant_of(c)][c%MG_DET_BAGS];
+      cx_wake[c] = terms_rise_q[cx_ent_q[c].dest];
     end
   end
 
@@ -352,7 +418,12 @@ module cnmp_host_mg_det
       .out_valid    (grant_any)
   );
 
-  assign grant_ctx = {grant_tenant, offer_bag_q[grant_tenant]};
+  // The context update takes the one-hot grant and offer, which skips an index decode.
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      cx_grant[c] = grant_tenants[tenant_of(c)] && offer_hot_q[tenant_of(c)][c%MG_DET_BAGS];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,8 +433,8 @@ module cnmp_host_mg_det
     end else begin
       mg_cp_term_grant_valid <= grant_any;
       if (grant_any) begin
-        mg_cp_term_grant_dest <= cx_ent_q[grant_ctx].dest;
-        mg_cp_term_grant_slot <= cx_ent_q[grant_ctx].rank_slot;
+        mg_cp_term_grant_dest <= offer_ent_q[grant_tenant].dest;
+        mg_cp_term_grant_slot <= offer_ent_q[grant_tenant].rank_slot;
       end
     end
   end
@@ -401,12 +472,17 @@ module cnmp_host_mg_det
   end
 
   // BAG POPS
+  // The context is marked popped at its pick, and the pop leaves from the registered pick in
+  // the next cycle. A popped context is no longer sampled for cancels, so the done flag read
+  // then is final.
   logic [Contexts-1:0] pop_req;
   // verilator lint_off UNUSEDSIGNAL
   logic [Contexts-1:0] pop_grant;
   // verilator lint_on UNUSEDSIGNAL
   logic [CtxWidth-1:0] pop_ctx;
   logic pop_any;
+  logic pop_pick_q;
+  logic [CtxWidth-1:0] pop_pick_ctx_q;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -430,14 +506,20 @@ module cnmp_host_mg_det
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pop_pick_q <= 1'b0;
+      pop_pick_ctx_q <= '0;
       det_slots_pop_valid <= 1'b0;
-      det_slots_pop_slot  <= '0;
-      det_slots_pop_done  <= 1'b0;
+      det_slots_pop_slot <= '0;
+      det_slots_pop_done <= 1'b0;
     end else begin
-      det_slots_pop_valid <= pop_any;
+      pop_pick_q <= pop_any;
       if (pop_any) begin
-        det_slots_pop_slot <= cx_slot_q[pop_ctx];
-        det_slots_pop_done <= !cx_cancel_q[pop_ctx];
+        pop_pick_ctx_q <= pop_ctx;
+      end
+      det_slots_pop_valid <= pop_pick_q;
+      if (pop_pick_q) begin
+        det_slots_pop_slot <= cx_slot_q[pop_pick_ctx_q];
+        det_slots_pop_done <= !cx_cancel_q[pop_pick_ctx_q];
       end
     end
   end
@@ -470,6 +552,7 @@ module cnmp_host_mg_det
       cx_out_valid_q <= '0;
       cx_out_dest_q <= '0;
       cx_out_chunk_q <= '0;
+      cx_parked_q <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
         int   t;
@@ -488,6 +571,7 @@ module cnmp_host_mg_det
           cx_ent_valid_q[c] <= 1'b0;
           cx_rd_pend_q[c] <= 1'b0;
           cx_out_valid_q[c] <= 1'b0;
+          cx_parked_q[c] <= 1'b0;
         end else if (cx_active_q[c]) begin
           // Ends and the write position
           if (!cx_ended_q[c]) begin
@@ -501,9 +585,11 @@ module cnmp_host_mg_det
           // Trace reads
           if (read_any && read_ctx == CtxWidth'(c)) begin
             cx_rd_pend_q[c] <= 1'b1;
-            cx_pos_q[c] <= cx_pos_q[c] + 1'b1;
           end else if (rd_valid_q && rd_ctx_q == CtxWidth'(c)) begin
             cx_rd_pend_q[c] <= 1'b0;
+          end
+          if (read_issue_q && read_issue_ctx_q == CtxWidth'(c)) begin
+            cx_pos_q[c] <= cx_pos_q[c] + 1'b1;
           end
 
           // A cancelled bag drops its entry and its term and reads nothing more.
@@ -511,12 +597,18 @@ module cnmp_host_mg_det
             cx_cancel_q[c] <= 1'b1;
             cx_ent_valid_q[c] <= 1'b0;
             cx_out_valid_q[c] <= 1'b0;
+            cx_parked_q[c] <= 1'b0;
           end else begin
             if (rd_valid_q && rd_ctx_q == CtxWidth'(c)) begin
               cx_ent_valid_q[c] <= 1'b1;
               cx_ent_q[c] <= trace_det_rd_entry;
             end
-            if (grant_any && grant_ctx == CtxWidth'(c)) begin
+            if (cx_wake[c] || cx_grant[c]) begin
+              cx_parked_q[c] <= 1'b0;
+            end else if (cx_park[c]) begin
+              cx_parked_q[c] <= 1'b1;
+            end
+            if (cx_grant[c]) begin
               cx_ent_valid_q[c] <= 1'b0;
               cx_out_valid_q[c] <= 1'b1;
               cx_out_dest_q[c]  <= cx_ent_q[c].dest;

@@ -51,12 +51,36 @@ module cnmp_host_mg_det_chk
     input logic [DetContexts-1:0]               det_cx_take,
     input logic [DetContexts-1:0][ MSLOT_W-1:0] det_cx_slot_q,
     input logic                                 det_grant_any,
-    input logic [   CtxWidth-1:0]               det_grant_ctx,
+    input logic [   TENANT_W-1:0]               det_grant_tenant,
+    input logic [DetContexts-1:0]               det_cx_grant,
     input logic                                 det_admit_any,
     input logic [   CtxWidth-1:0]               det_admit_ctx,
     input logic                                 det_admit_end_now,   // end in the admit cycle
     input logic [NUM_TENANTS-1:0][PosWidth-1:0] det_wpos,
-    input logic [NUM_TENANTS-1:0][PosWidth-1:0] det_oldest_pos
+    input logic [NUM_TENANTS-1:0][PosWidth-1:0] det_oldest_pos,
+
+    // REGISTERED PICKS
+    input logic                                               det_read_issue_q,
+    input logic            [   CtxWidth-1:0]                  det_read_issue_ctx_q,
+    input logic            [DetContexts-1:0]                  det_cx_rd_pend_q,
+    input logic                                               det_pop_pick_q,
+    input logic            [   CtxWidth-1:0]                  det_pop_pick_ctx_q,
+    input logic            [   TENANT_W-1:0]                  det_admit_tenant,
+    input logic            [NUM_TENANTS-1:0][      MSLOT_W:0] det_list_count_q,
+    input logic            [NUM_TENANTS-1:0][ MG_DET_BAG_W:0] det_ring_count_q,
+    input logic            [NUM_TENANTS-1:0]                  det_offer_valid_q,
+    input logic            [NUM_TENANTS-1:0][MG_DET_BAGS-1:0] det_offer_hot_q,
+    input mg_trace_entry_t [NUM_TENANTS-1:0]                  det_offer_ent_q,
+    input logic            [NUM_TENANTS-1:0][    MSLOT_W-1:0] det_offer_slot_q,
+    input logic            [DetContexts-1:0]                  det_cx_offer,
+    input mg_trace_entry_t [DetContexts-1:0]                  det_cx_ent_q,
+
+    // PARKED CONTEXTS
+    input logic [DetContexts-1:0]                 det_cx_parked_q,
+    input logic [DetContexts-1:0]                 det_cx_ent_valid_q,
+    input logic [DetContexts-1:0]                 det_cx_cancel_q,
+    input logic [   NUM_DEST-1:0][RANK_SLOTS-1:0] det_terms_nz_q,
+    input logic [   NUM_DEST-1:0]                 det_terms_rise_q
 );
 
   localparam int ShadowDepth = 1 << PosWidth;
@@ -90,6 +114,33 @@ module cnmp_host_mg_det_chk
     else $error("context %0d: granted term has had no chunk for %0d cycles", c, TermWaitMax);
   end
 
+  // OFFERED CONTEXTS
+  logic [NUM_TENANTS-1:0][MG_DET_BAG_W-1:0] offer_bag;
+  logic [CtxWidth-1:0] det_grant_ctx;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      offer_bag[t] = '0;
+      for (int b = 0; b < MG_DET_BAGS; b++) begin
+        if (det_offer_hot_q[t][b]) begin
+          offer_bag[t] = MG_DET_BAG_W'(b);
+        end
+      end
+    end
+    det_grant_ctx = {det_grant_tenant, offer_bag[det_grant_tenant]};
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_offer_hot
+    a_offer_one_hot :
+    assert property (@(posedge clk) disable iff (!rst_n) det_offer_valid_q[t] |-> $onehot(
+        det_offer_hot_q[t]
+    ));
+  end
+
+  a_grant_one_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_grant_any ? det_cx_grant == DetContexts'(1) << det_grant_ctx : det_cx_grant == '0);
+
   // One term of a bag in flight, and a grant only for a context that holds a bag
   a_one_term_per_bag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,6 +153,47 @@ module cnmp_host_mg_det_chk
   a_admit_free_context :
   assert property (@(posedge clk) disable iff (!rst_n)
       det_admit_any |-> !det_cx_active_q[det_admit_ctx]);
+
+  // REGISTERED PICKS
+  // A pick made one cycle ahead must still be good when it is used.
+  a_admit_pick_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_admit_any |-> det_list_count_q[det_admit_tenant] != '0 &&
+      det_ring_count_q[det_admit_tenant] != (MG_DET_BAG_W + 1)'(MG_DET_BAGS));
+
+  a_read_issue_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_read_issue_q |-> det_cx_active_q[det_read_issue_ctx_q] &&
+      det_cx_rd_pend_q[det_read_issue_ctx_q] && !det_cx_popped_q[det_read_issue_ctx_q]);
+
+  a_pop_pick_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_pop_pick_q |-> det_cx_active_q[det_pop_pick_ctx_q] &&
+      det_cx_popped_q[det_pop_pick_ctx_q]);
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_offer
+    logic [CtxWidth-1:0] ctx;
+    assign ctx = {TENANT_W'(t), offer_bag[t]};
+
+    a_offer_entry_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        det_offer_valid_q[t] && det_cx_offer[ctx] |->
+        det_offer_ent_q[t] == det_cx_ent_q[ctx] && det_offer_slot_q[t] == det_cx_slot_q[ctx])
+    else $error("tenant %0d: registered offer no longer matches context %0d", t, ctx);
+  end
+
+  // PARKED CONTEXTS
+  // A parked context holds an entry whose term flag is clear, or a rise of its destination
+  // is due to wake it, so no ready term stays parked.
+  for (genvar c = 0; c < DetContexts; c++) begin : g_parked
+    a_parked_not_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        det_cx_parked_q[c] && det_cx_active_q[c] && !det_cx_popped_q[c] && !det_cx_cancel_q[c] |->
+        det_cx_ent_valid_q[c] && !det_cx_out_valid_q[c] &&
+        (!det_terms_nz_q[det_cx_ent_q[c].dest][det_cx_ent_q[c].rank_slot] ||
+        det_terms_rise_q[det_cx_ent_q[c].dest]))
+    else $error("context %0d: parked with its term ready and no wake due", c);
+  end
 
   // BAG CONTEXTS
   // A slot is held by at most one context that has not popped, so a chunk or an end finds one.
@@ -364,7 +456,8 @@ module cnmp_host_mg_det_chk
   // TRACE SPACE
   // Space is given back only in position order, never past the write position, and never
   // past an entry that a bag still to be added has not read. A bag holds at most one entry
-  // beyond its next grant, in its context.
+  // beyond its next grant, in its context. A bag that has ended with every entry granted
+  // holds none, and its pop can leave after its context has retired.
   logic [NUM_TENANTS-1:0][PosWidth-1:0] oldest_prev_q;
   logic [NUM_TENANTS-1:0] free_in_order;
   logic [NUM_TENANTS-1:0] free_kept;
@@ -389,6 +482,7 @@ module cnmp_host_mg_det_chk
       t = bag_tenant_q[s];
       held = PosWidth'(bag_next_q[s] - det_oldest_pos[t]);
       if (bag_live_q[s] && !bag_cancel_q[s] && !slots_det_cancel[s] &&
+          !(bag_ended_q[s] && bag_next_q[s] == bag_end_q[s]) &&
           held > PosWidth'(written_q[t] - det_oldest_pos[t]) &&
           PosWidth'(det_oldest_pos[t] - bag_next_q[s]) != PosWidth'(1)) begin
         free_kept[t] = 1'b0;
@@ -410,6 +504,7 @@ module cnmp_host_mg_det_chk
     else $error("tenant %0d: trace space given back ahead of a bag still being added", t);
   end
 
+
   // COVERAGE
   // Counts show that a run had bags finish out of start order, terms of several bags of one
   // tenant in flight, and a bag end met by its own admission.
@@ -419,6 +514,8 @@ module cnmp_host_mg_det_chk
   int unsigned pop_early_count;
   int unsigned admit_end_count;
   int unsigned terms_max;
+  int unsigned ready_wait_q[DetContexts];
+  int unsigned ready_wait_max;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,6 +544,7 @@ module cnmp_host_mg_det_chk
       pop_early_count <= 0;
       admit_end_count <= 0;
       terms_max <= 0;
+      ready_wait_max <= 0;
     end else begin
       int unsigned open_terms[NUM_TENANTS];
       open_terms = '{default: 0};
@@ -458,8 +556,31 @@ module cnmp_host_mg_det_chk
           terms_max <= open_terms[t];
         end
       end
+      for (int c = 0; c < DetContexts; c++) begin
+        if (ready_wait_q[c] > ready_wait_max) begin
+          ready_wait_max <= ready_wait_q[c];
+        end
+      end
       pop_early_count <= pop_early_count + (pop_early ? 1 : 0);
       admit_end_count <= admit_end_count + ((det_admit_any && det_admit_end_now) ? 1 : 0);
+    end
+  end
+
+  // Cycles that an entry whose term flag is set waits for its grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_wait_q <= '{default: 0};
+    end else begin
+      for (int c = 0; c < DetContexts; c++) begin
+        if (det_cx_active_q[c] && !det_cx_popped_q[c] && !det_cx_cancel_q[c] &&
+            det_cx_ent_valid_q[c] && !det_cx_out_valid_q[c] &&
+            det_terms_nz_q[det_cx_ent_q[c].dest][det_cx_ent_q[c].rank_slot] &&
+            !(det_grant_any && det_grant_ctx == CtxWidth'(c))) begin
+          ready_wait_q[c] <= ready_wait_q[c] + 1;
+        end else begin
+          ready_wait_q[c] <= 0;
+        end
+      end
     end
   end
 
@@ -471,8 +592,8 @@ module cnmp_host_mg_det_chk
 
   final begin
     $display(
-        "cnmp_host_mg_det_chk: %0d bags popped ahead of an older bag, %0d admissions met their end, up to %0d terms of one tenant in flight",
-        pop_early_count, admit_end_count, terms_max);
+        "cnmp_host_mg_det_chk: %0d bags popped ahead of an older bag, %0d admissions met their end, up to %0d terms of one tenant in flight, longest wait of a ready term %0d cycles",
+        pop_early_count, admit_end_count, terms_max, ready_wait_max);
   end
 
 endmodule
