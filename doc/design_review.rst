@@ -344,11 +344,14 @@ row M8 was found when the unit was tested.
        the eighth has a ready term. The tenant offers its contexts in turn,
        so the ready term waits up to seven cycles for every grant.
      - low
-     - None. Deterministic throughput has no figure in the specification,
-       and the wait is bounded by the eight offers of a turn. The notes list
-       it under the limits.
-     - None. ``host_merge_det_rate`` and ``sys_det_rate`` measure the rate
-       with it.
+     - An offered context whose term count is zero is parked and left out
+       of its tenant's offers until a nonzero flag of its destination rises
+       (``cnmp_host_mg_det``). The seven contexts on the closed window are
+       then offered once each, and the ready term is granted within four
+       cycles. Contexts on one busy rank are still offered in turn, which
+       the notes list under the limits.
+     - ``host_merge_det_park`` (longest wait 4 cycles, 7 on the order unit
+       before parking) and ``a_parked_not_ready`` of the order checker.
    * - M8
      - A term is granted shortly before its bag fails on a flagged chunk, a
        timeout report, an abort-marked end or a teardown. Its chunks that

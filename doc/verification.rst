@@ -1005,6 +1005,13 @@ on its stall watchdog when nothing moves for 20,000 cycles.
        with terms made ready up to 40 cycles late, so that the eight bag
        windows fill, bags finish out of start order and later bags enter the
        ring in the cycle of their own end (design review M5)
+   * - ``host_merge_det_park``
+     - one tenant's 24 deterministic bags at dim 128. Seven of the first
+       eight read from a destination that makes no term for 3,000 cycles and
+       the eighth reads 40 terms from another. Each later term of the eighth
+       must be granted within 4 cycles of being ready, which is once it is
+       made at the rank and the term before it has had its last chunk taken
+       (design review M7)
 
 Every test passes on the tree that merged the write buffer and the
 side-by-side order unit, in its ``.ci/run``. The rate test measured 3.929
@@ -1018,7 +1025,9 @@ as in the merge's notes, 1,571 of 88,000 lane cycles took no chunk, and in
 108 of them every offered chunk was behind such an address. The
 deterministic call took 3.62 cycles per term (``make
 test-host_merge_det_rate``), with up to eight bags of the tenant side by
-side, against 11.5 with the one-bag order unit. Each test takes under 20
+side, against 11.5 with the one-bag order unit. With the order unit's picks
+registered and its contexts parked it takes 3.66, and ``host_merge_det_park``
+measured a longest wait of 4 cycles for a ready term, against 7 before. Each test takes under 20
 CPU-seconds, the rate tests included.
 
 A few outcomes are left open by the specification, and the testbench checks

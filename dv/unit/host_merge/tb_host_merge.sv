@@ -196,6 +196,7 @@ module tb_host_merge;
     int term_at_dest[NUM_DEST];  // terms of the bag at each destination
     int det_granted = 0;
     int det_open_chunks = 0;  // chunks of the granted term not yet handshaked
+    longint det_ready_from = -1;  // first cycle its next term could be granted
 
     // injected events
     int flag_source = 0;
@@ -387,6 +388,10 @@ module tb_host_merge;
   int rs_active[$];  // dest * RANK_SLOTS + slot
   int term_delay_max;
   int rslot_next[NUM_DEST];
+  longint dest_closed_until[NUM_DEST];  // no term is made before this cycle
+  int wait_watch_dest;  // terms whose wait for a grant is measured, -1 for none
+  longint wait_watch_to;
+  longint ready_wait_max;
 
   // AXI model
   aw_item_t aw_q[$];
@@ -906,12 +911,29 @@ module tb_host_merge;
       mg_bag b = rs_bag[d][s];
       int cap = 1024 / b.dim;
       if (rs_made[d][s] < b.term_at_dest[d] && rs_made[d][s] - rs_read[d][s] < cap &&
-          rs_ready_at[d][s] <= cycle && !b.abort_seen && !b.hold_streams) begin
+          rs_ready_at[d][s] <= cycle && dest_closed_until[d] <= cycle && !b.abort_seen &&
+          !b.hold_streams) begin
         rs_made[d][s]++;
         rs_ready_at[d][s] = cycle + longint'($urandom_range(term_delay_max, 0));
       end
       cp_mg_terms[d][s] = TERM_COUNT_W'(rs_made[d][s] - rs_granted[d][s]);
       if (rs_read[d][s] == b.term_at_dest[d] && rs_read[d][s] > 0) drop_rank_slot(d, s);
+    end
+  endfunction
+
+  // A watched bag's next term can be granted once it is made at the rank and every chunk of
+  // the term before it has been taken. The first term of a bag is not watched, because its
+  // wait includes the bag's admission and first trace read.
+  function automatic void watch_term_wait();
+    if (wait_watch_dest < 0) return;
+    foreach (rs_active[i]) begin
+      int d = rs_active[i] / RANK_SLOTS;
+      int s = rs_active[i] % RANK_SLOTS;
+      mg_bag b = rs_bag[d][s];
+      if (d == wait_watch_dest && b.det_ready_from < 0 && b.det_granted > 0 &&
+          b.det_granted < b.trace_written && rs_made[d][s] > rs_granted[d][s] &&
+          b.det_open_chunks == 0 && !b.abort_seen)
+        b.det_ready_from = cycle;
     end
   endfunction
 
@@ -945,6 +967,10 @@ module tb_host_merge;
     end
     if (pos >= b.trace_written)
       fail($sformatf("%s term %0d granted before its order trace entry", bag_name(b), pos));
+    if (d == wait_watch_dest && cycle < wait_watch_to && b.det_ready_from >= 0 &&
+        cycle - b.det_ready_from > ready_wait_max)
+      ready_wait_max = cycle - b.det_ready_from;
+    b.det_ready_from = -1;
     seq = rs_granted[d][s];
     rs_granted[d][s]++;
     b.det_granted++;
@@ -1588,6 +1614,7 @@ module tb_host_merge;
         #1;
         sample_ports();
         sample_grant();
+        watch_term_wait();
         sample_merge();
         sample_axi();
         cycle++;
@@ -1700,6 +1727,10 @@ module tb_host_merge;
     grant_delay_max = 6;
     ack_delay_max = 30;
     term_delay_max = 6;
+    wait_watch_dest = -1;
+    wait_watch_to = 0;
+    ready_wait_max = 0;
+    for (int d = 0; d < NUM_DEST; d++) dest_closed_until[d] = 0;
     aw_ready_pct = 70;
     w_ready_pct = 70;
     b_delay_max = 12;
@@ -1908,6 +1939,7 @@ module tb_host_merge;
       "rate": run_rate();
       "det_rate": run_det_rate();
       "det_window": run_det_window();
+      "det_park": run_det_park();
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
       end

@@ -564,3 +564,32 @@
     end
     run_until_done(2000000);
   endtask
+
+  // One tenant's deterministic bags. Seven of the first eight read only from a destination
+  // that makes no term for 3,000 cycles, as a rank behind a closed window, and the eighth reads
+  // 40 terms from another destination. While the seven wait, each later term of the eighth
+  // must be granted within 4 cycles of its count turning nonzero or of its previous term's
+  // last chunk (registered flags, wake, offer, check and registered grant).
+  task automatic run_det_park();
+    mg_desc dd;
+    merge_quota[1] = 64;
+    port_offer_pct = 100;
+    grant_delay_max = 2;
+    term_delay_max = 12;
+    sp_gap_max = 0;
+    do_reset();
+    dest_closed_until[5] = 3000;
+    wait_watch_dest = 9;
+    wait_watch_to = 3000;
+    dd = add_desc(1, OP_SUM, 1'b1, 128, 24);
+    foreach (dd.bags[j]) begin
+      dd.bags[j].force_sources = '0;
+      dd.bags[j].force_sources[j == 7 ? 9 : 5] = 1'b1;
+      dd.bags[j].min_terms = j == 7 ? 40 : 3;
+      dd.bags[j].max_terms = j == 7 ? 40 : 6;
+    end
+    run_until_done(2000000);
+    $display("DET_PARK longest wait of a ready term %0d cycles", ready_wait_max);
+    if (ready_wait_max > 4)
+      fail($sformatf("a ready term waited %0d cycles for its grant", ready_wait_max));
+  endtask
