@@ -446,10 +446,11 @@ no rise is missed. Parking keeps contexts that wait on a closed window out
 of the offers, and a ready term of another context of the tenant is offered
 at once instead of waiting for its turn.
 
-The admission takes the tenant picked by round robin in the cycle before.
-A tenant is not picked in the cycle after its own pick, and only an
-admission lowers a list count or fills a ring place, so the pick still
-holds when it is used. The picks of reads, pops and admissions are
+The admission takes the tenant picked by round robin in the cycle before,
+with its list head registered at the pick. A tenant is not picked in the
+cycle after its own pick, and only an admission lowers a list count or
+fills a ring place, so the pick still holds when it is used. The head cannot
+move in between either, because a push changes it only in an empty list. The picks of reads, pops and admissions are
 registered to keep each 128-way or 16-way round robin apart from the
 multiplexers it drives.
 
@@ -586,7 +587,8 @@ start position to its end position, the count at ``sp_mg_bag_start`` and at
 * at most one grant per cycle, no grant for a context whose term is still
   outstanding, and no two contexts that have not popped hold one slot;
 * every registered pick is still good where it is used: an admission finds
-  its tenant's list nonempty and its ring not full (``a_admit_pick_holds``),
+  its tenant's list nonempty, its ring not full and its registered slot at
+  the list head (``a_admit_pick_holds``),
   a read issue names an active context with its read pending
   (``a_read_issue_pending``), a pop pick names a popped context
   (``a_pop_pick_held``), and an offer that is still offerable carries the

@@ -136,7 +136,8 @@ module cnmp_host_mg_det
   // single read. The tenant is picked one cycle ahead and registered, so the pick and the slot
   // record reads sit in separate cycles. A picked tenant is not picked again in the next cycle,
   // and only an admission lowers its list count or raises its ring count, so its request
-  // still holds when the admission is made.
+  // still holds when the admission is made. The list head is registered with the pick, since
+  // neither an admission nor a push into an empty list can move it in between.
   logic [NUM_TENANTS-1:0] admit_req;
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_TENANTS-1:0] admit_grant;
@@ -145,6 +146,7 @@ module cnmp_host_mg_det
   logic admit_pick_any;
   logic admit_pick_q;
   logic [TENANT_W-1:0] admit_pick_tenant_q;
+  logic [MSLOT_W-1:0] admit_pick_slot_q;
   logic [TENANT_W-1:0] admit_tenant;
   logic admit_any;
   logic [MSLOT_W-1:0] admit_slot;
@@ -177,10 +179,12 @@ module cnmp_host_mg_det
     if (!rst_n) begin
       admit_pick_q <= 1'b0;
       admit_pick_tenant_q <= '0;
+      admit_pick_slot_q <= '0;
     end else begin
       admit_pick_q <= admit_pick_any;
       if (admit_pick_any) begin
         admit_pick_tenant_q <= admit_pick_tenant;
+        admit_pick_slot_q   <= list_head_q[admit_pick_tenant];
       end
     end
   end
@@ -194,7 +198,7 @@ module cnmp_host_mg_det
     logic [MG_DET_BAG_W-1:0] newest;
     newest =
         ring_index(ring_head_q[admit_tenant], ring_count_q[admit_tenant][MG_DET_BAG_W-1:0] - 1'b1);
-    admit_slot = list_head_q[admit_tenant];
+    admit_slot = admit_pick_slot_q;
     admit_ended = ended_q[admit_slot] || (end_valid_q && end_slot_q == admit_slot);
     admit_pos = (ring_count_q[admit_tenant] == '0) ? retired_pos_q[admit_tenant] :
         cx_limit_q[{admit_tenant, newest}];

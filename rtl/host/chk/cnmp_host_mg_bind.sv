@@ -105,6 +105,8 @@ bind cnmp_host_merge cnmp_host_mg_det_chk u_det_chk (
     .det_admit_tenant      (u_det.admit_tenant),
     .det_list_count_q      (u_det.list_count_q),
     .det_ring_count_q      (u_det.ring_count_q),
+    .det_list_head_q       (u_det.list_head_q),
+    .det_admit_slot        (u_det.admit_slot),
     .det_offer_valid_q     (u_det.offer_valid_q),
     .det_offer_hot_q       (u_det.offer_hot_q),
     .det_offer_ent_q       (u_det.offer_ent_q),

@@ -68,6 +68,8 @@ module cnmp_host_mg_det_chk
     input logic            [   TENANT_W-1:0]                  det_admit_tenant,
     input logic            [NUM_TENANTS-1:0][      MSLOT_W:0] det_list_count_q,
     input logic            [NUM_TENANTS-1:0][ MG_DET_BAG_W:0] det_ring_count_q,
+    input logic            [NUM_TENANTS-1:0][    MSLOT_W-1:0] det_list_head_q,
+    input logic            [    MSLOT_W-1:0]                  det_admit_slot,
     input logic            [NUM_TENANTS-1:0]                  det_offer_valid_q,
     input logic            [NUM_TENANTS-1:0][MG_DET_BAGS-1:0] det_offer_hot_q,
     input mg_trace_entry_t [NUM_TENANTS-1:0]                  det_offer_ent_q,
@@ -159,7 +161,8 @@ module cnmp_host_mg_det_chk
   a_admit_pick_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       det_admit_any |-> det_list_count_q[det_admit_tenant] != '0 &&
-      det_ring_count_q[det_admit_tenant] != (MG_DET_BAG_W + 1)'(MG_DET_BAGS));
+      det_ring_count_q[det_admit_tenant] != (MG_DET_BAG_W + 1)'(MG_DET_BAGS) &&
+      det_admit_slot == det_list_head_q[det_admit_tenant]);
 
   a_read_issue_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
