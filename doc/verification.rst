@@ -2549,6 +2549,17 @@ synthesized alone, with the flow's synthesis step at the settings of
 ``make pnr``. The cell counts of the others are not known, and their order in
 the list follows source size.
 
+``cnmp_host_mg_det`` was synthesized alone at the settings of ``make synth``
+(``make synth-host_mg_det SYNTH_HOST_UNITS=cnmp_host_mg_det``). Before its
+picks were registered it took 157,766 cells (19,333 µm²) with a worst setup
+slack of +82.0 ps at the WC corner, on the path from a context's trace
+position through the 128-way read pick to ``det_trace_rd_pos`` (26 levels).
+With the picks registered and contexts parked it takes 161,268 cells
+(19,677 µm²) and the worst slack is +445.6 ps, from ``slots_det_cancel``
+through the grant pick to a context's ``out_dest`` (24 levels). Neither run
+had a violating endpoint. At this size the unit is far beyond what the flow
+routes in a session, so its place in ``PNR_HOST_UNITS`` will not finish.
+
 Gate-level checks
 -----------------
 
