@@ -621,9 +621,17 @@ returned.
        lost behind a chunk of the same address), and one tenant's
        deterministic call of 300 bags at dim 128 (cycles per term)
    * - ``host_merge_det_window``
-     - 500 deterministic bags of zero to three terms, with terms up to 40
-       cycles late, so that the eight bag windows fill and bags finish out of
-       start order (design review M5)
+     - one tenant's 500 deterministic bags of zero to three terms at dim 16,
+       with terms made ready up to 40 cycles late, so that the eight bag
+       windows fill, bags finish out of start order and later bags enter the
+       ring in the cycle of their own end (design review M5)
+   * - ``host_merge_det_park``
+     - one tenant's 24 deterministic bags at dim 128. Seven of the first
+       eight read from a destination that makes no term for 3,000 cycles and
+       the eighth reads 40 terms from another. Each later term of the eighth
+       must be granted within 4 cycles of being ready, which is once it is
+       made at the rank and the term before it has had its last chunk taken
+       (design review M7)
 
 Where the specification leaves the outcome open, the testbench does not
 check it: the order of default-mode partials, the source named in an abort
@@ -1396,6 +1404,17 @@ Unit                                            Cells         Reason
 The adder lane of ``cnmp_host_mg_add`` is laid out as ``cnmp_fp32_add``. A
 unit run of the merge writer passed the flow's memory check, and no cell
 count of it was kept.
+
+``cnmp_host_mg_det`` was synthesized alone at the settings of ``make synth``
+(``make synth-host_mg_det SYNTH_HOST_UNITS=cnmp_host_mg_det``). Before its
+picks were registered it took 157,766 cells (19,333 µm²) with a worst setup
+slack of +82.0 ps at the WC corner, on the path from a context's trace
+position through the 128-way read pick to ``det_trace_rd_pos`` (26 levels).
+With the picks registered and contexts parked it takes 161,268 cells
+(19,677 µm²) and the worst slack is +445.6 ps, from ``slots_det_cancel``
+through the grant pick to a context's ``out_dest`` (24 levels). Neither run
+had a violating endpoint. At this size the unit is far beyond what the flow
+routes in a session, so its place in ``PNR_HOST_UNITS`` will not finish.
 
 Gate-level checks
 -----------------
