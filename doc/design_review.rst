@@ -350,7 +350,9 @@ row M8 was found when the unit was tested.
        cycles. Contexts on one busy rank are still offered in turn, which
        the notes list under the limits.
      - ``host_merge_det_park`` (longest wait 4 cycles, 7 on the order unit
-       before parking) and ``a_parked_not_ready`` of the order checker.
+       before parking) and ``a_parked_not_ready`` of the order checker. With
+       the merge's port buffers the test measures 5 cycles from the port
+       handshake and is a listed known issue.
    * - M8
      - A term is granted shortly before its bag fails on a flagged chunk, a
        timeout report, an abort-marked end or a teardown. Its chunks that
