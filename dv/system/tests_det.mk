@@ -57,10 +57,3 @@ TESTS_OUTSIDE_CI += sys_det_rate_all
 sys_det_rate_all_DEPS := $(SYS_TB_ALL)
 sys_det_rate_all_CMD := timeout 6000 $(SYS_TB_ALL) +test=sys_det_rate_all +seed=72 +watchdog=450000 \
 	+verilator+rand+reset+2 +verilator+seed+72 +verilator+quiet
-
-# Known issues, one reason each
-# sys_det_formats_all: its one run had its INT4 table past the 64 table descriptors, so INT4 went
-#   unchecked. The table numbers are fixed, and the test has not been run since. The last
-#   all-channel build passed Verilator but stopped when the kernel killed one of its C++ compiles
-#   for lack of memory.
-KNOWN_FAIL += sys_det_formats_all
