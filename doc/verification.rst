@@ -489,6 +489,16 @@ status shows it free.
    * - ``sys_det_formats_all``
      - every format and op in deterministic mode over all 24 ranks. The
        testbench fails on a table number that does not fit the 64 descriptors
+   * - ``sys_det_teardown``, ``sys_det_teardown_all``
+     - tenant 0's four deterministic descriptors torn down with bags in
+       flight on every channel of the build, while tenant 1 runs four
+       deterministic descriptors of 16 bags. Tenant 1 must still be busy at
+       the teardown and finish bit-exact with no error logged
+   * - ``sys_abort_last_chunk``
+     - 576 one-chunk bags while ``TIMEOUT`` steps from 24 to 261 cycles
+       across their round trip, so that timeouts meet bags' last chunks.
+       Every bag is written or aborted, and ``ERR_COUNT`` equals the aborted
+       count
    * - ``sys_mid_bag_switch``
      - the index reads of tenant 1 past its 24th line are held, so its
        900-index bag stops in the split while tenant 2 runs 72 bags on the

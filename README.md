@@ -42,7 +42,7 @@ This list names only what runs in the tests listed under Testing.
   (`make test TESTS_FILTER=fp_`), and the Hsiao (39,32) encoder and decoder
   with every single and double error position (`fp_hsiao`).
 - RAM wrappers with behavioral models and an ASAP7 tiling checked against
-  them, FIFOs and arbiters (`lib_` tests).
+  them at every RAM size of both tops, FIFOs and arbiters (`lib_` tests).
 - Rank engine (`cnmp_rank_top`) with every unit on the main path: mailbox
   and decoder, deficit round robin scheduler with term places and a signed
   deficit, address generator, two FR-FCFS DRAM schedulers with full timing
@@ -61,16 +61,18 @@ This list names only what runs in the tests listed under Testing.
   registers with a per-tenant error log and `include/cnmp_regs.h` checked
   against the RTL's register package, bag splitter with the deterministic
   order trace, 12 channel ports with link start, timeouts, abort fences and
-  teardown, and the merge with same-address forwarding in the adder, a
-  one-entry write buffer per slot bank, a lane pick that skips banks already
-  taken, and the deterministic index-order chain, which works on up to eight
-  bags of a tenant side by side. Unit testbenches: `host_desc_fetch_`,
+  teardown, and the merge with a two-chunk buffer per port, same-address
+  forwarding in the adder, a one-entry write buffer per slot bank, a lane
+  pick that skips banks already taken, and the deterministic index-order
+  chain, which works on up to eight bags of a tenant side by side and parks
+  a bag whose next term is not ready. Unit testbenches: `host_desc_fetch_`,
   `host_regs_`, `host_splitter_`, `host_chan_` and `host_merge_` tests. The
   merge testbench drives the merge alone against the reference model (every
   op, both modes, dim 16 to 256, up to 24 sources, stale, repeated and
   flagged chunks, timeouts, stops, AXI write errors, teardown and completion
-  rings of one and two entries, and eight deterministic bags of one tenant
-  finishing out of start order in `host_merge_det_window`).
+  rings of one and two entries, eight deterministic bags of one tenant
+  finishing out of start order in `host_merge_det_window`, and a ready term
+  behind bags on a closed window in `host_merge_det_park`).
 - End to end from doorbell to completion entry, with two real rank engines on
   one channel, against the reference model: the example call of the
   requirements (WSUM, BF16, dim 128, table 7, 1,024 bags, `sys_example`),
@@ -100,12 +102,14 @@ This list names only what runs in the tests listed under Testing.
   (`sys_rst_rank`), `sys_rst_both`, `sys_window_mid_row`,
   `sys_mid_bag_switch`, `sys_teardown`, `sys_rank_quota`).
 - All 12 channels of two ranks on their own build, run by name:
-  `sys_all_channels` and `sys_teardown_all`.
+  `sys_all_channels`, `sys_teardown_all`, and every format with SUM, WSUM
+  and MEAN in deterministic mode spread over every channel, bit-exact
+  (`sys_det_formats_all`).
 - Checks on the checks: `make planted` (24 deliberate one-line bugs, 23
   caught), `make mutants` (all 30 one-line mutants run in CI, 29 killed and
   1 waived as equivalent by reasoning), `make formal` (SymbiYosys proofs of
-  the scheduler, mailbox, release order, DRAM scheduler, merge slots and
-  channel port credits, each property also a concurrent assertion in a bound
+  the scheduler, mailbox order, head flags and head entries, release order,
+  DRAM scheduler, merge slots and channel port credits, each property also a concurrent assertion in a bound
   checker) and `make coverage` (line, branch and cover point coverage of
   both tops from the runs of `make test`).
 - Murphi models of the host-to-rank protocol and of the merge slot pipeline
