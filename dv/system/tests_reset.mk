@@ -41,6 +41,5 @@ sys_det_teardown_all_DEPS := $(SYS_TB_ALL)
 sys_det_teardown_all_CMD := $(call sys_all_run,sys_det_teardown_all,89)
 
 # Known issues, one reason each
-# sys_det_teardown, sys_det_teardown_all: not run yet, so they count as failing. The testbench
-#   with them has passed the Verilator front end only.
-KNOWN_FAIL += sys_det_teardown sys_det_teardown_all
+# sys_det_teardown_all: not run yet, so it counts as failing.
+KNOWN_FAIL += sys_det_teardown_all

@@ -118,7 +118,11 @@ This list names only what runs in the tests listed under Testing.
 ## Measured results
 
 The figures were read from single runs of these targets on fixed seeds, in
-the last complete `.ci/run` where the target is part of `make test`. 
+the last complete `.ci/run` where the target is part of `make test`. The
+all-channel figures come from runs by name on the build of an earlier tree,
+before the mailbox entry registers, the merge port buffers and the order
+unit's registered picks, and the synthesis figures from runs on copies of
+the tree.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -126,16 +130,18 @@ the last complete `.ci/run` where the target is part of `make test`.
 | Burst share error at weights 1:2:4:8, 193 windows of 65,536 cycles sliding in steps of 1,024 | 3 points | 0.02 points | `make test-rank_fairness_sliding` |
 | First burst of a newly active tenant, 15 backlogged (BF16, INT4, one bank, all on one bank, 1 KiB rows) | 1,500 cycles | 121 cycles at most | `make test-rank_first_burst` and its `_int4`, `_one_bank`, `_all_one_bank`, `_large_rows` variants |
 | Close request to last command at the rank top, 1 KiB rows, 60 closes | 48 cycles | 17 cycles, no bank open at release | `make test-rank_window_close` |
-| Default-mode error over the bound (n+1)·2^-24·Σ\|w·x\|, worst element | at most 1 | 0.006 | `make test-sys_accuracy` |
+| Default-mode error over the bound (n+1)·2^-24·Σ\|w·x\|, worst element | at most 1 | 0.0065 | `make test-sys_accuracy` |
 | Splitter indices per cycle, long bags over 24 ranks | 4 (design point) | 3.56 | `make test-host_splitter_rate` |
-| Merge chunks per cycle, 16 tenants, bags of 8 to 64 indices over 24 sources, every port offering each cycle, 22,000 cycles | 4 (design point) | 3.93 | `make test-host_merge_rate` |
-| One tenant's deterministic call at dim 128, merge alone, cycles per term | none | 3.62 | `make test-host_merge_det_rate` |
-| Deterministic example call (1,024 bags of 1 to 16 indices), one channel, cycles per index | none | 14.1 | `make test-sys_det_rate` |
-| Deterministic 3,007-index bag over two ranks, cycles per index | none | 25.1 | `make test-sys_det_long_spread` |
-| All 12 channels, 16 tenants, every format and op: indices and chunks per cycle over 32,400 cycles | 4 and 4 (design points) | 0.72 and 1.42, at a load that does not reach the design points | `make TEST_TIMEOUT=3600 test-sys_all_channels` |
+| Merge chunks per cycle, 16 tenants, bags of 8 to 64 indices over 24 sources, every port offering each cycle, 22,000 cycles | 4 (design point) | 3.931 | `make test-host_merge_rate` |
+| One tenant's deterministic call at dim 128, merge alone, cycles per term | none | 3.76 | `make test-host_merge_det_rate` |
+| Deterministic example call (1,024 bags of 1 to 16 indices), one channel, cycles per index | none | 14.3 | `make test-sys_det_rate` |
+| Deterministic 3,007-index bag over two ranks, cycles per index | none | 26.1 | `make test-sys_det_long_spread` |
+| All 12 channels, 16 tenants, every format and op: index words and chunks per cycle over 20,275 cycles of traffic | 4 and 4 (design points) | 1.17 and 2.28, at a load that does not reach the design points | `make TEST_TIMEOUT=3600 test-sys_all_channels` |
+| Deterministic example call over all 24 ranks, cycles per index | none | 7.88 | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
 | Rank top line and branch coverage | 90% each | 99.8% and 99.7% | `make coverage` |
-| Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
-| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -868 ps, 8,310 endpoints failing | `make synth-rank` |
+| Host top line and branch coverage | 90% each | 99.4% and 98.9% | `make coverage` |
+| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing | `make synth-rank` |
+| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | no figure, no run has finished | `make synth-host` |
 
 Line coverage counts the lines that hold a Verilator coverage point, and
 branch coverage counts the arms of every `if`, `case` and conditional
@@ -147,97 +153,86 @@ operator, as `doc/verification.rst` defines them.
 ASAP7 (slang front end, RAMs on the fakeram7 and fakeregfile macros) and times
 it with OpenSTA at 1,876 ps at the slow corner, with input and output delays
 of 20% of the period on every port. Each run writes `synth_summary.txt` with
-the cell count, area, worst setup slack and the ten worst paths under
-`build/synth/reports/asap7/<design>/base/`. `SYNTH_RANK_UNITS` and
+the cell count, area, macro count, worst setup slack and the ten worst paths
+under `build/synth/reports/asap7/<design>/base/`. `SYNTH_RANK_UNITS` and
 `SYNTH_HOST_UNITS` run named modules alone, for example
 `make synth-rank_acc SYNTH_RANK_UNITS=cnmp_rank_acc`.
 
 The tops are synthesized hierarchically (`SYNTH_HIERARCHICAL = 1`, keeping
 every module above 1,000 NAND2 equivalents), because the flat run maps a top
 in one ABC call that did not finish in 40 minutes on the reduction datapath
-alone. The slang front end gives every instance a module of its own, so the
-32 lanes are still mapped in 32 ABC calls, but each call is small. The speed
-script of ABC is used.
+alone. The slang front end is run with instance caching
+(`--disable-instance-caching=false`), so that instances with equal
+parameters share one module and each kept module is mapped once: the 32
+lanes are one ABC call, and the 12 channel ports, which take their channel
+number on an input, are one. The speed script of ABC is used.
 
-| Top | Cells | Cell area (µm²) | Macros | Worst setup slack | Failing endpoints | Run |
-| --- | --- | --- | --- | --- | --- | --- |
-| `cnmp_rank_top` | 1,238,293 | 157,964 | 34 | -868 ps | 8,310 | 3 h 24 min, 6,083 CPU-seconds, 3.3 GB peak, on a loaded machine |
-| `cnmp_host_top` | not finished | | | | | see below |
+| Top | Tree | Cells | Cell area (µm²) | Macros | Worst setup slack | Failing endpoints | Run |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `cnmp_rank_top` | present | 1,216,828 | 156,060 | 34 | -420.6 ps | 1,568 | 54 min, 5.9 GB peak |
+| `cnmp_rank_top` | before the mailbox entry registers | 1,218,912 | 155,856 | 34 | -543.9 ps | 977 | 45 min, 5.8 GB peak |
+| `cnmp_rank_top` | first whole run | 1,238,293 | 157,964 | 34 | -868 ps | 8,310 | 3 h 24 min, without instance caching |
+| `cnmp_host_top` | present | not finished | | | | | see below |
 
-The failing endpoints of that run fell in three groups, read from its
-netlist with OpenSTA:
+The figures are from `make synth-rank` on copies of the tree. In the first
+run the failing endpoints fell in three groups: the mailbox, decoder and
+scheduler (worst -868 ps), the reduction's slot table and step unit
+(-504 ps), and the reduction lanes (-397 ps). The RTL was changed for all
+three (head flags held in flops, a row register with bypass in the step
+unit, and registered control copies in each lane, `cnmp_rank_rd_lane`). In
+the second run every failing endpoint was in the mailbox and its decoder,
+with the worst paths from a mailbox abort register into the decoder's head
+flags. The mailbox now keeps the entry after each tenant's head in a
+register, so no head flag waits on the entry RAM or the arrival checks, and
+it meets the clock alone (+26.3 ps,
+`make synth-rank_mailbox SYNTH_RANK_UNITS=cnmp_rank_mailbox`). In the
+present whole run every failing endpoint is again in the mailbox and its
+decoder, and 1,552 of the 1,568 start at the mailbox's FIFO counts. The
+worst paths run from a count through the decoder's candidates into the
+scheduler's pick and back into the decoder's copy, marker and slot
+registers in one cycle (41 to 42 levels). Alone, the mailbox sees the
+scheduler's pick only after an input delay, so this loop across the two
+units is timed only in the whole top. It remains to be broken and is a
+listed known issue.
 
-- The mailbox, decoder and scheduler (2,100 endpoints, worst -868 ps). The
-  paths started at the mailbox head entry, ran through the decoder's
-  candidate logic into the scheduler's pick and came back into the decoder's
-  term place ring, slot flags and FIFO pointers in the same cycle, over 55
-  to 58 logic levels.
-- The reduction's slot table and step unit (3,400 endpoints, worst -504 ps).
-  A slot lookup of the step unit fed the slot table's update and came back
-  into the step unit in one cycle.
-- The reduction lanes (2,800 endpoints, worst -397 ps). A format and mode
-  bit of the step register drove 225 loads through one inverter before each
-  lane's multiplier.
+The host has been run four times, and no run has finished. The first two
+stopped at the flow's memory check (the merge slot table, write FIFO and
+reciprocal tables read as memories over 4,096 bits, now flops and logic,
+with the host's limit at 8,192 bits for the constant tables). The third,
+without instance caching, was stopped by hand in ABC after 3 h 38 min at
+11.4 GB with 432 modules mapped. The fourth, with instance caching and the
+channel number on an input, was stopped by hand in ABC after 2 h 26 min at
+7.3 GB with 31 kept modules mapped (the channel port's parts once each, the
+descriptor fetch and most of the merge), to free memory for the test run.
+The large parts left were the splitter's slot and map units, the host
+registers and the top. No whole host netlist exists yet.
 
-The RTL has since been changed for all three, and each change was timed on
-an uncommitted wrapper of the units involved with the same flow and
-constraints:
+Units synthesized alone meet the clock, among them the merge input unit
+with its port buffers (+6.9 ps, 81,871 cells,
+`make synth-host_mg_in SYNTH_HOST_UNITS=cnmp_host_mg_in`) and the merge's
+deterministic order unit (+445.6 ps, 161,268 cells,
+`make synth-host_mg_det SYNTH_HOST_UNITS=cnmp_host_mg_det`). The unit table
+is in `doc/verification.rst`.
 
-- The scheduler now picks from head flags held in flops, which the decoder
-  computes a cycle ahead from the next state of the slot table and the term
-  rings, so a pick adds no cycle. On a wrapper of the mailbox, scheduler and
-  slot table the old loop is down to -130 ps, but a new path from the
-  mailbox's packet accept through the FIFO pointers and a 128-entry lookup
-  into the new flags fails by 757 ps (44 levels), and the mailbox alone now
-  fails by 720 ps where it met the clock before. This group still fails.
-- The step unit keeps the slot row of the burst in hand in its own register
-  and the slot table takes the updated row a cycle later, with a bypass for
-  a burst of the same slot. On a copy of the reduction with two lanes the
-  worst slack went from -673.6 ps to +288.8 ps.
-- Every lane takes registered copies of the step's control fields and a
-  registered pipeline enable. Synthesis merged the 32 copies back into one
-  flop until the lane module was given `keep_hierarchy`, and that version
-  has not been synthesized.
+`make pnr` lays out the units listed in `syn/pnr.mk` one at a time through
+detailed route and checks routing, router DRC and setup and hold slack at
+the WC and BC corners. Seven units have been laid out and pass:
+`cnmp_rank_window` (159 cells), `cnmp_rank_unpack` (268),
+`cnmp_host_mg_abort` (561), `cnmp_fp32_add` (2,542 cells, also the merge's
+adder lane), `cnmp_fp_dequant` (4,926), `cnmp_fp32_mul` (5,485) and
+`cnmp_rank_slots` (5,537), with worst hold slack +38 ps at BC. The other
+units of the lists have not been laid out. Units over about 65,000 cells
+with fixed sizes are left off the lists and timed only by `make synth`
+(named in `syn/pnr.mk` and `doc/verification.rst`).
 
-A whole run of the changed tree, before the lane module kept its
-hierarchy, was started on a copy and was still in ABC mapping when this
-README was written, so no whole-top figure exists yet for the changed RTL.
-
-The first host run stopped at the flow's memory check after 76 minutes,
-because the merge slot table, the merge write FIFO and the 16 reciprocal
-tables of the MEAN division were read as memories of over 4,096 bits. The
-slot table and the FIFO are now packed arrays, which synthesis maps to flops.
-A second run then stopped at the same check on the reciprocal tables alone,
-because synthesis turns a multiplexer of constants into a ROM of 7,936 bits.
-The host configuration now allows memories of up to 8,192 bits, so the ROMs
-map to logic. A unit run of the merge writer with this setting passed the
-check. The third host run, on that tree, passed the memory check and spent
-3 h 38 min in synthesis before it was stopped by hand in ABC mapping, at
-11.4 GB of memory, to free the machine for the test run. It had mapped 432
-modules. The slang front end gives every instance its own module, so each of
-the 24 rank slot units of the channel ports is mapped on its own, at about
-five minutes each on a machine shared with other builds. No whole host
-netlist exists yet.
-
-Unit runs from earlier trees (every one meets the clock alone) are listed in
-`doc/verification.rst`. `make pnr` lays out the units listed in `syn/pnr.mk`
-one at a time through detailed route and checks routing, router DRC and
-setup and hold slack at the WC and BC corners. Five units have been laid out
-and pass: `cnmp_rank_window` (159 cells), `cnmp_fp32_add` (2,542 cells, also
-the merge's adder lane), `cnmp_fp_dequant` (4,926), `cnmp_fp32_mul` (5,485)
-and `cnmp_rank_slots` (5,537), with worst hold slack +38 ps at BC. Their
-figures are in `doc/verification.rst`. The other units of the two lists have
-not been laid out.
-
-The gate-level checks (`make gate`: each netlist from X in Icarus, and
-`rank_smoke` and `sys_smoke` on the netlists) have not passed. The Verilator
-builds read a copy of the netlist in which modules with identical bodies are
-merged (`dv/gate/cnmp_gate_share.py`, 1,238,293 rank cells written as
-681,412) and built as hierarchical blocks, with flop models that Verilator
-can carry. Both rank checks were started on the rank netlist and killed by
-the kernel for lack of memory while the host synthesis held 11.4 GB. The
-Icarus check needs about 14 GB for the whole rank, measured per cell on one
-module. No host netlist exists.
+The gate-level checks run outside CI (`make gate`). The rank netlist of the
+second whole run leaves reset with every control output known, started from
+X in Icarus (`make test-gate_rank_reset`, 6.5 min, 7.9 GB peak). The
+combinational cells are read as assignments built from the platform's own
+models (`dv/gate/cnmp_gate_inline.py`), which cut the memory from about
+14 GB. `gate_rank_smoke` (`rank_smoke` on the rank netlist in Verilator) has
+not passed, and no host netlist exists for `gate_host_reset` and
+`gate_sys_smoke`.
 
 ## Testing
 
@@ -278,45 +273,53 @@ make and the summed count as its last line.
 - `make planted`, `make model`, `make synth`, `make pnr` and `make gate` run
   outside CI.
 
-The last `.ci/run`, on a clean clone with an empty HOME, passed in 58 min
-of wall time. Its make took 3,478 s on 8 jobs (lint 6, test 172, elab 2,
-formal 13, mutants 30 passed, none failed, with `rank_full_rate` a known
-fail), and its `make coverage` passed 169 checks with none failed (57 cover
-points of the known-issues list were reached and 2 were not). A whole rank
-synthesis ran on the same machine. The longest checks were the host
-elaboration (531 CPU-seconds) and the mutant copies of the channel port and
-the rank (about 290 to 370 each).
+The last `.ci/run`, on a clean clone with an empty HOME, passed in 38 min
+of wall time with 450 checks passed and none failed. Its make took 2,269 s
+on 8 jobs (lint 6, test 173, elab 2, formal 14, mutants 30), with
+`rank_full_rate` and `host_merge_det_park` known failures, and its
+`make coverage` passed 225 checks (5 cover points on the known-issues list
+unreached). A rank synthesis and three all-channel tests ran on the same
+machine. The run used 11,495 CPU-seconds, so on two cores it would take at
+least 96 minutes, which has not been measured. The longest checks were the
+host elaboration (372 CPU-seconds) and the mutant copies of the channel
+port and the rank (about 230 to 310 each).
 
 ## Known issues
 
 Each line is a listed known issue. A test named here stays in the suite and
 does not fail CI.
 
-- `cnmp_rank_top` missed 533 MHz when synthesized whole, by 868 ps on its
-  worst path and on 8,310 endpoints (`make synth-rank`). The three groups of
-  failing paths have been changed in the RTL (see Synthesis and layout), and
-  each change was timed only on a part of the design. The mailbox group still fails on its wrapper by 757 ps, and a whole run of the changed tree had not finished.
-- `cnmp_host_top` has not been synthesized whole. Two runs stopped at the
-  flow's memory check, and a third was stopped by hand in ABC mapping after
-  3 h 38 min at 11.4 GB, with 432 modules mapped, to free the machine's
-  memory for the test run (see Synthesis and layout).
-- The side-by-side order unit of the merge (eight bag contexts of each of 16
-  tenants) has not been synthesized or timed alone, and `sys_det_rate_all`
-  (one tenant's deterministic call over 24 ranks) has not been run on it.
-  A ready term can wait up to seven cycles for its context's offer (design
-  review M7). A single 3,007-index bag gains nothing from it (25.08 cycles
-  per index in `sys_det_long_spread` on the branch, against 24.2 before).
-- The merge takes 3.93 chunks per cycle against its design point of 4
-  (`host_merge_rate`), after a second attempt. Lanes come away empty on
-  banks taken by earlier lanes, reads held back for the write buffer,
-  chunks whose address is still in the adder's first stages, and the
-  writer's bank claim.
-- The merge input unit with the new lane pick misses 533 MHz alone by 254 ps
-  on 12 endpoints (`make synth-host_mg_in SYNTH_HOST_UNITS=cnmp_host_mg_in`),
-  on paths from the writer's read address and the ports' chunks to the
-  chunk ready outputs, 29 logic levels between the input and output delays.
-- The rank mailbox alone misses 533 MHz by 720 ps since its head flags were
-  registered (a wrapper of the unit, see Synthesis and layout).
+- `cnmp_rank_top` misses 533 MHz when synthesized whole, by 420.6 ps on
+  1,568 endpoints (`make synth-rank`), after two rounds of RTL changes
+  (whole runs at -868, -543.9 and -420.6 ps). Every failing endpoint is in
+  the mailbox and its decoder, on the loop from the mailbox's FIFO counts
+  through the decoder's candidates and the scheduler's pick back into the
+  decoder in one cycle (see Synthesis and layout).
+- `cnmp_host_top` has not been synthesized whole. Four runs were made. Two
+  stopped at the flow's memory check, and the third (3 h 38 min, 11.4 GB,
+  432 modules mapped) and the fourth (with instance caching, 2 h 26 min,
+  7.3 GB, 31 kept modules mapped) were stopped by hand in ABC mapping to
+  free memory for the test run. No host netlist exists.
+- The merge takes 3.931 chunks per cycle against its design point of 4
+  (`host_merge_rate`). Lanes come away empty on banks taken by earlier
+  lanes, reads held back for the write buffer, chunks whose address is
+  still in the adder's first stages, and the writer's bank claim.
+- The merge input unit meets the clock alone by only 6.9 ps, and its
+  two-chunk port buffers take about 15.5 kbit of flops (81,871 cells against
+  13,687 before). The unused header bits of the buffered chunks have not been
+  pruned.
+- `host_merge_det_park` fails: with the merge's port buffers, a ready term
+  waits up to 5 cycles for its grant when counted from the port handshake of
+  the term before it, against the test's bound of 4 (design review M7). A
+  ready term can still wait up to seven cycles behind contexts of its tenant
+  on the same busy rank.
+- A deterministic bag has one term in flight, so one long bag runs at one
+  term per grant, read and add round trip (26.1 cycles per index for a
+  3,007-index bag over two ranks in `sys_det_long_spread`).
+- The merge testbench cannot see which of two chunks handed over near an
+  aborting event the merge handles first, which the specification leaves to
+  the merge, so it accepts either outcome for a source handed over within
+  64 cycles of the event.
 - A repeat of a deterministic term's last chunk that arrives after the next
   grant to the same source is taken as the next term's chunk, because term
   acceptance does not check the term's sequence number. No port sends such a
@@ -328,18 +331,33 @@ does not fail CI.
 - The splitter reaches 3.56 indices per cycle against its design point of 4
   in `host_splitter_rate`, mostly because of the test's interleave and rank
   slot quota and about 3% from its own bag-end and bag-start cycles.
-- The all-channel figures come from `sys_all_channels`, whose load does not
-  reach the design points. `sys_det_formats_all` and `sys_det_rate_all` have
-  not been run on the all-channel build since they were last changed. Two
-  tries to run them were killed by the kernel for lack of memory.
-- Two cover points of the test plan are reached by no test, each with its reason in `dv/coverage/cover_known.tsv`: `cp_axi_b_backpressure` (the host never lowers B ready while a write waits for its response) and `cp_read_queues_both_full` (unreachable by reasoning, because a pick needs room in both queues, not proved). `cp_abort_slot_chunk_read_issued` is worded too narrowly to count the case `rank_abort` makes. The points that the new tests reach stand in the same file until a whole `make coverage` has counted them, and the plan entries for a term count of zero with its slot open and an abort against a bag's last chunk have no cover point yet.
-- The release order proof and the DRAM scheduler proof are bounded, at
-  depths 10 and 14 (`formal-rank_rr_release_order-bounded10`,
-  `formal-rank_dram_sched_rules-bounded14`). Their cover tasks reach a
-  second release and the row-hit cap inside those depths, but abc pdr and a
-  k-induction with helper invariants did not converge. The scheduler
-  checker's first-pick bound allows two turns of other tenants, because a
-  tenant already chosen as next takes its turn before a newcomer.
+- The all-channel tests (`sys_all_channels`, `sys_teardown_all`,
+  `sys_det_formats_all`, `sys_det_rate_all`) passed by name on the build of
+  an earlier tree, before the mailbox entry registers, the merge port
+  buffers and the order unit's registered picks, and have not been run on
+  the present tree. Their load does not reach the design points.
+  `sys_det_teardown_all` is new, was not in that build and stands as a known
+  failure until it has run.
+- Five cover points of the test plan are not reached at the top level, each
+  with its reason in `dv/coverage/cover_known.tsv`: `cp_axi_b_backpressure`
+  (the host never lowers B ready while a write waits for its response),
+  `cp_read_queues_both_full` (unreachable by reasoning, because a pick needs
+  room in both queues, not proved), `cp_two_chunks_one_merge_chunk` and
+  `cp_bag_ranks_24` (they need more than the one channel of the CI system
+  build, and only the merge testbench, whose hits do not count for the top,
+  reaches them), and `cp_cause_abort_logged` (by reasoning a rank's cause 13
+  chunk always meets a merge slot already aborted). An uncorrectable error
+  in a parameter burst has no cover point.
+- The release order, DRAM scheduler, mailbox order, head flag and head entry
+  proofs are bounded, at depths 10, 14, 6, 8 and 8. The release and DRAM
+  cover tasks reach a second release and the row-hit cap inside those
+  depths, but abc pdr and a k-induction with helper invariants did not
+  converge. The scheduler checker's first-pick bound allows two turns of
+  other tenants, because a tenant already chosen as next takes its turn
+  before a newcomer. The mailbox's refill of the entry after the head is
+  correct only while a tenant's region lies within the 128 entries, as the
+  interface requires, and the rule that a queued packet's slot is never
+  opened or freed in the cycle of its flags is argued, not asserted.
 - The waived mutant `mb_pick_row` is equivalent at the rank ports by
   reasoning only. An eqy run on the earlier decoder was stopped after 4
   minutes without a verdict, and none was run on the present one.
@@ -351,11 +369,14 @@ does not fail CI.
 - The planted bug `ds_window` is not caught, by reasoning because the term
   it removes is redundant. `a_chunk_once` of the merge checker has no
   planted bug that reaches it.
-- CI misses its aim of 30 minutes on 8 cores. The last run's make took 3,478 s on 8 jobs, with a rank synthesis and other builds on the same machine. Coverage-instrumented
-  builds of the system and rank testbenches and the mutant copies are the
-  longest steps, and the whole run has not been timed on two cores.
-- `make pnr` has laid out 5 of the units on its list. The accumulator, read
-  return, channel port, host registers, descriptor fetch ring state and the
-  result fold are over 65,000 cells with fixed sizes and are timed only by
-  `make synth`. No gate-level check has passed: the rank checks were killed
-  for lack of memory, and no host netlist exists.
+- CI misses its aim of 30 minutes on 8 cores (38 minutes in the last run),
+  and its 11,495 CPU-seconds leave little margin under two hours on two
+  cores, which has not been measured.
+- `make pnr` has laid out 7 of the units on its lists. `cnmp_rank_rd_step`
+  stopped at pin placement at 40% utilization (2,455 pins for 2,016 sites)
+  and is set to 25%, which has not been routed, and `cnmp_rank_addr_gen` and
+  `cnmp_host_sp_sel` have more port bits than such a die has pin sites. Units
+  over about 65,000 cells with fixed sizes are timed only by `make synth`.
+- `gate_rank_smoke` has not passed, and the host gate-level checks have no
+  netlist. `gate_rank_reset` passed on the netlist of the second whole rank
+  run, not on the present tree.
