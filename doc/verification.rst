@@ -1320,7 +1320,8 @@ Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros 
 ``cnmp_fp32_mul`` (per lane)                667e08c 5,607   672        none                   +367 ps
 ``cnmp_fp32_add`` (lane, fold and merge)    667e08c 2,596   309        none                   +598 ps
 ``cnmp_rank_read_return``                   earlier 136,653 20,232     8                      +281 ps
-``cnmp_rank_mailbox``                       earlier 64,901  7,688      9                      +101 ps
+``cnmp_rank_mailbox``                       3e09d6d 73,665  8,818      10                     +26.3 ps
+``cnmp_host_mg_in``                         74a2fa3 81,871  12,517     none                   +6.9 ps
 ``cnmp_rank_dram_sched`` (2 in the rank)    earlier 63,029  8,436      none                   +508 ps
 ``cnmp_rank_regs``                          earlier 50,361  6,522      none                   +798 ps
 ``cnmp_rank_addr_gen``                      earlier 15,714  1,547      none                   +757 ps
@@ -1329,13 +1330,15 @@ Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros 
 ``cnmp_rank_window``                        earlier 113     19         none                   +1,082 ps
 =========================================== ======= ======= ========== ====================== ==========
 
-The worst paths of the host registers (28 to 31 levels) run from the merge's
+The mailbox row is the tree with the entry after each head in a register,
+and the merge input row the tree with its two-chunk port buffers (before
+the buffers the unit took 13,687 cells and missed by 254 ps). The worst
+paths of the host registers (28 to 31 levels) run from the merge's
 unsent-bag inputs into the error log. Of the other host parts,
-``cnmp_host_mg_abort`` (401 cells), ``cnmp_host_sp_queue`` (8,386) and
-``cnmp_host_mg_in`` (24,760) have been synthesized alone at the settings of
-``make pnr``. The merge input unit with its present lane pick misses the
-clock alone under ``make synth`` (a listed known issue). The descriptor
-fetch, the splitter and the merge have not been synthesized whole.
+``cnmp_host_mg_abort`` (401 cells) and ``cnmp_host_sp_queue`` (8,386) have
+been synthesized alone at the settings of ``make pnr``. The descriptor
+fetch, the splitter and the merge have not been synthesized whole as units.
+The whole-top runs are in the README.
 
 Layout
 ------
@@ -1375,19 +1378,21 @@ worst path at each corner on extracted parasitics, and DRC is the count of
 violations left by the detailed router. None of these units holds a RAM
 wrapper, so none places a macro.
 
-========================= ======= ===== ========== ========= ========== ========= === ======
-Target                    Commit  Cells Setup WC   Hold WC   Setup BC   Hold BC   DRC Result
-========================= ======= ===== ========== ========= ========== ========= === ======
-``pnr-cnmp_rank_window``  6df46a7 159   +1,036 ps  +86 ps    +1,081 ps  +41 ps    0   PASS
-``pnr-cnmp_fp32_add``     6df46a7 2,542 +621 ps    +88 ps    +1,085 ps  +41 ps    0   PASS
-``pnr-cnmp_rank_slots``   6df46a7 5,537 +820 ps    +81 ps    +984 ps    +38 ps    0   PASS
-``pnr-cnmp_fp32_mul``     71d1cf0 5,485 +377.6 ps  +92.8 ps  +968.2 ps  +43.1 ps  0   PASS
-``pnr-cnmp_fp_dequant``   e1eb0ff 4,926 +361.7 ps  +88.3 ps  +997.3 ps  +40.9 ps  0   PASS
-========================= ======= ===== ========== ========= ========== ========= === ======
+========================== ======= ===== ========= ========= =========== ========= === ======
+Target                     Commit  Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC Result
+========================== ======= ===== ========= ========= =========== ========= === ======
+``pnr-cnmp_rank_window``   6df46a7 159   +1,036 ps +86 ps    +1,081 ps   +41 ps    0   PASS
+``pnr-cnmp_fp32_add``      6df46a7 2,542 +621 ps   +88 ps    +1,085 ps   +41 ps    0   PASS
+``pnr-cnmp_rank_slots``    6df46a7 5,537 +820 ps   +81 ps    +984 ps     +38 ps    0   PASS
+``pnr-cnmp_fp32_mul``      71d1cf0 5,485 +377.6 ps +92.8 ps  +968.2 ps   +43.1 ps  0   PASS
+``pnr-cnmp_fp_dequant``    e1eb0ff 4,926 +361.7 ps +88.3 ps  +997.3 ps   +40.9 ps  0   PASS
+``pnr-cnmp_rank_unpack``   1c58013 268   +716.8 ps +815.7 ps +931.7 ps   +783.6 ps 0   PASS
+``pnr-cnmp_host_mg_abort`` 1c58013 561   +932.1 ps +96.1 ps  +1,032.4 ps +44.8 ps  0   PASS
+========================== ======= ===== ========= ========= =========== ========= === ======
 
 A unit of a few thousand cells took between half an hour and two hours on
-two or three cores, most of it in detailed route, so the rest of the rank list
-and every unit of the host list have not been laid out.
+two or three cores, most of it in detailed route, so the rest of both lists
+has not been laid out.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1438,8 +1443,14 @@ test-gate_rank_reset``), outside CI, with a limit of ``GATE_TIMEOUT``
 (7,200 s).
 
 * ``gate_rank_reset`` and ``gate_host_reset`` run the netlist in Icarus
-  Verilog from X, with no initial value anywhere and the platform's cell
-  models as they are. The testbench holds ``rst_n`` low for 16 cycles with
+  Verilog from X, with no initial value anywhere. Flops, latches and clock
+  gates use the platform's models, and every combinational cell is read as
+  assignments that ``dv/gate/cnmp_gate_inline.py`` builds from the
+  platform's own model of that cell, because the models as they are need
+  about 14 GB for the rank. The 169 combinational cells were compared once
+  against their inlined form over every 0, 1, X and Z input, with no
+  mismatch. ``gate_rank_reset`` passed on the netlist of the second whole
+  rank run (6.5 minutes, 7.9 GB peak). The testbench holds ``rst_n`` low for 16 cycles with
   the clock running and every input idle (valids low, readies high, data
   zero), releases it and runs 200 cycles. Every cycle after the release,
   each control output must be 0 or 1. The testbench gives the packed port
