@@ -1449,8 +1449,8 @@ test-gate_rank_reset``), outside CI, with a limit of ``GATE_TIMEOUT``
   platform's own model of that cell, because the models as they are need
   about 14 GB for the rank. The 169 combinational cells were compared once
   against their inlined form over every 0, 1, X and Z input, with no
-  mismatch. ``gate_rank_reset`` passed on the netlist of the second whole
-  rank run (6.5 minutes, 7.9 GB peak). The testbench holds ``rst_n`` low for 16 cycles with
+  mismatch. ``gate_rank_reset`` passed on the rank netlist of the present
+  tree (3.8 minutes, 7.9 GB peak) and on that of the second whole run. The testbench holds ``rst_n`` low for 16 cycles with
   the clock running and every input idle (valids low, readies high, data
   zero), releases it and runs 200 cycles. Every cycle after the release,
   each control output must be 0 or 1. The testbench gives the packed port

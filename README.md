@@ -105,6 +105,8 @@ This list names only what runs in the tests listed under Testing.
   `sys_all_channels`, `sys_teardown_all`, and every format with SUM, WSUM
   and MEAN in deterministic mode spread over every channel, bit-exact
   (`sys_det_formats_all`).
+- The rank netlist from `make synth` leaves reset with every control output
+  known, started from X in Icarus (`make test-gate_rank_reset`, outside CI).
 - Checks on the checks: `make planted` (24 deliberate one-line bugs, 23
   caught), `make mutants` (all 30 one-line mutants run in CI, 29 killed and
   1 waived as equivalent by reasoning), `make formal` (SymbiYosys proofs of
@@ -226,8 +228,9 @@ with fixed sizes are left off the lists and timed only by `make synth`
 (named in `syn/pnr.mk` and `doc/verification.rst`).
 
 The gate-level checks run outside CI (`make gate`). The rank netlist of the
-second whole run leaves reset with every control output known, started from
-X in Icarus (`make test-gate_rank_reset`, 6.5 min, 7.9 GB peak). The
+present tree leaves reset with every control output known, started from X
+in Icarus (`make test-gate_rank_reset`, 3.8 min, 7.9 GB peak), and so did
+the netlist of the second whole run. The
 combinational cells are read as assignments built from the platform's own
 models (`dv/gate/cnmp_gate_inline.py`), which cut the memory from about
 14 GB. `gate_rank_smoke` (`rank_smoke` on the rank netlist in Verilator) has
@@ -377,6 +380,5 @@ does not fail CI.
   and is set to 25%, which has not been routed, and `cnmp_rank_addr_gen` and
   `cnmp_host_sp_sel` have more port bits than such a die has pin sites. Units
   over about 65,000 cells with fixed sizes are timed only by `make synth`.
-- `gate_rank_smoke` has not passed, and the host gate-level checks have no
-  netlist. `gate_rank_reset` passed on the netlist of the second whole rank
-  run, not on the present tree.
+- `gate_rank_smoke` has not passed (its build was stopped for lack of
+  memory), and the host gate-level checks have no netlist.
