@@ -204,10 +204,11 @@ with the host's limit at 8,192 bits for the constant tables). The third,
 without instance caching, was stopped by hand in ABC after 3 h 38 min at
 11.4 GB with 432 modules mapped. The fourth, with instance caching and the
 channel number on an input, was stopped by hand in ABC after 2 h 26 min at
-7.3 GB with 31 kept modules mapped (the channel port's parts once each, the
-descriptor fetch and most of the merge), to free memory for the test run.
-The large parts left were the splitter's slot and map units, the host
-registers and the top. No whole host netlist exists yet.
+7.3 GB with 31 kept modules mapped (the channel port and its parts once
+each, the descriptor fetch's parts, and the merge's adder, completion,
+order, input and slot units), to free memory for the test run. Left were
+the merge's trace and writer units, the host registers, the splitter and
+its parts, and the top. No whole host netlist exists yet.
 
 Units synthesized alone meet the clock, among them the merge input unit
 with its port buffers (+6.9 ps, 81,871 cells,
