@@ -125,6 +125,10 @@ def main():
     if not os.path.exists(args.data):
         print(f"coverage: no merged data file {args.data}, every check fails")
         return
+    missing_runs = [run for run in args.runs if not os.path.exists(run)]
+    if missing_runs:
+        print(f"coverage: no run data file {missing_runs[0]}, every check fails")
+        return
     points = read_points(args.data)
 
     # EXCLUSIONS
@@ -222,7 +226,7 @@ def main():
 
     counts = {}
     elsewhere = {}
-    runs = [run for run in args.runs if os.path.exists(run)] or [args.data]
+    runs = args.runs or [args.data]
     for run in runs:
         run_points = [p for p in read_points(run) if p.get("t") in ("covergroup", "user")]
         inside = {}
