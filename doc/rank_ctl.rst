@@ -90,23 +90,18 @@ Control packets act in the cycle they are handled.
 Decoder
 ~~~~~~~
 
-The decoder reads the RAM once per row. A pick of tenant ``t`` reads the
-entry at ``t``'s head in the same cycle, and in the next cycle the row is
-built from the header and entry ``row_idx[t]`` of the payload and written to
-a 4-entry row FIFO that drives ``mbx_ag_row_*``. Because the head copy and
-the row index are in flops, the pick of the last row of a packet pops it at
-once, and the next pick of the same tenant reads the following packet. There
-is therefore no bubble at packet boundaries and no prefetch buffer is
-needed. A pick is allowed only while the row FIFO has room for the row in
-the read stage and the new one (``mbx_sched_room``), so the FIFO never
-refuses a row.
-
-The pick is the latest signal in the cycle. Every tenant can be picked only
-as one of the scheduler's two candidates (``sched_mbx_cand_tenant``), so the
-decoder and the FIFOs prepare the read address, row index, slot, copy number
-and the refill of the entry after the head for both candidates, and the pick
-selects one of them. Each FIFO also computes its next count and pointers for both a
-pop and no pop, and the pop chooses between them.
+The decoder reads the RAM once per row. The scheduler's pick is registered,
+and a pick of tenant ``t`` made in one cycle is carried out by the decoder
+in the next (see Pick register below). In that cycle the decoder reads the
+entry at ``t``'s head, and in the cycle after it the row is built from the
+header and entry ``row_idx[t]`` of the payload and written to a 4-entry row
+FIFO that drives ``mbx_ag_row_*``. Because the head copy and the row index
+are in flops, the pick of the last row of a packet pops it in the cycle it
+is carried out, and the next pick of the same tenant reads the following
+packet. There is therefore no bubble at packet boundaries and no prefetch
+buffer is needed. A pick is allowed only while the row FIFO has room for the
+row in the read stage, the pick being carried out and the new one
+(``mbx_sched_room``), so the FIFO never refuses a row.
 
 Row fields follow the packet. ``copy`` is a per-slot row count modulo 4,
 cleared when the slot opens. ``end_mark`` is set on the last entry of a
@@ -114,57 +109,142 @@ cleared when the slot opens. ``end_mark`` is set on the last entry of a
 ``end_mark`` set, at a cost of 0 read queue entries and 1 return buffer
 entry.
 
+Pick register
+~~~~~~~~~~~~~
+
+The scheduler registers its pick (``sched_mbx_pick_valid`` and
+``sched_mbx_pick_tenant`` come from flops), and the decoder and the FIFOs act
+on it in the next cycle. Nothing that the decoder or the FIFOs update from a
+pick feeds the pick of the cycle in which they update it. With the pick
+decided late and acted on in the same cycle, the path ran from the FIFO
+counts through the decoder, the scheduler and back into the decoder's copy,
+marker and slot registers, which is about 42 logic levels and does not meet
+the 1,876 ps clock.
+
+The pick being carried out is called the pick in flight. In the cycle after
+a pick, the flags that the scheduler sees for the picked tenant still
+describe its head before that pick. The scheduler therefore accounts for the
+pick in flight itself:
+
+* Everything the scheduler owns is charged at the pick, as before. The deficit
+  takes the row's ``rb_cost``, both read queue counts take ``rq_cost`` and the
+  return buffer count takes ``rb_cost`` in the pick cycle.
+* For the tenant of the pick in flight, the scheduler uses
+  ``mbx_sched_ready_after`` and ``mbx_sched_cost_after`` in place of
+  ``mbx_sched_ready`` and ``mbx_sched_cost``. These say whether the tenant
+  still has a row after one more row is taken from its head, and what that
+  row costs. Every other tenant uses the ordinary flags.
+* If the pick in flight is dropped (see below), the mailbox asserts
+  ``mbx_sched_cancel`` in the cycle it is carried out, and the scheduler gives
+  the pick's ``rq_cost`` and ``rb_cost`` back in that cycle. The deficit is not
+  given back.
+
+The "after one more row" flags are a few gates from flops. The decoder keeps
+five registered flags per tenant, all computed one cycle ahead in the same
+way as the head flags (see Head flags):
+
+* ``head_aborted``, the slot of the head is aborted;
+* ``head_fits``, the head's term fits in its ring once;
+* ``head_fits2``, the head's term fits twice (``used + 2 * dim/16 <= 64``);
+* ``next_aborted``, the slot of the entry after the head is aborted;
+* ``next_fits``, the entry after the head fits in its ring once the head's
+  term has been placed, when both are in one deterministic slot.
+
+For a FIFO row, ``mbx_sched_ready_after`` is then as follows. If the head row
+is not the last row of its packet, the head stays, and the tenant is ready
+after when the head is not aborted and ``head_fits2`` holds. If it is the last
+row, the head pops, and the tenant is ready after when at least two packets
+are queued, ``next_aborted`` is clear and ``next_fits`` holds. The cost after
+is the head's cost in the first case and the cost of the entry after the head
+in the second. A packet that has not yet been queued never counts, so a tenant
+with a single one-row packet queued is not ready after.
+
+To keep ``next_aborted`` and ``next_fits`` free of the 128-entry lookup, each
+FIFO keeps copies of its first three entries in registers (head, next and
+third). A pop moves next to head and third to next, and refills third from
+the flop entry three places after the head, or from the packet in the input
+register. The flags of a new next entry are computed from the third copy, and
+the lookup feeds only the third copy.
+
+Term places are taken at the pick. The ring count of the slot takes the
+term in the cycle the pick is carried out, but a second pick of the same
+tenant in that cycle is offered only through ``head_fits2`` or ``next_fits``,
+which count the term of the pick in flight. Two tenants never share a slot,
+so a pick of one tenant never changes the ring of another tenant's head. The
+ring of a slot therefore never passes 64 halves. End-only packets and abort
+markers take no place, as before.
+
+The other cases follow the same rule:
+
+* An end-only packet is a FIFO row whose only row is its last. Its pick pops
+  it, and the tenant is ready after only through the entry after it.
+* An abort marker is offered ahead of the FIFO. The marker register loads a
+  due marker only while no marker is on offer, and it holds the marker until
+  its pick has been carried out, so that the decoder sees in the next cycle
+  the same marker that the scheduler picked. A marker that was loaded in the
+  cycle of a row pick of its tenant is flagged as new for one cycle. The
+  decoder treats the pick in flight as a marker pick only if the marker was
+  on offer and not new. For the tenant of a pick in flight that holds a
+  marker, ready after is the marker itself if the marker is new, and
+  otherwise the FIFO head with its ordinary flags.
+* A discarded head is not a pick. Discards are decided from flops and carried
+  out in the same cycle, one per cycle, and never for the tenant of the pick
+  in flight, so a pick and a discard never pop one FIFO in the same cycle.
+  A head that the scheduler picked before its abort was seen still gives its
+  row, as before.
+* A pick in flight whose tenant's FIFO was flushed in the pick cycle (abort
+  tenant, reset rank) finds no packet. It is dropped: no RAM read, no pop,
+  no row, no term place and no copy count. Its credits come back through
+  ``mbx_sched_cancel``. The packet was counted into the tenant's credits by
+  the flush. A marker pick is never dropped, because a flush leaves an
+  aborted slot active until its marker is through.
+
+The latency from a pick to its row on ``mbx_ag_row`` grows from 2 to 3
+cycles. A packet therefore reaches the read queue one cycle later than
+before, and the first-burst bound below takes one cycle more. The rate of
+picks is unchanged: one row per cycle from a backlogged set, and back to back
+for one tenant while it has two rows queued (two rows of one packet, or the
+last row of one packet and a next packet).
+
 Head flags
 ~~~~~~~~~~
 
 The scheduler picks from flags in flops. For every tenant the decoder keeps
-whether the slot of the head packet is aborted and whether the head's term
-fits in its slot's ring (see below), and it keeps the one-hot tenant of the
-abort marker on offer. ``mbx_sched_ready`` and ``mbx_sched_cost`` are a few
-gates from these flags, the FIFO counts and the head copies. Looking up the
-slot and ring of every head in the pick cycle would put the lookups, the
-pick and the updates that the pick makes into one cycle, on a path from the
-mailbox through the scheduler and back that does not meet the 1,876 ps
-clock.
+the five flags listed above and the one-hot tenant of the abort marker on
+offer. ``mbx_sched_ready``, ``mbx_sched_cost`` and their "after" forms are a
+few gates from these flags, the FIFO counts, the row index and the head
+copies.
 
-Each flag is computed one cycle ahead, from the slot state, the aborts of
-the cycle and the next ring count. It is prepared for every way the head can
-move in the cycle, and the pick selects one:
+Each flag is computed one cycle ahead from the next head, next and third
+copies, the slot state, the aborts of the cycle and the next ring count.
+Because the pick being carried out comes from a flop, every way in which a
+head can move is known early in the cycle:
 
-* the head is kept, with no row pick of the tenant;
-* a row pick keeps the head and may take a term place in its ring;
-* a row pick pops the head, and the next head is the registered entry after
-  it, or the packet in the input register when the head was the only one;
+* the head is kept, with no pick carried out for the tenant;
+* a pick carried out keeps the head and may take a term place in its ring;
+* a pick carried out pops the head, and the next head is the registered
+  entry after it, or the packet in the input register when the head was the
+  only one;
 * the head is discarded (the same two choices of next head);
 * the FIFO is empty, and the flags are those of the packet in the input
   register.
 
 A slot named by a queued packet can change in the cycle only by an abort. It
-cannot open, and it is freed only once none of its packets is queued. A first
-packet finds its slot opening, with ``det`` from its own header, not aborted
-and with an empty ring. The flags therefore need neither the arrival checks
-nor the open and free terms of the slot table, and no flag depends on a
-lookup of the 128 flop entries. Taking the flags from the slot table next
-state and the entry after the head from the flop entries put the arrival
-checks and a 128-entry lookup in series with the pick, on paths that did not
-meet the clock.
+cannot open, and it is freed only once none of its packets is queued. This
+rule is asserted in the mailbox checker. A first packet finds its slot
+opening, with ``det`` from its own header, not aborted and with an empty ring.
+The flags therefore need neither the arrival checks nor the open and free
+terms of the slot table, and no flag depends on a lookup of the 128 flop
+entries. The flags are exactly what a lookup of the slot table and the rings
+would give in the cycle they are used.
 
-The flags are therefore exactly what the lookups would give in the pick
-cycle, and the registers add no cycle to any pick. The mailbox alone still
-misses the clock with these flags, on a path from the packet accept through
-the FIFO pointers and a 128-entry lookup into the flags (a listed known
-issue). A row pick of one tenant
-never changes the slot or ring of another tenant's head, because a slot is
-open for one tenant only and is freed only once its bag is closed and none
-of its packets is queued. The marker flag is set only if the slot of the due marker is still
-active and aborted in the next cycle, which covers a slot freed in the cycle
-the marker becomes due.
-
-The updates made by a pick are prepared the same way. Term places, the
-queued-packet counts, the row counts and the abort marker flags are computed
-for both candidates, and ``sched_mbx_pick_cand`` selects per slot and per
-tenant. The picked tenant is always the picked candidate's, so the decoder
-uses the candidate bit and not ``sched_mbx_pick_tenant`` for these selects.
+A pick of one tenant never changes the slot or ring of another tenant's
+head, because a slot is open for one tenant only and is freed only once its
+bag is closed and none of its packets is queued. The marker flag is loaded
+only if the slot of the due marker is still active and aborted in the next
+cycle, which covers a slot freed in the cycle the marker becomes due. Once on
+offer, the slot of a marker stays active until the marker has been reduced,
+because only its ``abort_end`` frees an aborted slot.
 
 Aborts
 ~~~~~~
@@ -307,15 +387,15 @@ wait behind the older misses of its bank.
        when every queued burst misses on one bank ((16 + 14) x 27)
      - 810
    * - pick to read queue
-     - decoder, four address generator stages, splitter
-     - 8
+     - pick register, decoder, four address generator stages, splitter
+     - 9
    * - marked burst to RD
      - hits to the open row that arrived before it (47 x 3), PRE, tRP,
        ACT within tFAW, tRCD, select and issue (141 + 9 + 10 + 9 + 2)
      - 171
    * - total
      -
-     - 993
+     - 994
 
 The return buffer drains at least one entry every four cycles (INT4), so its
 ``rb_cost + 14`` entries take at most 120 cycles and never set the bound.
@@ -329,7 +409,7 @@ Every tenant that became new before it adds one row ahead of it.
    * - Picks per cycle
      - at most 1
    * - Pick to row on ``mbx_ag_row``
-     - 2 cycles
+     - 3 cycles
    * - Longest turn
      - 45 bursts (quantum 30, carried deficit 15)
    * - Deficit range
@@ -427,22 +507,27 @@ Signals between the three modules
      - 16 x ``row_cost_t``
      - mbx, sched
      - cost of that head row
+   * - ``mbx_sched_ready_after``
+     - 16
+     - mbx, sched
+     - tenant still has a row or marker after one more row from its head
+   * - ``mbx_sched_cost_after``
+     - 16 x ``row_cost_t``
+     - mbx, sched
+     - cost of that row
    * - ``mbx_sched_room``
      - 1
      - mbx, sched
      - the decoder can take a pick this cycle
+   * - ``mbx_sched_cancel``
+     - 1
+     - mbx, sched
+     - the pick in flight was dropped, give its credits back
    * - ``sched_mbx_pick_valid``, ``sched_mbx_pick_tenant``
      - 1, 4
      - sched, mbx
-     - one row of this tenant, costs reserved
-   * - ``sched_mbx_cand_tenant``
-     - 2 x 4
-     - sched, mbx
-     - the turn holder (0) and the next turn holder (1), from flops
-   * - ``sched_mbx_pick_cand``
-     - 1
-     - sched, mbx
-     - the pick is of candidate 1
+     - registered pick of the last cycle, one row of this tenant, costs
+       already reserved
    * - ``slots_state``
      - 32 x ``slot_state_t``
      - slots, mbx
