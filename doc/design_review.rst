@@ -422,3 +422,115 @@ was found.
        share the per-bank select.
      - ``a_wb_read_newest`` of the add checker and ``a_no_lost_update``. A
        copy without the entry select fails ``host_merge_rate``.
+
+Registered pick of the rank scheduler
+-------------------------------------
+
+The registered scheduler pick and the accounting of the pick in flight were
+reviewed from the requirements and the rank control notes before their RTL
+was tested. Cases worked through without a fault were back to back picks of
+one tenant with one, two and three rows queued, a deterministic ring with one
+place left under two and three picks in a row, read queue and return buffer
+counts with one entry left next to reservations for others, a tenant newly
+backlogged during another tenant's pick in flight, deficits across a pick in
+flight, a flush in the pick cycle, an abort marker loaded next to a row pick
+of its tenant, a discarded head and an end-only head with a pick in flight, a
+head picked in the cycle of its abort, a packet accepted in the cycle of its
+tenant's pick, a marker due for a slot that a last chunk read frees, and the
+pick rate after an address generator stall. The table keeps every case that
+was reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Two packets are queued and a pop meets an accepted arrival. As the
+       notes gave the copy refill, next takes the stale third copy instead of
+       the arriving packet, so a later pick reads the wrong packet's length
+       and the rest of that packet is lost.
+     - high
+     - The notes had the rule wrong, and the RTL already loads the copies by
+       the rule now written under Write side: on a pop, next takes third
+       only when three or more packets were queued, and the input register
+       otherwise. The next flags are computed from the value that the next
+       copy takes.
+     - ``a_next_entry`` and ``a_third_entry`` of the mailbox checker in every
+       rank and system test, and the same equalities in
+       ``formal-rank_mailbox_entries`` (bounded, depth 8), which reaches a pop
+       and an arrival with two packets queued.
+   * - P2
+     - A flush in the pick cycle drops the pick, but in the next cycle the
+       tenant's head was not on its last row, so as written it is still
+       ready after and is picked again for an empty FIFO.
+     - medium
+     - None needed in the RTL. Both cases of the "after" flags need a
+       nonzero FIFO count, which is zero in the cycle after a flush. The
+       notes now say so.
+     - ``a_pick_has_row`` and ``a_pick_outcome`` of the mailbox checker, and
+       ``a_pick_has_row`` in ``formal-rank_mailbox_flags`` (bounded, depth
+       8).
+   * - P3
+     - Nothing in the listed checkers compares the "after" flags or the
+       third copy with a lookup or bounds a ring, so a ``next_fits`` that left
+       out the term in flight would put a third term into a full ring
+       unseen.
+     - medium
+     - The decoder checker asserts that every pick carried out was offered
+       in its pick cycle, that it finds a row or marker of the cost charged,
+       that a deterministic row finds a place for its term, that no ring
+       passes 64 halves and that a drop is neither a row nor a marker. The
+       five flags are compared with a lookup, and the third copy with its
+       flop entry. The candidate clause is gone from the notes.
+     - The decoder and mailbox checkers in every rank and system test, and
+       ``a_pick_cost``, ``a_ring_bound`` and the flag equalities in
+       ``formal-rank_mailbox_flags``.
+   * - P4
+     - A pick is carried out in the cycle of an abort tenant of its tenant,
+       so a pop and a flush meet on one FIFO, and the notes do not say
+       whether the popped packet is credited twice.
+     - low
+     - None needed in the RTL. The flush adds the count from before the
+       pop and the pop adds nothing, and the flush clears the per-slot counts
+       of the tenant's slots. The notes now say so. The row still leaves,
+       ahead of the slot's abort marker.
+     - ``rank_abort`` and ``sys_teardown`` with the credit and queued-count
+       checks of the testbenches. No test forces the meeting itself.
+   * - P5
+     - A weight-1 tenant of 1 KiB rows takes its first row on credit
+       (deficit -32) and the pick is dropped by a flush. Restarted soon
+       after, it is no longer new and waits more than 10,000 cycles for its
+       first burst behind 15 backlogged tenants.
+     - low
+     - The scheduler registers the deficit charge of each pick and gives it
+       back on ``mbx_sched_cancel`` while the tenant has no row to offer, so
+       the deficit ends between its old value and zero and the tenant is new
+       again when it next becomes backlogged.
+     - ``rank_sched_first_pick_drop`` (first pick dropped, tenant back 1 to
+       50 cycles later, first pick within 1,500 cycles). A copy without the
+       give-back fails it at 6,000 cycles. ``formal-rank_sched_deficit``
+       keeps the deficit bounds with drops allowed.
+   * - P6
+     - The rule that makes the pick in flight a marker pick named neither
+       the cycle nor the tenant, and one reading sends a marker for a row
+       pick made before the marker was on offer.
+     - low
+     - None needed in the RTL. A loaded marker is new for exactly the next
+       cycle, and the pick in flight is a marker pick exactly when the
+       marker of its own tenant is on offer and not new. The notes now state
+       that rule.
+     - ``a_pick_cost`` and ``a_marker_held`` of the decoder checker, and
+       ``a_pick_cost`` in ``formal-rank_mailbox_flags``.
+   * - P7
+     - The first-burst bound counted 14 reserved return buffer entries,
+       but the turn holder holds a reserve too, so a 1 KiB newcomer with 15
+       others needs 31 entries and 124 cycles, not 120.
+     - low
+     - The notes now give 124 cycles. The return buffer still does not set
+       the bound.
+     - ``rank_first_burst_int4`` and ``rank_sched_first_pick_int4``.

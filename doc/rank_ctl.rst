@@ -57,15 +57,26 @@ each RAM entry a 21-bit flop entry holds what the read side must know
 without reading the RAM: slot, count, ``last``, the row cost
 (``row_bursts`` of the table, 1 if the table has 0) and the term size
 (``dim/16`` of the table, 1 if the table has 0). Each tenant also keeps
-copies of its head entry and of the entry after it in registers. A pop moves
-the second copy to the head and refills it from the flop entry two places
-after the head, or from the arriving packet when only two were queued. A copy
-whose place lies beyond the count takes the packet in the input register
-whether or not it is accepted, so that no copy waits for the arrival checks.
+copies of its first three entries (head, next and third) in registers. The
+copies are loaded by one rule:
+
+* Without a pop, the copy whose place equals the count takes the packet in
+  the input register.
+* On a pop, head takes next, or the input register when one packet was
+  queued. Next takes third, or the input register when two were queued.
+  Third takes the flop entry three places after the head, or the input
+  register when three were queued.
+
+A copy is loaded from the input register whether or not the packet is
+accepted, so that no copy waits for the arrival checks. A refused packet
+leaves the count unchanged, and a copy beyond the count is never used. Only
+the third copy is loaded from the 128 flop entries.
 
 Credits count modulo 256 every packet that leaves a FIFO (popped, discarded
 or flushed) and every packet dropped on arrival. A flush adds the whole count
-at once.
+at once. A pop in the cycle of a flush is already in that count, so it adds
+nothing, and the flush also clears the per-slot counts of queued packets of
+the tenant's slots.
 
 Control packets act in the cycle they are handled.
 
@@ -136,8 +147,11 @@ pick in flight itself:
   row costs. Every other tenant uses the ordinary flags.
 * If the pick in flight is dropped (see below), the mailbox asserts
   ``mbx_sched_cancel`` in the cycle it is carried out, and the scheduler gives
-  the pick's ``rq_cost`` and ``rb_cost`` back in that cycle. The deficit is not
-  given back.
+  the pick's ``rq_cost`` and ``rb_cost`` back in that cycle. The deficit
+  charge of the pick is given back too, but only while the tenant has no row
+  to offer (as after a flush), so the deficit ends between its old value and
+  zero. A tenant that lost a row on credit this way is therefore new again
+  when it next becomes backlogged.
 
 The "after one more row" flags are a few gates from flops. The decoder keeps
 five registered flags per tenant, all computed one cycle ahead in the same
@@ -150,21 +164,21 @@ way as the head flags (see Head flags):
 * ``next_fits``, the entry after the head fits in its ring once the head's
   term has been placed, when both are in one deterministic slot.
 
-For a FIFO row, ``mbx_sched_ready_after`` is then as follows. If the head row
-is not the last row of its packet, the head stays, and the tenant is ready
-after when the head is not aborted and ``head_fits2`` holds. If it is the last
+For a FIFO row, ``mbx_sched_ready_after`` is then as follows. Both cases need
+a nonzero FIFO count, so a tenant whose FIFO was flushed in the last cycle is
+never ready after. If the head row is not the last row of its packet, the
+head stays, and the tenant is ready after when the head is not aborted and
+``head_fits2`` holds. If it is the last
 row, the head pops, and the tenant is ready after when at least two packets
 are queued, ``next_aborted`` is clear and ``next_fits`` holds. The cost after
 is the head's cost in the first case and the cost of the entry after the head
 in the second. A packet that has not yet been queued never counts, so a tenant
 with a single one-row packet queued is not ready after.
 
-To keep ``next_aborted`` and ``next_fits`` free of the 128-entry lookup, each
-FIFO keeps copies of its first three entries in registers (head, next and
-third). A pop moves next to head and third to next, and refills third from
-the flop entry three places after the head, or from the packet in the input
-register. The flags of a new next entry are computed from the third copy, and
-the lookup feeds only the third copy.
+To keep ``next_aborted`` and ``next_fits`` free of the 128-entry lookup, the
+flags of the next entry are computed from the value that the next copy takes
+(the third copy, or the packet in the input register), as described under
+Write side. The lookup feeds only the third copy.
 
 Term places are taken at the pick. The ring count of the slot takes the
 term in the cycle the pick is carried out, but a second pick of the same
@@ -181,10 +195,11 @@ The other cases follow the same rule:
 * An abort marker is offered ahead of the FIFO. The marker register loads a
   due marker only while no marker is on offer, and it holds the marker until
   its pick has been carried out, so that the decoder sees in the next cycle
-  the same marker that the scheduler picked. A marker that was loaded in the
-  cycle of a row pick of its tenant is flagged as new for one cycle. The
-  decoder treats the pick in flight as a marker pick only if the marker was
-  on offer and not new. For the tenant of a pick in flight that holds a
+  the same marker that the scheduler picked. A marker is flagged as new in
+  the cycle after it is loaded. The decoder treats the pick in
+  flight as a marker pick exactly when the marker of its own tenant is on
+  offer and not new, which is when that marker was already on offer in the
+  cycle the pick was made. For the tenant of a pick in flight that holds a
   marker, ready after is the marker itself if the marker is new, and
   otherwise the FIFO head with its ordinary flags.
 * A discarded head is not a pick. Discards are decided from flops and carried
@@ -215,19 +230,25 @@ offer. ``mbx_sched_ready``, ``mbx_sched_cost`` and their "after" forms are a
 few gates from these flags, the FIFO counts, the row index and the head
 copies.
 
-Each flag is computed one cycle ahead from the next head, next and third
-copies, the slot state, the aborts of the cycle and the next ring count.
-Because the pick being carried out comes from a flop, every way in which a
-head can move is known early in the cycle:
+Each flag is computed one cycle ahead. Every tenant looks up the slot state,
+the aborts of the cycle and the ring count (less the term given back in the
+cycle) for its head, next and third copies and for the packet in the input
+register, all from flops. The flags are then worked out for both outcomes of
+the cycle:
 
-* the head is kept, with no pick carried out for the tenant;
-* a pick carried out keeps the head and may take a term place in its ring;
-* a pick carried out pops the head, and the next head is the registered
-  entry after it, or the packet in the input register when the head was the
-  only one;
-* the head is discarded (the same two choices of next head);
-* the FIFO is empty, and the flags are those of the packet in the input
-  register.
+* the head is kept, and the next head and next entry are the head and next
+  copies (the input register for a copy beyond the count);
+* the head is popped by a pick carried out or by a discard, and the next
+  head and next entry are the next and third copies (the same rule).
+
+A row pick of the tenant carried out in the cycle adds its term to the ring
+of its head's slot in both outcomes. The tenant's pop selects the outcome at
+the end of the cycle. The pick reaches the flags only through its own
+tenant's pop and term place, and never through the mailbox's copy registers
+or a lookup by a slot that the pick chose. Before this split, the mailbox
+alone missed the clock by 589.5 ps on the path from the pick through the pop
+and the next copies into a second slot and ring lookup
+(``make synth-rank_mailbox SYNTH_RANK_UNITS=cnmp_rank_mailbox``).
 
 A slot named by a queued packet can change in the cycle only by an abort. It
 cannot open, and it is freed only once none of its packets is queued. This
@@ -242,9 +263,12 @@ A pick of one tenant never changes the slot or ring of another tenant's
 head, because a slot is open for one tenant only and is freed only once its
 bag is closed and none of its packets is queued. The marker flag is loaded
 only if the slot of the due marker is still active and aborted in the next
-cycle, which covers a slot freed in the cycle the marker becomes due. Once on
-offer, the slot of a marker stays active until the marker has been reduced,
-because only its ``abort_end`` frees an aborted slot.
+cycle, which covers a slot freed in the cycle the marker becomes due. A read
+or term free that was decided before the abort frees the slot by the cycle
+after the marker first becomes due, where this check sees it, and no free is
+decided for an aborted slot until its marker has been reduced. Once on
+offer, the slot of a marker therefore stays active until the marker has been
+reduced.
 
 Aborts
 ~~~~~~
@@ -397,8 +421,10 @@ wait behind the older misses of its bank.
      -
      - 994
 
-The return buffer drains at least one entry every four cycles (INT4), so its
-``rb_cost + 14`` entries take at most 120 cycles and never set the bound.
+The return buffer drains at least one entry every four cycles (INT4). It
+keeps one entry for every other backlogged tenant, the turn holder included,
+so its ``rb_cost + 15`` entries take at most 124 cycles and never set the
+bound.
 Every tenant that became new before it adds one row ahead of it.
 
 .. list-table::
@@ -435,20 +461,31 @@ count a push of that cycle for the same reason.
 Checkers
 ~~~~~~~~
 
-The bound checkers assert that no FIFO overflows or underflows, that the
-count steps by pushes and pops, that a head pointer stays in its region,
-that every pick is of a ready tenant with room and fits its credit, that at
-most one of the three picks (holder, next holder, out of turn) is made, that
-the credit counts never pass capacity, that deficits stay bounded, that the open
-count of each tenant equals its active slots and never passes its quota,
-that an active slot or one being opened never shows free to a status read,
-that the registered head entry and the entry after it equal the flop entries
-they stand for, and that the row stream holds while valid and not ready. The
-decoder checker
-looks up every head's slot and ring in each cycle as the flags were once
-computed, and asserts that the registered head flags, the marker flags and
-``mbx_sched_ready`` equal that lookup and that every pick is of its
-candidate's tenant.
+The bound checkers assert the following.
+
+* Mailbox: no FIFO overflows or underflows, the count steps by pushes and
+  pops, a head pointer stays in its region, and the three copies equal the
+  flop entries they stand for. The slot of every queued packet, and of every
+  head and next copy within the count, is active in this cycle and the next
+  and is not being opened. Every pick carried out finds its FIFO holding a
+  packet or is dropped, a drop follows only a flush in the pick cycle, and
+  each pick in flight has exactly one outcome (row, marker or drop).
+* Decoder: the five registered flags of every tenant, the marker on offer
+  and ``mbx_sched_ready`` equal a lookup of the slot table and the rings in
+  each cycle. Every pick carried out was offered in its pick cycle (through
+  the "after" flags for the tenant of the pick before it), and the row or
+  marker it finds costs what was offered. A deterministic row finds a place
+  for its term, and no ring passes 64 halves. An offered marker is held
+  until its pick, and its slot stays active and aborted.
+* Scheduler: every pick is of a tenant that is offered (with the "after"
+  flags for the tenant of the pick in flight) while there is room, and it
+  fits its credit. At most one of the three picks (holder, next holder, out
+  of turn) is made, the credit counts never pass capacity, a drop is
+  reported only for a pick in flight, and deficits stay bounded.
+* Slot table: the open count of each tenant equals its active slots and
+  never passes its quota, and an active slot or one being opened never shows
+  free to a status read.
+* The row stream holds while valid and not ready.
 
 Verification
 ~~~~~~~~~~~~

@@ -6,21 +6,19 @@ module cnmp_fv_rank_mailbox
     input logic clk,
     input logic rst_n,
 
-    input rank_tenant_cfg_t [NUM_TENANTS-1:0]               regs_tenant_cfg,
-    input rank_table_t      [ NUM_TABLES-1:0]               regs_tables,
-    input logic                                             ctl_rank_pkt_wr_valid,
-    input pkt_hdr_t                                         ctl_rank_pkt_wr_hdr,
-    input logic             [  PAYLOAD_W-1:0]               ctl_rank_pkt_wr_payload,
-    input logic                                             sched_mbx_pick_valid,
-    input logic             [   TENANT_W-1:0]               sched_mbx_pick_tenant,
-    input logic             [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
-    input logic                                             sched_mbx_pick_cand,
-    input logic                                             rd_mbx_term_free_valid,
-    input logic             [    RSLOT_W-1:0]               rd_mbx_term_free_slot,
-    input logic                                             ag_mbx_row_ready,
-    input logic                                             res_slots_free_valid,
-    input logic             [    RSLOT_W-1:0]               res_slots_free_slot,
-    input logic                                             track_start
+    input rank_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg,
+    input rank_table_t      [ NUM_TABLES-1:0] regs_tables,
+    input logic                               ctl_rank_pkt_wr_valid,
+    input pkt_hdr_t                           ctl_rank_pkt_wr_hdr,
+    input logic             [  PAYLOAD_W-1:0] ctl_rank_pkt_wr_payload,
+    input logic                               pick_valid,
+    input logic             [   TENANT_W-1:0] pick_tenant,
+    input logic                               rd_mbx_term_free_valid,
+    input logic             [    RSLOT_W-1:0] rd_mbx_term_free_slot,
+    input logic                               ag_mbx_row_ready,
+    input logic                               res_slots_free_valid,
+    input logic             [    RSLOT_W-1:0] res_slots_free_slot,
+    input logic                               track_start
 );
 
   // Tenants that send packets, and the largest reserved depth given to each
@@ -37,7 +35,12 @@ module cnmp_fv_rank_mailbox
   logic [TENANT_W-1:0] mbx_regs_proto_err_tenant;
   logic [NUM_TENANTS-1:0] mbx_sched_ready;
   row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost;
+  logic [NUM_TENANTS-1:0] mbx_sched_ready_after;
+  row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost_after;
   logic mbx_sched_room;
+  logic mbx_sched_cancel;
+  logic sched_mbx_pick_valid;
+  logic [TENANT_W-1:0] sched_mbx_pick_tenant;
   slot_state_t [RANK_SLOTS-1:0] slots_state;
   slot_state_t [RANK_SLOTS-1:0] slots_next_state;
   logic [NUM_TENANTS-1:0] slots_mbx_quota_ok;
@@ -76,11 +79,12 @@ module cnmp_fv_rank_mailbox
       .mbx_regs_proto_err_tenant   (mbx_regs_proto_err_tenant),
       .mbx_sched_ready             (mbx_sched_ready),
       .mbx_sched_cost              (mbx_sched_cost),
+      .mbx_sched_ready_after       (mbx_sched_ready_after),
+      .mbx_sched_cost_after        (mbx_sched_cost_after),
       .mbx_sched_room              (mbx_sched_room),
+      .mbx_sched_cancel            (mbx_sched_cancel),
       .sched_mbx_pick_valid        (sched_mbx_pick_valid),
       .sched_mbx_pick_tenant       (sched_mbx_pick_tenant),
-      .sched_mbx_cand_tenant       (sched_mbx_cand_tenant),
-      .sched_mbx_pick_cand         (sched_mbx_pick_cand),
       .rd_mbx_term_free_valid      (rd_mbx_term_free_valid),
       .rd_mbx_term_free_slot       (rd_mbx_term_free_slot),
       .slots_state                 (slots_state),
@@ -168,15 +172,51 @@ module cnmp_fv_rank_mailbox
   end
 
   // PACKETS AND PICKS
-  // Only the two tenants send. The scheduler picks a ready candidate while there is room.
+  // Only the two tenants send. The scheduler picks a ready tenant while there is room, taking
+  // the flags after one more row for the tenant of the pick in flight, and registers the pick.
+  logic [NUM_TENANTS-1:0] offered;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      offered[t] = (sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t))) ?
+          mbx_sched_ready_after[t] : mbx_sched_ready[t];
+    end
+  end
+
   always_comb begin
     assume (ctl_rank_pkt_wr_hdr.tenant < TENANT_W'(ActiveTenants));
     assume (ctl_rank_pkt_wr_hdr.rank_slot < RSLOT_W'(ActiveSlots));
     assume (ctl_rank_pkt_wr_hdr.table_id == '0);
     assume (ctl_rank_pkt_wr_hdr.count <= COUNT_W'(2));
-    if (sched_mbx_pick_valid) begin
-      assume (mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
-      assume (sched_mbx_cand_tenant[sched_mbx_pick_cand] == sched_mbx_pick_tenant);
+    if (pick_valid) begin
+      assume (offered[pick_tenant] && mbx_sched_room);
+    end
+  end
+
+  row_cost_t  pick_cost_q;  // cost offered for the pick in flight
+  row_cost_t  carried_cost;
+  mbx_entry_t carried_head;
+
+  assign carried_head = u_dut.head_entry_q[sched_mbx_pick_tenant];
+
+  always_comb begin
+    if (u_dut.u_decoder.pick_marker || (carried_head.count == '0)) begin
+      carried_cost = '{rq_cost: '0, rb_cost: ROW_BURSTS_W'(1)};
+    end else begin
+      carried_cost = '{rq_cost: carried_head.bursts, rb_cost: carried_head.bursts};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_mbx_pick_valid  <= 1'b0;
+      sched_mbx_pick_tenant <= '0;
+      pick_cost_q           <= '0;
+    end else begin
+      sched_mbx_pick_valid <= pick_valid;
+      sched_mbx_pick_tenant <= pick_tenant;
+      pick_cost_q <= (sched_mbx_pick_valid && (sched_mbx_pick_tenant == pick_tenant)) ?
+          mbx_sched_cost_after[pick_tenant] : mbx_sched_cost[pick_tenant];
     end
   end
 
@@ -248,6 +288,9 @@ module cnmp_fv_rank_mailbox
         if (u_dut.count_q[t] > MBX_DEPTH_W'(1)) begin
           assert (u_dut.next_entry_q[t] == u_dut.entry_q[u_dut.head_next_ptr[t]]);
         end
+        if (u_dut.count_q[t] > MBX_DEPTH_W'(2)) begin
+          assert (u_dut.third_entry_q[t] == u_dut.entry_q[u_dut.second_ptr[t]]);
+        end
 `endif
       end
 
@@ -269,67 +312,142 @@ module cnmp_fv_rank_mailbox
 `ifdef FLAGS
   // HEAD FLAGS
   // A slot is freed only once its bag is closed and none of its packets is queued, as the
-  // result unit frees it.
-  // The registered head flags must then equal a lookup of the slot table and the rings in
-  // every cycle, as in the decoder checker.
+  // result unit frees it. The registered head flags must then equal a lookup of the slot
+  // table and the rings in every cycle, as in the decoder checker.
   localparam int RingHalves = ACC_COPIES * ACC_WORDS_PER_COPY * 2;
   localparam int RingWidth = $clog2(RingHalves + 1);
 
-  logic [NUM_TENANTS-1:0] marker_here_q;
-  logic [NUM_TENANTS-1:0] ref_marker_ready;
-  logic [NUM_TENANTS-1:0] ref_aborted;
+  logic [NUM_TENANTS-1:0] ref_head_aborted;
+  logic [NUM_TENANTS-1:0] ref_head_fits;
+  logic [NUM_TENANTS-1:0] ref_head_fits2;
+  logic [NUM_TENANTS-1:0] ref_next_aborted;
+  logic [NUM_TENANTS-1:0] ref_next_fits;
   logic [NUM_TENANTS-1:0] ref_ready;
   logic [RSLOT_W-1:0] marker_slot;
-  logic ref_marker_live;
+
+  // The result unit decides a free one cycle ahead. An aborted slot is freed only by a free
+  // decided before the abort was seen, or once its marker has been picked.
+  logic [RANK_SLOTS-1:0] aborted_prev_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RANK_SLOTS; s++) begin
+      aborted_prev_q[s] <= slots_state[s].aborted;
+    end
+  end
 
   always_comb begin
     if (res_slots_free_valid) begin
       assume (u_dut.bag_closed_q[res_slots_free_slot] &&
               (u_dut.slot_queued_q[res_slots_free_slot] == '0));
+      assume (!aborted_prev_q[res_slots_free_slot] ||
+              u_dut.u_decoder.marker_sent_q[res_slots_free_slot]);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      marker_here_q <= '0;
-    end else if (u_dut.u_decoder.pick_marker) begin
-      marker_here_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        marker_here_q[t] <= u_dut.u_decoder.marker_due_valid &&
-            (slots_state[u_dut.u_decoder.marker_due_slot].tenant == TENANT_W'(t));
+  function automatic logic ref_fits(logic [COUNT_W-1:0] count, logic [DIM_W-5:0] halves, logic det,
+                                    logic [RingWidth-1:0] used);
+    return !det || (count == '0) || ((used + RingWidth'(halves)) <= RingWidth'(RingHalves));
+  endfunction
+
+  assign marker_slot = u_dut.u_decoder.marker_slot_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic [RSLOT_W-1:0] head_slot;
+      logic [RSLOT_W-1:0] next_slot;
+      logic head_takes;
+      logic [RingWidth-1:0] head_used;
+      logic [RingWidth-1:0] next_used;
+
+      head_slot = u_dut.head_entry_q[t].rank_slot;
+      next_slot = u_dut.next_entry_q[t].rank_slot;
+      head_used = u_dut.u_decoder.ring_used_q[head_slot];
+      head_takes = slots_state[head_slot].det && (u_dut.head_entry_q[t].count != '0);
+      next_used = u_dut.u_decoder.ring_used_q[next_slot] +
+          ((head_takes && (next_slot == head_slot)) ?
+           RingWidth'(u_dut.head_entry_q[t].term_halves) : '0);
+      ref_head_aborted[t] = slots_state[head_slot].aborted;
+      ref_head_fits[t] = ref_fits(
+        u_dut.head_entry_q[t].count,
+        u_dut.head_entry_q[t].term_halves,
+        slots_state[head_slot].det,
+        head_used
+      );
+      ref_head_fits2[t] = ref_fits(
+        u_dut.head_entry_q[t].count,
+        u_dut.head_entry_q[t].term_halves,
+        slots_state[head_slot].det,
+        head_used + RingWidth'(u_dut.head_entry_q[t].term_halves)
+      );
+      ref_next_aborted[t] = slots_state[next_slot].aborted;
+      ref_next_fits[t] = ref_fits(
+        u_dut.next_entry_q[t].count,
+        u_dut.next_entry_q[t].term_halves,
+        slots_state[next_slot].det,
+        next_used
+      );
+      ref_ready[t] = u_dut.u_decoder.marker_ready_q[t] ||
+          (u_dut.nonempty[t] && !ref_head_aborted[t] && ref_head_fits[t]);
+    end
+  end
+
+  for (genvar t = 0; t < ActiveTenants; t++) begin : g_flags
+    always_comb begin
+      if (rst_n && u_dut.nonempty[t]) begin
+        a_head_aborted_flag : assert (u_dut.u_decoder.head_aborted_q[t] == ref_head_aborted[t]);
+        a_head_fits_flag : assert (u_dut.u_decoder.head_fits_q[t] == ref_head_fits[t]);
+        a_head_fits2_flag : assert (u_dut.u_decoder.head_fits2_q[t] == ref_head_fits2[t]);
+        // The slot of a queued packet neither opens nor frees in this cycle.
+        a_head_slot_stable :
+        assert (slots_next_state[u_dut.head_entry_q[t].rank_slot].active &&
+                !(u_dut.wr_open && (u_dut.wr_slot == u_dut.head_entry_q[t].rank_slot)));
+      end
+      if (rst_n && u_dut.nonempty[t] && !u_dut.count_one[t]) begin
+        a_next_aborted_flag : assert (u_dut.u_decoder.next_aborted_q[t] == ref_next_aborted[t]);
+        a_next_fits_flag : assert (u_dut.u_decoder.next_fits_q[t] == ref_next_fits[t]);
+        a_next_slot_stable :
+        assert (slots_next_state[u_dut.next_entry_q[t].rank_slot].active &&
+                !(u_dut.wr_open && (u_dut.wr_slot == u_dut.next_entry_q[t].rank_slot)));
       end
     end
   end
 
-  assign marker_slot = u_dut.u_decoder.marker_slot_q;
-  assign ref_marker_live = slots_state[marker_slot].active && slots_state[marker_slot].aborted &&
-      !u_dut.u_decoder.marker_sent_q[marker_slot];
-  assign ref_marker_ready = ref_marker_live ? marker_here_q : '0;
-
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic [RSLOT_W-1:0] slot;
-      logic fits;
-
-      slot = u_dut.head_entry_q[t].rank_slot;
-      fits = !slots_state[slot].det || (u_dut.head_entry_q[t].count == '0) ||
-          ((u_dut.u_decoder.ring_used_q[slot] + RingWidth'(u_dut.head_entry_q[t].term_halves)) <=
-           RingWidth'(RingHalves));
-      ref_aborted[t] = u_dut.nonempty[t] && slots_state[slot].aborted;
-      ref_ready[t] = ref_marker_ready[t] || (u_dut.nonempty[t] && !ref_aborted[t] && fits);
+  for (genvar s = 0; s < ActiveSlots; s++) begin : g_ring
+    always_comb begin
+      if (rst_n) begin
+        a_ring_bound : assert (u_dut.u_decoder.ring_used_q[s] <= RingWidth'(RingHalves));
+      end
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_marker_flags : assert (u_dut.u_decoder.marker_ready_q == ref_marker_ready);
-      a_aborted_flags : assert (u_dut.u_decoder.head_aborted == ref_aborted);
       a_ready_flags : assert (mbx_sched_ready == ref_ready);
+
+      // PICK IN FLIGHT
+      // No row is carried out for a tenant without a queued packet, an offered marker is
+      // still live, and no ring passes its 64 halves.
+      if (u_dut.u_decoder.pick_row) begin
+        a_pick_has_row : assert (u_dut.nonempty[sched_mbx_pick_tenant]);
+      end
+      // The row or marker carried out costs what was offered when it was picked.
+      if (u_dut.u_decoder.pick_row || u_dut.u_decoder.pick_marker) begin
+        a_pick_cost : assert (carried_cost == pick_cost_q);
+      end
+      if (mbx_sched_cancel) begin
+        a_cancel_in_flight : assert (sched_mbx_pick_valid);
+      end
+      if (u_dut.u_decoder.marker_ready_q != '0) begin
+        a_marker_live :
+        assert (slots_state[marker_slot].active && slots_state[marker_slot].aborted &&
+                !u_dut.u_decoder.marker_sent_q[marker_slot] &&
+                u_dut.u_decoder.marker_ready_q[slots_state[marker_slot].tenant]);
+      end
     end
   end
 
-  // Covered outside make formal, to show that markers, discards and full rings are reached.
+  // Covered outside make formal, to show that markers, discards, full rings and dropped picks
+  // are reached.
   always_comb begin
     if (rst_n) begin
       c_marker_pick : cover (u_dut.u_decoder.pick_marker);
@@ -337,6 +455,9 @@ module cnmp_fv_rank_mailbox
       c_term_refused :
       cover (u_dut.nonempty[0] && !u_dut.u_decoder.head_aborted_q[0] &&
                               !u_dut.u_decoder.head_fits_q[0]);
+      c_second_pick :
+      cover (sched_mbx_pick_valid && pick_valid && (pick_tenant == sched_mbx_pick_tenant));
+      c_cancel : cover (mbx_sched_cancel);
     end
   end
 `endif

@@ -8,7 +8,10 @@ module cnmp_fv_rank_sched
     input rank_tenant_cfg_t [NUM_TENANTS-1:0]                         regs_tenant_cfg,
     input logic             [NUM_TENANTS-1:0]                         mbx_sched_ready,
     input row_cost_t        [NUM_TENANTS-1:0]                         mbx_sched_cost,
+    input logic             [NUM_TENANTS-1:0]                         mbx_sched_ready_after,
+    input row_cost_t        [NUM_TENANTS-1:0]                         mbx_sched_cost_after,
     input logic                                                       mbx_sched_room,
+    input logic                                                       mbx_sched_cancel,
     input logic             [  NUM_SUBCH-1:0]                         ds_sched_rq_free,
     input logic             [            1:0]                         rr_sched_rb_free,
     input logic                                                       ag_sched_ret_valid,
@@ -37,8 +40,6 @@ module cnmp_fv_rank_sched
 
   logic sched_mbx_pick_valid;
   logic [TENANT_W-1:0] sched_mbx_pick_tenant;
-  logic [1:0][TENANT_W-1:0] sched_mbx_cand_tenant;
-  logic sched_mbx_pick_cand;
 
   cnmp_rank_sched u_dut (
       .clk                  (clk),
@@ -46,11 +47,12 @@ module cnmp_fv_rank_sched
       .regs_tenant_cfg      (regs_tenant_cfg),
       .mbx_sched_ready      (mbx_sched_ready),
       .mbx_sched_cost       (mbx_sched_cost),
+      .mbx_sched_ready_after(mbx_sched_ready_after),
+      .mbx_sched_cost_after (mbx_sched_cost_after),
       .mbx_sched_room       (mbx_sched_room),
+      .mbx_sched_cancel     (mbx_sched_cancel),
       .sched_mbx_pick_valid (sched_mbx_pick_valid),
       .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
-      .sched_mbx_cand_tenant(sched_mbx_cand_tenant),
-      .sched_mbx_pick_cand  (sched_mbx_pick_cand),
       .ds_sched_rq_free     (ds_sched_rq_free),
       .rr_sched_rb_free     (rr_sched_rb_free),
       .ag_sched_ret_valid   (ag_sched_ret_valid),
@@ -78,11 +80,27 @@ module cnmp_fv_rank_sched
   // CONFIGURATION AND HEAD ROWS
   // The configuration is held, and a head row keeps its cost until it is picked. A row costs
   // its burst count in both read queues and the return buffer, and a marker one return entry.
+  // The registered pick is the one in flight, and for its tenant the row offered is the one
+  // after it. The pick of this cycle is taken from inside the scheduler.
+  logic pick_valid;
+  logic [TENANT_W-1:0] pick_tenant;
   logic [NUM_TENANTS-1:0] picked;
+  logic [NUM_TENANTS-1:0] offered;
+  row_cost_t [NUM_TENANTS-1:0] offered_cost;
+
+  assign pick_valid  = u_dut.pick_valid;
+  assign pick_tenant = u_dut.pick_tenant;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      picked[t] = sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t));
+      picked[t] = pick_valid && (pick_tenant == TENANT_W'(t));
+      if (sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t))) begin
+        offered[t] = mbx_sched_ready_after[t];
+        offered_cost[t] = mbx_sched_cost_after[t];
+      end else begin
+        offered[t] = mbx_sched_ready[t];
+        offered_cost[t] = mbx_sched_cost[t];
+      end
     end
   end
 
@@ -95,9 +113,9 @@ module cnmp_fv_rank_sched
   always_ff @(posedge clk) begin
     cfg_prev_q <= regs_tenant_cfg;
     watch_prev_q <= watch_tenant;
-    ready_prev_q <= mbx_sched_ready;
+    ready_prev_q <= offered;
     picked_prev_q <= picked;
-    cost_prev_q <= mbx_sched_cost;
+    cost_prev_q <= offered_cost;
   end
 
   always_comb begin
@@ -105,8 +123,8 @@ module cnmp_fv_rank_sched
       assume (regs_tenant_cfg == cfg_prev_q);
       assume (watch_tenant == watch_prev_q);
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (ready_prev_q[t] && !picked_prev_q[t] && mbx_sched_ready[t]) begin
-          assume (mbx_sched_cost[t] == cost_prev_q[t]);
+        if (ready_prev_q[t] && !picked_prev_q[t] && offered[t]) begin
+          assume (offered_cost[t] == cost_prev_q[t]);
         end
       end
     end
@@ -114,11 +132,24 @@ module cnmp_fv_rank_sched
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      assume ((mbx_sched_cost[t].rb_cost >= ROW_BURSTS_W'(1)) &&
-              (mbx_sched_cost[t].rb_cost <= ROW_BURSTS_W'(MaxRowCost)));
-      assume ((mbx_sched_cost[t].rq_cost == mbx_sched_cost[t].rb_cost) ||
-              ((mbx_sched_cost[t].rq_cost == '0) && (mbx_sched_cost[t].rb_cost == ROW_BURSTS_W'(1))));
+      assume ((offered_cost[t].rb_cost >= ROW_BURSTS_W'(1)) &&
+              (offered_cost[t].rb_cost <= ROW_BURSTS_W'(MaxRowCost)));
+      assume ((offered_cost[t].rq_cost == offered_cost[t].rb_cost) ||
+              ((offered_cost[t].rq_cost == '0) && (offered_cost[t].rb_cost == ROW_BURSTS_W'(1))));
     end
+  end
+
+  // A pick in flight can be dropped by the mailbox, which gives its credits back.
+  row_cost_t flight_cost_q;
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      flight_cost_q <= offered_cost[pick_tenant];
+    end
+  end
+
+  always_comb begin
+    assume (!mbx_sched_cancel || sched_mbx_pick_valid);
   end
 
   // CREDIT LEDGER
@@ -129,19 +160,29 @@ module cnmp_fv_rank_sched
   logic [RbFreeWidth+1:0] rb_back;
   row_cost_t pick_cost;
 
-  assign pick_cost = mbx_sched_cost[sched_mbx_pick_tenant];
+  logic [NUM_SUBCH-1:0][RqFreeWidth+1:0] rq_unit_back;
+  logic [RbFreeWidth+1:0] rb_unit_back;
+  logic [RqFreeWidth+1:0] rq_cancel_back;
+  logic [RbFreeWidth+1:0] rb_cancel_back;
 
+  assign pick_cost = offered_cost[pick_tenant];
+  assign rq_cancel_back = mbx_sched_cancel ? (RqFreeWidth + 2)'(flight_cost_q.rq_cost) : '0;
+  assign rb_cancel_back = mbx_sched_cancel ? (RbFreeWidth + 2)'(flight_cost_q.rb_cost) : '0;
+
+  // The units never return the entries of a dropped pick, which come back on the cancel.
   always_comb begin
-    rq_back[0] = (RqFreeWidth + 2)'(ds_sched_rq_free[0]) +
+    rq_unit_back[0] = (RqFreeWidth + 2)'(ds_sched_rq_free[0]) +
         (ag_sched_ret_valid ? (RqFreeWidth + 2)'(ag_sched_ret.rq0) : '0);
-    rq_back[1] = (RqFreeWidth + 2)'(ds_sched_rq_free[1]) +
+    rq_unit_back[1] = (RqFreeWidth + 2)'(ds_sched_rq_free[1]) +
         (ag_sched_ret_valid ? (RqFreeWidth + 2)'(ag_sched_ret.rq1) : '0);
-    rb_back = (RbFreeWidth + 2)'(rr_sched_rb_free) +
+    rb_unit_back = (RbFreeWidth + 2)'(rr_sched_rb_free) +
         (ag_sched_ret_valid ? (RbFreeWidth + 2)'(ag_sched_ret.rb) : '0);
     for (int q = 0; q < NUM_SUBCH; q++) begin
-      assume (rq_back[q] <= (RqFreeWidth + 2)'(rq_held_q[q]));
+      assume (rq_unit_back[q] + rq_cancel_back <= (RqFreeWidth + 2)'(rq_held_q[q]));
+      rq_back[q] = rq_unit_back[q] + rq_cancel_back;
     end
-    assume (rb_back <= (RbFreeWidth + 2)'(rb_held_q));
+    assume (rb_unit_back + rb_cancel_back <= (RbFreeWidth + 2)'(rb_held_q));
+    rb_back = rb_unit_back + rb_cancel_back;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -151,10 +192,10 @@ module cnmp_fv_rank_sched
     end else begin
       for (int q = 0; q < NUM_SUBCH; q++) begin
         rq_held_q[q] <= rq_held_q[q] - RqFreeWidth'(rq_back[q]) +
-            (sched_mbx_pick_valid ? RqFreeWidth'(pick_cost.rq_cost) : '0);
+            (pick_valid ? RqFreeWidth'(pick_cost.rq_cost) : '0);
       end
       rb_held_q <= rb_held_q - RbFreeWidth'(rb_back) +
-          (sched_mbx_pick_valid ? RbFreeWidth'(pick_cost.rb_cost) : '0);
+          (pick_valid ? RbFreeWidth'(pick_cost.rb_cost) : '0);
     end
   end
 
@@ -171,6 +212,7 @@ module cnmp_fv_rank_sched
 
   always_comb begin
     assume (mbx_sched_room);
+    assume (!mbx_sched_cancel);
     assume (ds_sched_rq_free == '0);
     assume (rr_sched_rb_free == '0);
     assume (!ag_rr_alloc_valid);
@@ -185,13 +227,13 @@ module cnmp_fv_rank_sched
       assume (regs_tenant_cfg[t].weight <= WEIGHT_W'(MaxWeight));
     end
     for (int t = ActiveTenants; t < NUM_TENANTS; t++) begin
-      assume (!mbx_sched_ready[t]);
+      assume (!offered[t]);
     end
     if (done_q) begin
-      assume (!mbx_sched_ready[watch_tenant]);
+      assume (!offered[watch_tenant]);
     end
     if (seen_q && !done_q) begin
-      assume (mbx_sched_ready[watch_tenant]);
+      assume (offered[watch_tenant]);
     end
   end
 
@@ -202,15 +244,15 @@ module cnmp_fv_rank_sched
       wait_q <= '0;
       others_q <= '0;
     end else begin
-      if (mbx_sched_ready[watch_tenant]) begin
+      if (offered[watch_tenant]) begin
         seen_q <= 1'b1;
       end
       if (picked[watch_tenant]) begin
         done_q <= 1'b1;
       end
-      if (mbx_sched_ready[watch_tenant] && !picked[watch_tenant] && !done_q) begin
+      if (offered[watch_tenant] && !picked[watch_tenant] && !done_q) begin
         wait_q <= wait_q + 1'b1;
-        if (sched_mbx_pick_valid && (pick_cost.rq_cost != '0)) begin
+        if (pick_valid && (pick_cost.rq_cost != '0)) begin
           others_q <= others_q + 1'b1;
         end
       end
@@ -234,12 +276,12 @@ module cnmp_fv_rank_sched
       if (u_dut.cur_credit_q) begin
         assert (u_dut.cur_early_q && !u_dut.new_q[u_dut.cur_q]);
       end
-      if (u_dut.turn_valid_q && u_dut.cur_credit_q && mbx_sched_ready[u_dut.cur_q] &&
-          (mbx_sched_cost[u_dut.cur_q].rq_cost != '0)) begin
+      if (u_dut.turn_valid_q && u_dut.cur_credit_q && offered[u_dut.cur_q] &&
+          (offered_cost[u_dut.cur_q].rq_cost != '0)) begin
         assert ($signed(u_dut.deficit_q[u_dut.cur_q]) >= -16);
       end
-      if (u_dut.nxt_valid_q && u_dut.nxt_new_q && mbx_sched_ready[u_dut.nxt_q] &&
-          (mbx_sched_cost[u_dut.nxt_q].rq_cost != '0)) begin
+      if (u_dut.nxt_valid_q && u_dut.nxt_new_q && offered[u_dut.nxt_q] &&
+          (offered_cost[u_dut.nxt_q].rq_cost != '0)) begin
         assert ($signed(u_dut.deficit_q[u_dut.nxt_q]) >= -16);
       end
       for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -247,7 +289,7 @@ module cnmp_fv_rank_sched
             u_dut.new_q[t]) begin
           assert ($signed(u_dut.deficit_q[t]) <= 15);
         end
-        if (u_dut.new_q[t] && mbx_sched_ready[t] && (mbx_sched_cost[t].rq_cost != '0)) begin
+        if (u_dut.new_q[t] && offered[t] && (offered_cost[t].rq_cost != '0)) begin
           assert ($signed(u_dut.deficit_q[t]) >= -16);
         end
         assert (($signed(u_dut.deficit_q[t]) <= 45) && ($signed(u_dut.deficit_q[t]) >= -32));
@@ -262,8 +304,11 @@ module cnmp_fv_rank_sched
         assert (u_dut.rq_free_q[q] + rq_held_q[q] == RqFreeWidth'(RQ_ENTRIES));
       end
       a_rb_ledger : assert (u_dut.rb_free_q + rb_held_q == RbFreeWidth'(RB_ENTRIES));
-      if (sched_mbx_pick_valid) begin
-        a_pick_backlogged : assert (mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
+      if (pick_valid) begin
+        a_pick_backlogged : assert (offered[pick_tenant] && mbx_sched_room);
+      end
+      if (mbx_sched_cancel) begin
+        a_cancel_in_flight : assert (sched_mbx_pick_valid);
       end
     end
   end

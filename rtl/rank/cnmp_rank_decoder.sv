@@ -11,21 +11,24 @@ module cnmp_rank_decoder
     input logic       [NUM_TENANTS-1:0][MBX_IDX_W-1:0] mbx_dec_head_ptr,
     input mbx_entry_t [NUM_TENANTS-1:0]                mbx_dec_head,
     input logic       [NUM_TENANTS-1:0]                mbx_dec_flush,
+    input logic       [NUM_TENANTS-1:0]                mbx_dec_flushed,
     input logic                                        mbx_dec_open_valid,
     input logic       [    RSLOT_W-1:0]                mbx_dec_open_slot,
     input logic       [ RANK_SLOTS-1:0]                mbx_dec_closed,
     input logic       [ RANK_SLOTS-1:0]                mbx_dec_queued,
     input logic       [ RANK_SLOTS-1:0]                mbx_dec_abort_hit,
 
-    // NEXT HEADS
+    // NEXT COPIES
     // verilator lint_off UNUSEDSIGNAL
-    // Only the slot and term fields of a next head are used here.
-    input mbx_entry_t [NUM_TENANTS-1:0] mbx_dec_next,        // entry after each head
+    // Only the slot, count, cost and term fields of a copy are used here.
+    input mbx_entry_t [NUM_TENANTS-1:0] mbx_dec_next,
+    input mbx_entry_t [NUM_TENANTS-1:0] mbx_dec_third,
     input mbx_entry_t                   mbx_dec_push_entry,
     // verilator lint_on UNUSEDSIGNAL
     input logic                         mbx_dec_push_first,
     input logic                         mbx_dec_push_det,
     input logic       [NUM_TENANTS-1:0] mbx_dec_count_one,
+    input logic       [NUM_TENANTS-1:0] mbx_dec_count_two,
 
     // SLOT TABLE
     input slot_state_t [RANK_SLOTS-1:0] slots_state,
@@ -43,13 +46,14 @@ module cnmp_rank_decoder
     input  logic [MBX_RAM_W-1:0] ram_dec_rdata,
 
     // SCHEDULER
-    output logic      [NUM_TENANTS-1:0]               mbx_sched_ready,
-    output row_cost_t [NUM_TENANTS-1:0]               mbx_sched_cost,
-    output logic                                      mbx_sched_room,
-    input  logic                                      sched_mbx_pick_valid,
-    input  logic      [   TENANT_W-1:0]               sched_mbx_pick_tenant,
-    input  logic      [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
-    input  logic                                      sched_mbx_pick_cand,
+    output logic      [NUM_TENANTS-1:0] mbx_sched_ready,
+    output row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost,
+    output logic      [NUM_TENANTS-1:0] mbx_sched_ready_after,
+    output row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost_after,
+    output logic                        mbx_sched_room,
+    output logic                        mbx_sched_cancel,
+    input  logic                        sched_mbx_pick_valid,
+    input  logic      [   TENANT_W-1:0] sched_mbx_pick_tenant,
 
     // TERM PLACES GIVEN BACK
     input logic               rd_mbx_term_free_valid,
@@ -69,12 +73,32 @@ module cnmp_rank_decoder
   localparam int RingHalves = ACC_COPIES * ACC_WORDS_PER_COPY * 2;  // 16 FP32 each
   localparam int RingWidth = $clog2(RingHalves + 1);
 
+  // PICK IN FLIGHT
+  // The scheduler's pick arrives registered and is carried out here one cycle after it was
+  // made. Its tenant comes from a flop, so every select below is early in the cycle.
+  logic [TENANT_W-1:0] pick_tenant;
+  // verilator lint_off UNUSEDSIGNAL
+  // The cost fields of the picked head were used at the pick.
+  mbx_entry_t pick_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic pick_marker;
+  logic pick_marker_offered;
+  logic pick_cancel;
+  logic pick_row;
+  logic pick_end_only;
+  logic pick_last_row;
+  logic pick_end_mark;
+  logic pick_det;
+  logic pick_takes;
+  logic [RSLOT_W-1:0] pick_slot;
+  logic [NUM_TENANTS-1:0] pick_tenant_hit;
+
   // ABORT MARKERS
   // Every aborted bag gets one end-only marker of its own, whether or not its end mark has
   // already left, so the result unit can free the slot once the reduction completes it. The
-  // marker waits until the bag is closed and none of its packets is queued. A waiting marker
-  // is dropped if its slot was freed meanwhile, because a last chunk read can free the slot
-  // in the cycle the abort arrives.
+  // marker waits until the bag is closed and none of its packets is queued. A due marker is
+  // dropped if its slot is freed meanwhile, because a last chunk read can free the slot in
+  // the cycle the abort arrives.
   logic [RANK_SLOTS-1:0] marker_sent_q;
   logic [RANK_SLOTS-1:0] marker_due;
   logic [RSLOT_W-1:0] marker_due_slot;
@@ -83,7 +107,7 @@ module cnmp_rank_decoder
   logic marker_due_live;
   logic [NUM_TENANTS-1:0] marker_ready_q;  // one-hot tenant of the offered marker
   logic [RSLOT_W-1:0] marker_slot_q;
-  logic pick_marker;
+  logic marker_new_q;  // loaded in the last cycle, after the pick now in flight was made
 
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
@@ -107,18 +131,24 @@ module cnmp_rank_decoder
       (!marker_sent_q[marker_due_slot] ||
        (mbx_dec_open_valid && (mbx_dec_open_slot == marker_due_slot)));
 
+  // An offered marker is held until its pick is carried out, so the decoder finds the same
+  // marker that the scheduler picked a cycle earlier.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       marker_ready_q <= '0;
       marker_slot_q  <= '0;
+      marker_new_q   <= 1'b0;
     end else if (pick_marker) begin
       marker_ready_q <= '0;
-    end else begin
+      marker_new_q   <= 1'b0;
+    end else if ((marker_ready_q == '0) && marker_due_valid && marker_due_live) begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        marker_ready_q[t] <= marker_due_valid && marker_due_live &&
-            (marker_due_tenant == TENANT_W'(t));
+        marker_ready_q[t] <= (marker_due_tenant == TENANT_W'(t));
       end
       marker_slot_q <= marker_due_slot;
+      marker_new_q  <= 1'b1;
+    end else begin
+      marker_new_q <= 1'b0;
     end
   end
 
@@ -131,15 +161,20 @@ module cnmp_rank_decoder
   logic [RANK_SLOTS-1:0][TermHalvesWidth-1:0] term_halves_q;
   logic [RANK_SLOTS-1:0] ring_opened;
   logic [RANK_SLOTS-1:0] ring_popped;
+  logic [RANK_SLOTS-1:0] ring_taken;
   logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_freed;
-  logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_kept;  // next use of an open slot without a pick
+  logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_kept;
+  logic [RANK_SLOTS-1:0][RingWidth-1:0] ring_after;  // next use of a slot that is not opening
 
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
       ring_opened[s] = mbx_dec_open_valid && (mbx_dec_open_slot == RSLOT_W'(s));
       ring_popped[s] = rd_mbx_term_free_valid && (rd_mbx_term_free_slot == RSLOT_W'(s));
-      ring_freed[s]  = ring_used_q[s] - RingWidth'(term_halves_q[s]);
-      ring_kept[s]   = ring_popped[s] ? ring_freed[s] : ring_used_q[s];
+      ring_taken[s] = pick_takes && (pick_slot == RSLOT_W'(s));
+      ring_freed[s] = ring_used_q[s] - RingWidth'(term_halves_q[s]);
+      ring_kept[s] = ring_popped[s] ? ring_freed[s] : ring_used_q[s];
+      ring_after[s] = ring_taken[s] ? ring_kept[s] + RingWidth'(pick_head.term_halves) :
+          ring_kept[s];
     end
   end
 
@@ -148,158 +183,129 @@ module cnmp_rank_decoder
     return !det || (count == '0) || ((used + RingWidth'(halves)) <= RingWidth'(RingHalves));
   endfunction
 
+  // A slot that opens holds no queued packet, so no pick can take a place in it in the same
+  // cycle. The open still wins.
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_ring
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_used_q[s]   <= '0;
+        term_halves_q[s] <= '0;
+      end else begin
+        if (ring_opened[s]) begin
+          ring_used_q[s] <= '0;
+        end else if (ring_popped[s] || ring_taken[s]) begin
+          ring_used_q[s] <= ring_after[s];
+        end
+        if (ring_taken[s] && !ring_opened[s]) begin
+          term_halves_q[s] <= pick_head.term_halves;
+        end
+      end
+    end
+  end
+
   // HEAD STATE
-  // The scheduler picks from registered head flags, so that a pick never waits for the slot
-  // lookups of the heads. Each flag is prepared below for every way its head can move in
-  // this cycle, from the next state of the slots and rings, and the late pick selects one.
   logic [NUM_TENANTS-1:0][EntryIdxWidth-1:0] row_idx_q;
   logic [NUM_TENANTS-1:0] head_aborted_q;  // slot of the head is aborted
   logic [NUM_TENANTS-1:0] head_fits_q;  // term of the head fits in its ring
+  logic [NUM_TENANTS-1:0] head_fits2_q;  // two terms of the head fit
+  logic [NUM_TENANTS-1:0] next_aborted_q;  // slot of the entry after the head is aborted
+  logic [NUM_TENANTS-1:0] next_fits_q;  // entry after the head fits once the head has taken its place
   logic [NUM_TENANTS-1:0] head_aborted;
   logic [NUM_TENANTS-1:0] last_row;
+  logic [NUM_TENANTS-1:0] fifo_ready;
+  logic [NUM_TENANTS-1:0] row_after;
+  row_cost_t [NUM_TENANTS-1:0] head_cost;
+  row_cost_t [NUM_TENANTS-1:0] next_cost;
+  row_cost_t marker_cost;
+
+  assign marker_cost = '{rq_cost: '0, rb_cost: ROW_BURSTS_W'(1)};
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       head_aborted[t] = mbx_dec_nonempty[t] && head_aborted_q[t];
       last_row[t] = (mbx_dec_head[t].count == '0) ||
           (COUNT_W'(row_idx_q[t]) == mbx_dec_head[t].count - 1'b1);
-      mbx_sched_ready[t] = marker_ready_q[t] ||
-          (mbx_dec_nonempty[t] && !head_aborted_q[t] && head_fits_q[t]);
-      if (marker_ready_q[t] || (mbx_dec_head[t].count == '0)) begin
-        mbx_sched_cost[t].rq_cost = '0;
-        mbx_sched_cost[t].rb_cost = ROW_BURSTS_W'(1);
+      fifo_ready[t] = mbx_dec_nonempty[t] && !head_aborted_q[t] && head_fits_q[t];
+      if (last_row[t]) begin
+        row_after[t] = mbx_dec_nonempty[t] && !mbx_dec_count_one[t] && !next_aborted_q[t] &&
+            next_fits_q[t];
       end else begin
-        mbx_sched_cost[t].rq_cost = mbx_dec_head[t].bursts;
-        mbx_sched_cost[t].rb_cost = mbx_dec_head[t].bursts;
+        row_after[t] = mbx_dec_nonempty[t] && !head_aborted_q[t] && head_fits2_q[t];
+      end
+      if (mbx_dec_head[t].count == '0) begin
+        head_cost[t] = marker_cost;
+      end else begin
+        head_cost[t] = '{rq_cost: mbx_dec_head[t].bursts, rb_cost: mbx_dec_head[t].bursts};
+      end
+      if (mbx_dec_next[t].count == '0) begin
+        next_cost[t] = marker_cost;
+      end else begin
+        next_cost[t] = '{rq_cost: mbx_dec_next[t].bursts, rb_cost: mbx_dec_next[t].bursts};
       end
     end
   end
 
-  // DISCARD
-  // Queued packets of an aborted slot leave one per cycle without a scheduler pick.
-  cnmp_prio_enc #(
-      .N(NUM_TENANTS)
-  ) u_discard_enc (
-      .in_req   (head_aborted),
-      .out_idx  (dec_mbx_discard_tenant),
-      .out_valid(dec_mbx_discard_valid)
-  );
-
-  // CANDIDATES
-  // Everything a pick needs is prepared for both scheduler candidates from flops, and the
-  // pick only selects between them late in the cycle.
-  logic [1:0] cand_marker;
-  logic [1:0] cand_end_only;
-  logic [1:0] cand_end_mark;
-  logic [1:0] cand_det;
-  logic [1:0] cand_pops;  // a row pick pops the head packet
-  logic [1:0] cand_takes;  // a row pick takes a term place
-  logic [1:0][RSLOT_W-1:0] cand_slot;
-  logic [1:0][EntryIdxWidth-1:0] cand_idx;
-  logic [1:0][MBX_IDX_W-1:0] cand_raddr;
-  logic [1:0][COPY_W-1:0] cand_copy;
-  logic [1:0][TermHalvesWidth-1:0] cand_term_halves;
-  logic [1:0][RingWidth-1:0] cand_ring_taken;
-  logic [1:0][NUM_TENANTS-1:0] cand_row_hit;  // candidate's tenant, unless it offers a marker
-  logic [1:0][RANK_SLOTS-1:0] cand_slot_hit;
-  logic [RANK_SLOTS-1:0][COPY_W-1:0] copy_q;
-
+  // OFFERED ROWS
+  // For the tenant of the pick in flight the scheduler uses the after forms. A marker that is
+  // not new was the pick in flight, and one that is new still waits behind the row in flight.
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      logic [TENANT_W-1:0] tenant;
-
-      tenant = sched_mbx_cand_tenant[c];
-      cand_marker[c] = marker_ready_q[tenant];
-      cand_end_only[c] = (mbx_dec_head[tenant].count == '0);
-      cand_end_mark[c] = cand_marker[c] || (mbx_dec_head[tenant].last && last_row[tenant]);
-      cand_slot[c] = cand_marker[c] ? marker_slot_q : mbx_dec_head[tenant].rank_slot;
-      cand_idx[c] = row_idx_q[tenant];
-      cand_raddr[c] = mbx_dec_head_ptr[tenant];
-      cand_copy[c] = copy_q[cand_slot[c]];
-      cand_det[c] = slots_state[cand_slot[c]].det;
-      cand_term_halves[c] = mbx_dec_head[tenant].term_halves;
-      cand_pops[c] = !cand_marker[c] && last_row[tenant];
-      cand_takes[c] = !cand_marker[c] && !cand_end_only[c] && cand_det[c];
-      cand_ring_taken[c] = ring_kept[cand_slot[c]] + RingWidth'(cand_term_halves[c]);
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        cand_row_hit[c][t] = !cand_marker[c] && (tenant == TENANT_W'(t));
-      end
-      for (int s = 0; s < RANK_SLOTS; s++) begin
-        cand_slot_hit[c][s] = (cand_slot[c] == RSLOT_W'(s));
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      mbx_sched_ready[t] = marker_ready_q[t] || fifo_ready[t];
+      mbx_sched_cost[t]  = marker_ready_q[t] ? marker_cost : head_cost[t];
+      if (marker_ready_q[t]) begin
+        mbx_sched_ready_after[t] = marker_new_q || fifo_ready[t];
+        mbx_sched_cost_after[t]  = marker_new_q ? marker_cost : head_cost[t];
+      end else begin
+        mbx_sched_ready_after[t] = row_after[t];
+        mbx_sched_cost_after[t]  = last_row[t] ? next_cost[t] : head_cost[t];
       end
     end
   end
 
   // PICK
-  // The picked tenant is always the picked candidate's, so every per-tenant and per-slot
-  // select below is made from the candidate bit rather than from the tenant number. The
-  // fields of the picked candidate are selected with and-or terms, because synthesis moves
-  // the select of a mux in front of the lookups that feed it, and the late pick would then
-  // run through those lookups.
-  typedef struct packed {
-    logic marker;
-    logic end_only;
-    logic end_mark;
-    logic det;
-    logic pops;
-    logic takes;
-    logic [RSLOT_W-1:0] slot;
-    logic [RANK_SLOTS-1:0] slot_hit;
-    logic [NUM_TENANTS-1:0] row_hit;
-    logic [EntryIdxWidth-1:0] idx;
-    logic [MBX_IDX_W-1:0] raddr;
-    logic [COPY_W-1:0] copy;
-    logic [TermHalvesWidth-1:0] term_halves;
-    logic [RingWidth-1:0] ring_taken;
-  } pick_fields_t;
+  assign pick_tenant = sched_mbx_pick_tenant;
+  assign pick_head = mbx_dec_head[pick_tenant];
+  assign pick_marker_offered = marker_ready_q[pick_tenant] && !marker_new_q;
+  assign pick_marker = sched_mbx_pick_valid && pick_marker_offered;
+  assign pick_cancel = sched_mbx_pick_valid && !pick_marker_offered && mbx_dec_flushed[pick_tenant];
+  assign pick_row = sched_mbx_pick_valid && !pick_marker_offered && !mbx_dec_flushed[pick_tenant];
+  assign pick_end_only = (pick_head.count == '0);
+  assign pick_last_row = last_row[pick_tenant];
+  assign pick_end_mark = pick_marker_offered || (pick_head.last && pick_last_row);
+  assign pick_slot = pick_marker_offered ? marker_slot_q : pick_head.rank_slot;
+  assign pick_det = slots_state[pick_slot].det;
+  assign pick_takes = pick_row && !pick_end_only && pick_det;
 
-  localparam int PickFieldsWidth = $bits(pick_fields_t);
-
-  pick_fields_t [1:0] cand_fields;
-  pick_fields_t picked;
-  logic pick_sel;
-  logic [1:0] pick_onehot;
-  logic pick_row;
-  logic [NUM_TENANTS-1:0] pick_tenant_hit;
-
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      cand_fields[c] = '{
-          marker: cand_marker[c],
-          end_only: cand_end_only[c],
-          end_mark: cand_end_mark[c],
-          det: cand_det[c],
-          pops: cand_pops[c],
-          takes: cand_takes[c],
-          slot: cand_slot[c],
-          slot_hit: cand_slot_hit[c],
-          row_hit: cand_row_hit[c],
-          idx: cand_idx[c],
-          raddr: cand_raddr[c],
-          copy: cand_copy[c],
-          term_halves: cand_term_halves[c],
-          ring_taken: cand_ring_taken[c]
-      };
-    end
-  end
-
-  assign pick_sel = sched_mbx_pick_cand;
-  assign pick_onehot = {pick_sel, !pick_sel};
-  assign picked = ({PickFieldsWidth{!pick_sel}} & cand_fields[0]) |
-      ({PickFieldsWidth{pick_sel}} & cand_fields[1]);
-  assign pick_marker = sched_mbx_pick_valid && picked.marker;
-  assign pick_row = sched_mbx_pick_valid && !picked.marker;
-
+  assign mbx_sched_cancel = pick_cancel;
   assign dec_ram_re = pick_row;
-  assign dec_ram_raddr = picked.raddr;
-  assign dec_mbx_pick_pop = sched_mbx_pick_valid && picked.pops;
+  assign dec_ram_raddr = mbx_dec_head_ptr[pick_tenant];
+  assign dec_mbx_pick_pop = pick_row && pick_last_row;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      pick_tenant_hit[t] = sched_mbx_pick_valid && picked.row_hit[t];
+      pick_tenant_hit[t] = pick_row && (pick_tenant == TENANT_W'(t));
       dec_mbx_pop[t] = pick_tenant_hit[t] && last_row[t];
     end
   end
+
+  // DISCARD
+  // Queued packets of an aborted slot leave one per cycle without a scheduler pick, never
+  // from the FIFO that a pick in flight is reading.
+  logic [NUM_TENANTS-1:0] discard_req;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      discard_req[t] = head_aborted[t] && !(sched_mbx_pick_valid && (pick_tenant == TENANT_W'(t)));
+    end
+  end
+
+  cnmp_prio_enc #(
+      .N(NUM_TENANTS)
+  ) u_discard_enc (
+      .in_req   (discard_req),
+      .out_idx  (dec_mbx_discard_tenant),
+      .out_valid(dec_mbx_discard_valid)
+  );
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_row_idx
     logic discarded;
@@ -318,6 +324,8 @@ module cnmp_rank_decoder
   end
 
   // PER-SLOT ROW COUNT AND ABORT MARKER
+  logic [RANK_SLOTS-1:0][COPY_W-1:0] copy_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_q <= '0;
@@ -327,8 +335,8 @@ module cnmp_rank_decoder
         if (mbx_dec_open_valid && (mbx_dec_open_slot == RSLOT_W'(s))) begin
           copy_q[s] <= '0;
           marker_sent_q[s] <= 1'b0;
-        end else if (picked.slot_hit[s]) begin
-          if (pick_row && !picked.end_only) begin
+        end else if (pick_slot == RSLOT_W'(s)) begin
+          if (pick_row && !pick_end_only) begin
             copy_q[s] <= copy_q[s] + 1'b1;
           end
           if (pick_marker) begin
@@ -339,55 +347,25 @@ module cnmp_rank_decoder
     end
   end
 
-  // A slot that opens holds no queued packet, so no pick can take a place in it in the same
-  // cycle. The open still wins, and the candidates leave it out to keep the arrival checks
-  // off the head flag paths.
-  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_ring
-    logic taken;
-
-    assign taken = pick_row && picked.takes && picked.slot_hit[s];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ring_used_q[s]   <= '0;
-        term_halves_q[s] <= '0;
-      end else begin
-        if (ring_opened[s]) begin
-          ring_used_q[s] <= '0;
-        end else if (ring_popped[s] || taken) begin
-          ring_used_q[s] <= taken ? picked.ring_taken : ring_kept[s];
-        end
-        if (taken && !ring_opened[s]) begin
-          term_halves_q[s] <= picked.term_halves;
-        end
-      end
-    end
-  end
-
   // NEXT HEAD FLAGS
-  // Flags of the head that each tenant shows in the next cycle: its own head kept, the head
-  // kept by a row pick that takes a term place, the entry after it, or the packet in the
-  // input register. A row pick of one tenant never changes the slots of another. A slot that
-  // a queued packet names changes in this cycle only by an abort, because it cannot open and
-  // is freed only with none of its packets queued. A first packet finds its slot opening,
-  // with the flags of its own header and an empty ring, whether or not it is accepted. The
-  // arrival checks and the slot table next state therefore stay off these paths.
+  // Flags of the head and of the entry after it as each tenant shows them in the next cycle.
+  // Both outcomes of the cycle (head kept, head popped) are worked out from the copies in
+  // flops, and the pop selects one at the end, so that the pick reaches these flags only
+  // through its own tenant's pop and term place. A slot that a queued packet names changes
+  // in this cycle only by an abort, because it cannot open and is freed only with none of its
+  // packets queued. A first packet finds its slot opening, with the flags of its own header
+  // and an empty ring, whether or not it is accepted. A pick of one tenant never changes the
+  // ring of another tenant's slot. The arrival checks, the slot table next state and the 128
+  // flop entries therefore stay off these paths.
+  localparam int CandHead = 0;
+  localparam int CandNext = 1;
+  localparam int CandThird = 2;
+  localparam int CandPush = 3;
+
   logic [RANK_SLOTS-1:0] slot_aborted_next;
-  logic [NUM_TENANTS-1:0] keep_aborted;
-  logic [NUM_TENANTS-1:0] keep_fits;
-  logic [1:0] stay_fits;
-  logic [1:0] next_aborted;
-  logic [1:0] next_fits;
-  logic [1:0] push_fits_after;
+  logic push_det;
   logic push_aborted;
-  logic push_open_fits;
-  logic push_fits;
-  logic discard_aborted;
-  logic discard_fits;
-  logic [RSLOT_W-1:0] push_slot;
-  logic [RSLOT_W-1:0] discard_slot;
-  logic [COUNT_W-1:0] discard_count;
-  logic [TermHalvesWidth-1:0] discard_halves;
+  logic [RingWidth-1:0] push_kept;
 
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
@@ -395,118 +373,112 @@ module cnmp_rank_decoder
     end
   end
 
-  // PUSHED PACKET
-  assign push_slot = mbx_dec_push_entry.rank_slot;
-  assign push_aborted = !mbx_dec_push_first && slot_aborted_next[push_slot];
-  assign push_open_fits = term_fits(
-      mbx_dec_push_entry.count, mbx_dec_push_entry.term_halves, mbx_dec_push_det, '0
-  );
-  assign push_fits = mbx_dec_push_first ? push_open_fits : term_fits(
-      mbx_dec_push_entry.count,
-      mbx_dec_push_entry.term_halves,
-      slots_state[push_slot].det,
-      ring_kept[push_slot]
-  );
+  assign push_det = mbx_dec_push_first ? mbx_dec_push_det :
+      slots_state[mbx_dec_push_entry.rank_slot].det;
+  assign push_aborted = !mbx_dec_push_first && slot_aborted_next[mbx_dec_push_entry.rank_slot];
+  assign push_kept = mbx_dec_push_first ? '0 : ring_kept[mbx_dec_push_entry.rank_slot];
 
-  // DISCARDED HEAD
-  assign discard_slot = mbx_dec_next[dec_mbx_discard_tenant].rank_slot;
-  assign discard_count = mbx_dec_next[dec_mbx_discard_tenant].count;
-  assign discard_halves = mbx_dec_next[dec_mbx_discard_tenant].term_halves;
-
-  always_comb begin
-    if (mbx_dec_count_one[dec_mbx_discard_tenant]) begin
-      discard_aborted = push_aborted;
-      discard_fits = push_fits;
-    end else begin
-      discard_aborted = slot_aborted_next[discard_slot];
-      discard_fits = term_fits(discard_count, discard_halves, slots_state[discard_slot].det,
-                               ring_kept[discard_slot]);
-    end
-  end
-
-  // KEPT HEADS
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic [RSLOT_W-1:0] slot;
-
-      slot = mbx_dec_head[t].rank_slot;
-      keep_aborted[t] = slot_aborted_next[slot];
-      keep_fits[t] = term_fits(mbx_dec_head[t].count, mbx_dec_head[t].term_halves,
-                               slots_state[slot].det, ring_kept[slot]);
-    end
-  end
-
-  // PICKED HEADS
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      logic [TENANT_W-1:0] tenant;
-      logic [RSLOT_W-1:0] head_slot;
-      logic [RSLOT_W-1:0] next_slot;
-      logic [COUNT_W-1:0] next_count;
-      logic [TermHalvesWidth-1:0] next_halves;
-
-      tenant = sched_mbx_cand_tenant[c];
-      head_slot = mbx_dec_head[tenant].rank_slot;
-      next_slot = mbx_dec_next[tenant].rank_slot;
-      next_count = mbx_dec_next[tenant].count;
-      next_halves = mbx_dec_next[tenant].term_halves;
-      stay_fits[c] = term_fits(
-        mbx_dec_head[tenant].count,
-        mbx_dec_head[tenant].term_halves,
-        slots_state[head_slot].det,
-        cand_takes[c] ? cand_ring_taken[c] : ring_kept[head_slot]
-      );
-      next_aborted[c] = slot_aborted_next[next_slot];
-      next_fits[c] = term_fits(
-        next_count,
-        next_halves,
-        slots_state[next_slot].det,
-        (cand_takes[c] && (next_slot == cand_slot[c])) ? cand_ring_taken[c] : ring_kept[next_slot]
-      );
-      push_fits_after[c] = mbx_dec_push_first ? push_open_fits : term_fits(
-        mbx_dec_push_entry.count,
-        mbx_dec_push_entry.term_halves,
-        slots_state[push_slot].det,
-        (cand_takes[c] && (push_slot == cand_slot[c])) ? cand_ring_taken[c] : ring_kept[push_slot]
-      );
-    end
-  end
-
-  // The order of the cases follows the head entry update of the mailbox.
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_head_flags
-    logic discarded;
-    logic aborted_d;
-    logic fits_d;
+    // verilator lint_off UNUSEDSIGNAL
+    mbx_entry_t [3:0] cand;  // cost fields unused
+    // verilator lint_on UNUSEDSIGNAL
+    logic [3:0] cand_det;
+    logic [3:0] cand_aborted;
+    logic [3:0] cand_same;  // same slot as the head copy
+    logic [3:0][RingWidth-1:0] cand_kept;
+    logic [3:0][RingWidth-1:0] cand_used;
+    logic take;
+    logic [1:0][1:0] head_sel;  // candidate of the next head, without and with a pop
+    logic [1:0][1:0] next_sel;
+    logic [1:0] out_head_aborted;
+    logic [1:0] out_head_fits;
+    logic [1:0] out_head_fits2;
+    logic [1:0] out_next_aborted;
+    logic [1:0] out_next_fits;
+    logic popped;
 
-    assign discarded = dec_mbx_discard_valid && (dec_mbx_discard_tenant == TENANT_W'(t));
+    assign cand[CandHead]  = mbx_dec_head[t];
+    assign cand[CandNext]  = mbx_dec_next[t];
+    assign cand[CandThird] = mbx_dec_third[t];
+    assign cand[CandPush]  = mbx_dec_push_entry;
 
     always_comb begin
-      if (dec_mbx_pop[t]) begin
-        aborted_d = mbx_dec_count_one[t] ? push_aborted : |(pick_onehot & next_aborted);
-        fits_d = mbx_dec_count_one[t] ? |(pick_onehot & push_fits_after) :
-            |(pick_onehot & next_fits);
-      end else if (pick_tenant_hit[t]) begin
-        aborted_d = keep_aborted[t];
-        fits_d = |(pick_onehot & stay_fits);
-      end else if (discarded) begin
-        aborted_d = discard_aborted;
-        fits_d = discard_fits;
-      end else if (!mbx_dec_nonempty[t]) begin
-        aborted_d = push_aborted;
-        fits_d = push_fits;
-      end else begin
-        aborted_d = keep_aborted[t];
-        fits_d = keep_fits[t];
+      for (int c = CandHead; c <= CandThird; c++) begin
+        cand_det[c] = slots_state[cand[c].rank_slot].det;
+        cand_aborted[c] = slot_aborted_next[cand[c].rank_slot];
+        cand_kept[c] = ring_kept[cand[c].rank_slot];
+        cand_same[c] = (cand[c].rank_slot == cand[CandHead].rank_slot);
+      end
+      cand_det[CandPush] = push_det;
+      cand_aborted[CandPush] = push_aborted;
+      cand_kept[CandPush] = push_kept;
+      cand_same[CandPush] = !mbx_dec_push_first &&
+          (cand[CandPush].rank_slot == cand[CandHead].rank_slot);
+    end
+
+    // A row pick of this tenant carried out now takes a place in its head's ring.
+    assign take = pick_tenant_hit[t] && cand_det[CandHead] && (cand[CandHead].count != '0);
+
+    always_comb begin
+      for (int c = 0; c < 4; c++) begin
+        cand_used[c] = cand_kept[c] +
+            ((take && cand_same[c]) ? RingWidth'(cand[CandHead].term_halves) : '0);
       end
     end
+
+    assign head_sel[0] = !mbx_dec_nonempty[t] ? 2'(CandPush) : 2'(CandHead);
+    assign next_sel[0] = mbx_dec_count_one[t] ? 2'(CandPush) : 2'(CandNext);
+    assign head_sel[1] = mbx_dec_count_one[t] ? 2'(CandPush) : 2'(CandNext);
+    assign next_sel[1] = mbx_dec_count_two[t] ? 2'(CandPush) : 2'(CandThird);
+
+    always_comb begin
+      for (int o = 0; o < 2; o++) begin
+        // verilator lint_off UNUSEDSIGNAL
+        mbx_entry_t head;
+        mbx_entry_t next;
+        // verilator lint_on UNUSEDSIGNAL
+        logic head_takes;
+        logic next_first;
+        logic [RingWidth-1:0] next_used;
+
+        head = cand[head_sel[o]];
+        next = cand[next_sel[o]];
+        head_takes = cand_det[head_sel[o]] && (head.count != '0);
+        next_first = (next_sel[o] == 2'(CandPush)) && mbx_dec_push_first;
+        next_used = cand_used[next_sel[o]] +
+            ((head_takes && !next_first && (next.rank_slot == head.rank_slot)) ?
+             RingWidth'(head.term_halves) : '0);
+        out_head_aborted[o] = cand_aborted[head_sel[o]];
+        out_head_fits[o] =
+            term_fits(head.count, head.term_halves, cand_det[head_sel[o]], cand_used[head_sel[o]]);
+        out_head_fits2[o] = term_fits(
+          head.count,
+          head.term_halves,
+          cand_det[head_sel[o]],
+          cand_used[head_sel[o]] + RingWidth'(head.term_halves)
+        );
+        out_next_aborted[o] = cand_aborted[next_sel[o]];
+        out_next_fits[o] =
+            term_fits(next.count, next.term_halves, cand_det[next_sel[o]], next_used);
+      end
+    end
+
+    assign popped = dec_mbx_pop[t] || (dec_mbx_discard_valid &&
+        (dec_mbx_discard_tenant == TENANT_W'(t)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_aborted_q[t] <= 1'b0;
         head_fits_q[t] <= 1'b0;
+        head_fits2_q[t] <= 1'b0;
+        next_aborted_q[t] <= 1'b0;
+        next_fits_q[t] <= 1'b0;
       end else begin
-        head_aborted_q[t] <= aborted_d;
-        head_fits_q[t] <= fits_d;
+        head_aborted_q[t] <= out_head_aborted[popped];
+        head_fits_q[t] <= out_head_fits[popped];
+        head_fits2_q[t] <= out_head_fits2[popped];
+        next_aborted_q[t] <= out_next_aborted[popped];
+        next_fits_q[t] <= out_next_fits[popped];
       end
     end
   end
@@ -526,20 +498,20 @@ module cnmp_rank_decoder
     if (!rst_n) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= sched_mbx_pick_valid;
+      read_valid_q <= pick_row || pick_marker;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sched_mbx_pick_valid) begin
-      read_marker_q <= pick_marker || picked.end_only;
+    if (pick_row || pick_marker) begin
+      read_marker_q <= pick_marker || pick_end_only;
       read_synthetic_q <= pick_marker;
-      read_end_mark_q <= picked.end_mark;
-      read_det_q <= picked.det;
-      read_tenant_q <= sched_mbx_pick_tenant;
-      read_slot_q <= picked.slot;
-      read_idx_q <= picked.idx;
-      read_copy_q <= picked.copy;
+      read_end_mark_q <= pick_end_mark;
+      read_det_q <= pick_det;
+      read_tenant_q <= pick_tenant;
+      read_slot_q <= pick_slot;
+      read_idx_q <= row_idx_q[pick_tenant];
+      read_copy_q <= copy_q[pick_slot];
     end
   end
 
@@ -600,7 +572,7 @@ module cnmp_rank_decoder
   end
 
   // ROW FIFO
-  // A pick is taken only with room for its row and for the row one stage ahead of it.
+  // A pick is taken only with room for its row and for the two rows ahead of it.
   // verilator lint_off UNUSEDSIGNAL
   logic row_fifo_in_ready;  // always high by the room rule, checked by assertion
   // verilator lint_on UNUSEDSIGNAL
@@ -621,7 +593,7 @@ module cnmp_rank_decoder
       .out_count(row_fifo_count)
   );
 
-  assign mbx_sched_room = (row_fifo_count + RowFifoCountWidth'(read_valid_q)) <
-      RowFifoCountWidth'(RowFifoDepth);
+  assign mbx_sched_room = (row_fifo_count + RowFifoCountWidth'(read_valid_q) +
+      RowFifoCountWidth'(sched_mbx_pick_valid)) < RowFifoCountWidth'(RowFifoDepth);
 
 endmodule

@@ -24,13 +24,14 @@ module cnmp_rank_mailbox
     output logic [  TENANT_W-1:0] mbx_regs_proto_err_tenant,
 
     // SCHEDULER
-    output logic      [NUM_TENANTS-1:0]               mbx_sched_ready,
-    output row_cost_t [NUM_TENANTS-1:0]               mbx_sched_cost,
-    output logic                                      mbx_sched_room,
-    input  logic                                      sched_mbx_pick_valid,
-    input  logic      [   TENANT_W-1:0]               sched_mbx_pick_tenant,
-    input  logic      [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
-    input  logic                                      sched_mbx_pick_cand,
+    output logic      [NUM_TENANTS-1:0] mbx_sched_ready,
+    output row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost,
+    output logic      [NUM_TENANTS-1:0] mbx_sched_ready_after,
+    output row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost_after,
+    output logic                        mbx_sched_room,
+    output logic                        mbx_sched_cancel,
+    input  logic                        sched_mbx_pick_valid,
+    input  logic      [   TENANT_W-1:0] sched_mbx_pick_tenant,
 
     // TERM PLACES GIVEN BACK
     input logic               rd_mbx_term_free_valid,
@@ -62,7 +63,6 @@ module cnmp_rank_mailbox
 );
 
   localparam int LimitWidth = MBX_DEPTH_W + 1;
-  localparam int EntryWidth = $bits(mbx_entry_t);
 
   // INPUT REGISTER
   logic wr_valid_q;
@@ -110,6 +110,10 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0][MBX_DEPTH_W-1:0] count_q;
   mbx_entry_t [NUM_TENANTS-1:0] head_entry_q;
   mbx_entry_t [NUM_TENANTS-1:0] next_entry_q;  // entry after the head, once two are queued
+  mbx_entry_t [NUM_TENANTS-1:0] third_entry_q;  // entry after that, once three are queued
+  mbx_entry_t [NUM_TENANTS-1:0] head_entry_d;
+  mbx_entry_t [NUM_TENANTS-1:0] next_entry_d;
+  mbx_entry_t [NUM_TENANTS-1:0] third_entry_d;
   mbx_entry_t entry_q[MBX_ENTRIES];
   logic [NUM_TENANTS-1:0] nonempty;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base;
@@ -117,12 +121,14 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] head_next_ptr;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] tail_next_ptr;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base_next_ptr;
-  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] fetch_ptr;  // two entries after the head
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] second_ptr;  // two entries after the head
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] fetch_ptr;  // three entries after the head
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_region
     logic [LimitWidth-1:0] head_step;
     logic [LimitWidth-1:0] tail_step;
     logic [LimitWidth-1:0] base_step;
+    logic [LimitWidth-1:0] second_step;
     logic [LimitWidth-1:0] fetch_step;
 
     assign base[t] = regs_tenant_cfg[t].mbx_base;
@@ -136,11 +142,11 @@ module cnmp_rank_mailbox
     assign base_step = LimitWidth'(base[t]) + 1'b1;
     assign base_next_ptr[t] = (base_step == limit[t]) ? base[t] : base_step[MBX_IDX_W-1:0];
 
-    // Both steps are taken from the head at once rather than one after the other. They agree
-    // with two single steps for every region that lies within the RAM.
-    assign fetch_step = LimitWidth'(head_ptr_q[t]) + LimitWidth'(2);
-    assign fetch_ptr[t] = (head_step == limit[t]) ? base_next_ptr[t] :
-        ((fetch_step == limit[t]) ? base[t] : fetch_step[MBX_IDX_W-1:0]);
+    // The fetch feeds only the third copy, so single steps in series are short enough here.
+    assign second_step = LimitWidth'(head_next_ptr[t]) + 1'b1;
+    assign second_ptr[t] = (second_step == limit[t]) ? base[t] : second_step[MBX_IDX_W-1:0];
+    assign fetch_step = LimitWidth'(second_ptr[t]) + 1'b1;
+    assign fetch_ptr[t] = (fetch_step == limit[t]) ? base[t] : fetch_step[MBX_IDX_W-1:0];
   end
 
   // ARRIVAL CHECKS
@@ -236,7 +242,8 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0] drop;
   logic [NUM_TENANTS-1:0] count_one;
   logic [NUM_TENANTS-1:0] count_two;
-  mbx_entry_t [1:0] cand_fetch_entry;
+  logic [NUM_TENANTS-1:0] count_three;
+  logic [NUM_TENANTS-1:0] flushed_q;  // flushed in the last cycle, so a pick in flight is dropped
   mbx_entry_t pop_fetch_entry;
   mbx_entry_t discard_fetch_entry;
 
@@ -250,24 +257,23 @@ module cnmp_rank_mailbox
       flush[t] = is_reset || (is_abort_tenant && (wr_tenant == TENANT_W'(t)));
       count_one[t] = (count_q[t] == MBX_DEPTH_W'(1));
       count_two[t] = (count_q[t] == MBX_DEPTH_W'(2));
+      count_three[t] = (count_q[t] == MBX_DEPTH_W'(3));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= '0;
+    end else begin
+      flushed_q <= flush;
     end
   end
 
   // ENTRY FETCH
-  // Every tenant keeps its head entry and the one after it in flops, so that the next head
-  // flags never wait for a lookup of the 128 flop entries. A pop refills the second copy with
-  // the entry two places after the head. The refill is fetched for both scheduler candidates
-  // and the discarded tenant, and it feeds only that register.
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      cand_fetch_entry[c] = entry_q[fetch_ptr[sched_mbx_cand_tenant[c]]];
-    end
-  end
-
-  // The late pick selects with and-or terms, so that synthesis cannot move it in front of the
-  // two entry lookups.
-  assign pop_fetch_entry = ({EntryWidth{!sched_mbx_pick_cand}} & cand_fetch_entry[0]) |
-      ({EntryWidth{sched_mbx_pick_cand}} & cand_fetch_entry[1]);
+  // Every tenant keeps its first three entries in flops, so that no head flag waits for a
+  // lookup of the 128 flop entries. A pop refills the third copy with the entry three places
+  // after the head, and the refill feeds only that register.
+  assign pop_fetch_entry = entry_q[fetch_ptr[sched_mbx_pick_tenant]];
   assign discard_fetch_entry = entry_q[fetch_ptr[dec_mbx_discard_tenant]];
 
   // Next state is prepared for both pop outcomes and selected by the late pop.
@@ -322,24 +328,26 @@ module cnmp_rank_mailbox
     // The packet in the input register is loaded into the place it would take whether or not
     // it is accepted, so that no entry register waits for the arrival checks. A refused
     // packet leaves the count unchanged, and a register beyond the count is never read.
-    always_ff @(posedge clk) begin
+    always_comb begin
       if (pop[t]) begin
-        head_entry_q[t] <= count_one[t] ? wr_entry : next_entry_q[t];
-      end else if (count_q[t] == '0) begin
-        head_entry_q[t] <= wr_entry;
+        head_entry_d[t] = count_one[t] ? wr_entry : next_entry_q[t];
+        next_entry_d[t] = count_two[t] ? wr_entry : third_entry_q[t];
+        if (count_three[t]) begin
+          third_entry_d[t] = wr_entry;
+        end else begin
+          third_entry_d[t] = pick_pop[t] ? pop_fetch_entry : discard_fetch_entry;
+        end
+      end else begin
+        head_entry_d[t]  = (count_q[t] == '0) ? wr_entry : head_entry_q[t];
+        next_entry_d[t]  = count_one[t] ? wr_entry : next_entry_q[t];
+        third_entry_d[t] = count_two[t] ? wr_entry : third_entry_q[t];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (pop[t]) begin
-        if (count_two[t]) begin
-          next_entry_q[t] <= wr_entry;
-        end else begin
-          next_entry_q[t] <= pick_pop[t] ? pop_fetch_entry : discard_fetch_entry;
-        end
-      end else if (count_one[t]) begin
-        next_entry_q[t] <= wr_entry;
-      end
+      head_entry_q[t]  <= head_entry_d[t];
+      next_entry_q[t]  <= next_entry_d[t];
+      third_entry_q[t] <= third_entry_d[t];
     end
   end
 
@@ -374,13 +382,12 @@ module cnmp_rank_mailbox
   end
 
   // BAG STATE
-  logic [1:0][RSLOT_W-1:0] cand_slot;
+  logic [RSLOT_W-1:0] pick_slot;
   logic [RSLOT_W-1:0] discard_slot;
   logic [RANK_SLOTS-1:0] owner_flush;
   logic [RANK_SLOTS-1:0] abort_hit;  // marked aborted by the packet of this cycle
 
-  assign cand_slot[0] = head_entry_q[sched_mbx_cand_tenant[0]].rank_slot;
-  assign cand_slot[1] = head_entry_q[sched_mbx_cand_tenant[1]].rank_slot;
+  assign pick_slot = head_entry_q[sched_mbx_pick_tenant].rank_slot;
   assign discard_slot = head_entry_q[dec_mbx_discard_tenant].rank_slot;
 
   always_comb begin
@@ -409,13 +416,9 @@ module cnmp_rank_mailbox
   for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot_queued
     logic added;
     logic removed;
-    logic [1:0] cand_hit;
 
     assign added = wr_push && (wr_slot == RSLOT_W'(s));
-    assign cand_hit[0] = (cand_slot[0] == RSLOT_W'(s));
-    assign cand_hit[1] = (cand_slot[1] == RSLOT_W'(s));
-    assign removed = (dec_mbx_pick_pop && !sched_mbx_pick_cand && cand_hit[0]) ||
-        (dec_mbx_pick_pop && sched_mbx_pick_cand && cand_hit[1]) ||
+    assign removed = (dec_mbx_pick_pop && (pick_slot == RSLOT_W'(s))) ||
         (dec_mbx_discard_valid && (discard_slot == RSLOT_W'(s)));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -493,10 +496,13 @@ module cnmp_rank_mailbox
       .mbx_dec_queued        (slot_queued),
       .mbx_dec_abort_hit     (abort_hit),
       .mbx_dec_next          (next_entry_q),
+      .mbx_dec_third         (third_entry_q),
       .mbx_dec_push_entry    (wr_entry),
       .mbx_dec_push_first    (wr_hdr_q.first),
       .mbx_dec_push_det      (wr_hdr_q.det),
       .mbx_dec_count_one     (count_one),
+      .mbx_dec_count_two     (count_two),
+      .mbx_dec_flushed       (flushed_q),
       .slots_state           (slots_state),
       .slots_next_state      (slots_next_state),
       .dec_mbx_pop           (dec_mbx_pop),
@@ -508,11 +514,12 @@ module cnmp_rank_mailbox
       .ram_dec_rdata         (ram_dec_rdata),
       .mbx_sched_ready       (mbx_sched_ready),
       .mbx_sched_cost        (mbx_sched_cost),
+      .mbx_sched_ready_after (mbx_sched_ready_after),
+      .mbx_sched_cost_after  (mbx_sched_cost_after),
       .mbx_sched_room        (mbx_sched_room),
+      .mbx_sched_cancel      (mbx_sched_cancel),
       .sched_mbx_pick_valid  (sched_mbx_pick_valid),
       .sched_mbx_pick_tenant (sched_mbx_pick_tenant),
-      .sched_mbx_cand_tenant (sched_mbx_cand_tenant),
-      .sched_mbx_pick_cand   (sched_mbx_pick_cand),
       .rd_mbx_term_free_valid(rd_mbx_term_free_valid),
       .rd_mbx_term_free_slot (rd_mbx_term_free_slot),
       .mbx_ag_row_valid      (mbx_ag_row_valid),

@@ -9,13 +9,14 @@ module cnmp_rank_sched
     input rank_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg,
 
     // MAILBOX
-    input  logic      [NUM_TENANTS-1:0]               mbx_sched_ready,
-    input  row_cost_t [NUM_TENANTS-1:0]               mbx_sched_cost,
-    input  logic                                      mbx_sched_room,
-    output logic                                      sched_mbx_pick_valid,
-    output logic      [   TENANT_W-1:0]               sched_mbx_pick_tenant,
-    output logic      [            1:0][TENANT_W-1:0] sched_mbx_cand_tenant,
-    output logic                                      sched_mbx_pick_cand,
+    input  logic      [NUM_TENANTS-1:0] mbx_sched_ready,
+    input  row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost,
+    input  logic      [NUM_TENANTS-1:0] mbx_sched_ready_after,
+    input  row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost_after,
+    input  logic                        mbx_sched_room,
+    input  logic                        mbx_sched_cancel,
+    output logic                        sched_mbx_pick_valid,
+    output logic      [   TENANT_W-1:0] sched_mbx_pick_tenant,
 
     // CREDIT RETURNS
     input logic        [NUM_SUBCH-1:0] ds_sched_rq_free,
@@ -101,6 +102,28 @@ module cnmp_rank_sched
     return ok;
   endfunction
 
+  // PICK IN FLIGHT
+  // The mailbox carries out a pick one cycle after it is made, so its flags for that tenant
+  // still show the row in flight. The flags after one more row stand in for them.
+  logic pick_valid_q;
+  logic [TENANT_W-1:0] pick_tenant_q;
+  row_cost_t pick_cost_q;
+  deficit_t pick_charge_q;  // deficit taken by the pick in flight
+  logic [NUM_TENANTS-1:0] tenant_ready;
+  row_cost_t [NUM_TENANTS-1:0] tenant_cost;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (pick_valid_q && (pick_tenant_q == TENANT_W'(t))) begin
+        tenant_ready[t] = mbx_sched_ready_after[t];
+        tenant_cost[t]  = mbx_sched_cost_after[t];
+      end else begin
+        tenant_ready[t] = mbx_sched_ready[t];
+        tenant_cost[t]  = mbx_sched_cost[t];
+      end
+    end
+  end
+
   // TURN STATE
   logic turn_valid_q;
   logic [TENANT_W-1:0] cur_q;  // tenant holding the turn
@@ -150,19 +173,22 @@ module cnmp_rank_sched
   logic marker_first;
   logic pick_first;
   logic pick_valid;
+  logic [TENANT_W-1:0] pick_tenant;
   row_cost_t pick_cost;
+  logic pick_early;
+  deficit_t pick_charge;
 
-  assign cost_cur = mbx_sched_cost[cur_q];
-  assign cost_nxt = mbx_sched_cost[nxt_q];
+  assign cost_cur = tenant_cost[cur_q];
+  assign cost_nxt = tenant_cost[nxt_q];
   assign nxt_gain = nxt_new_q ? '0 : quantum_q[nxt_q];
   assign nxt_deficit = deficit_q[nxt_q] + deficit_t'({2'b00, nxt_gain});
   assign nxt_covered = nxt_new_q || (nxt_deficit >= as_deficit(cost_nxt.rb_cost));
 
   // The turn holder keeps its turn while its head row waits for room, so the burst shares
   // follow the weights when the queues are the bottleneck.
-  assign cur_go = turn_valid_q && mbx_sched_ready[cur_q] &&
+  assign cur_go = turn_valid_q && tenant_ready[cur_q] &&
       (cur_credit_q || (!cur_early_q && (deficit_q[cur_q] >= as_deficit(cost_cur.rb_cost))));
-  assign switch_turn = !cur_go && nxt_valid_q && mbx_sched_ready[nxt_q];
+  assign switch_turn = !cur_go && nxt_valid_q && tenant_ready[nxt_q];
 
   // A new tenant next in line may take its row out of an ordinary turn while the holder's row
   // waits for room, and until then the holder leaves room for that row as well. When the
@@ -176,7 +202,7 @@ module cnmp_rank_sched
   // A marker needs its own return entry only, so that no reserve of others can hold it back.
   assign nxt_fits = nxt_marker ? (rb_free_q != '0) :
       fits(cost_nxt, rq_free_q, rb_free_q, nxt_rq_reserve, rb_reserve_q, '0);
-  assign first_wait = nxt_valid_q && nxt_new_q && (nxt_q != cur_q) && mbx_sched_ready[nxt_q] &&
+  assign first_wait = nxt_valid_q && nxt_new_q && (nxt_q != cur_q) && tenant_ready[nxt_q] &&
       (!cur_early_q || nxt_marker);
   assign first_ahead = first_wait ? cost_nxt : '0;
   assign cur_fits = fits(cost_cur, rq_free_q, rb_free_q, cur_rq_reserve, rb_reserve_q, first_ahead);
@@ -189,11 +215,33 @@ module cnmp_rank_sched
   assign pick_valid = pick_cur || pick_nxt || pick_first;
   assign pick_cost = (pick_nxt || pick_first) ? cost_nxt : cost_cur;
 
-  assign sched_mbx_pick_valid = pick_valid;
-  assign sched_mbx_pick_tenant = (pick_nxt || pick_first) ? nxt_q : cur_q;
-  assign sched_mbx_cand_tenant[0] = cur_q;
-  assign sched_mbx_cand_tenant[1] = nxt_q;
-  assign sched_mbx_pick_cand = pick_nxt || pick_first;
+  assign pick_tenant = (pick_nxt || pick_first) ? nxt_q : cur_q;
+  assign pick_early = pick_first || (pick_nxt && nxt_new_q) || (pick_cur && cur_early_q);
+  assign pick_charge = pick_early ? early_charge(pick_cost) : as_deficit(pick_cost.rb_cost);
+
+  // PICK REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_tenant_q <= '0;
+      pick_cost_q   <= '0;
+      pick_charge_q <= '0;
+    end else if (pick_valid) begin
+      pick_tenant_q <= pick_tenant;
+      pick_cost_q   <= pick_cost;
+      pick_charge_q <= pick_charge;
+    end
+  end
+
+  assign sched_mbx_pick_valid  = pick_valid_q;
+  assign sched_mbx_pick_tenant = pick_tenant_q;
 
   // NEXT TURN
   // The next turn holder is found a cycle ahead from flops. New tenants go first, in the
@@ -210,13 +258,13 @@ module cnmp_rank_sched
   logic ready_found;
   logic [TENANT_W-1:0] search_start;
 
-  assign new_req = new_q & mbx_sched_ready;
+  assign new_req = new_q & tenant_ready;
   assign search_start = ring_q + 1'b1;
 
   always_comb begin
     for (int i = 0; i < NUM_TENANTS; i++) begin
       new_oldest[i] = new_req[i] && !(|(new_req & new_older_q[i]));
-      ready_rotated[i] = mbx_sched_ready[search_start+TENANT_W'(i)] &&
+      ready_rotated[i] = tenant_ready[search_start+TENANT_W'(i)] &&
           ready_prev_q[search_start+TENANT_W'(i)];
     end
   end
@@ -282,7 +330,7 @@ module cnmp_rank_sched
     end else if (switch_turn) begin
       cur_early_q  <= nxt_new_q;
       cur_credit_q <= nxt_new_q && !pick_nxt;
-    end else if (pick_cur || !mbx_sched_ready[cur_q]) begin
+    end else if (pick_cur || !tenant_ready[cur_q]) begin
       // An early turn whose head leaves unpicked (aborted, or a withdrawn marker) drops its
       // credit. The credit was earned at that head's debt and must not pay for a later row.
       cur_credit_q <= 1'b0;
@@ -298,8 +346,8 @@ module cnmp_rank_sched
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      head_marker[t] = mbx_sched_ready[t] && (mbx_sched_cost[t].rq_cost == '0);
-      new_set[t] = mbx_sched_ready[t] && !new_q[t] &&
+      head_marker[t] = tenant_ready[t] && (tenant_cost[t].rq_cost == '0);
+      new_set[t] = tenant_ready[t] && !new_q[t] &&
           ((!ready_prev_q[t] && (deficit_q[t] >= deficit_t'(NewFloor))) ||
            (head_marker[t] && !(turn_valid_q && (cur_q == TENANT_W'(t))))) &&
           !((switch_turn || pick_first) && (nxt_q == TENANT_W'(t)));
@@ -311,9 +359,9 @@ module cnmp_rank_sched
       new_q <= '0;
       ready_prev_q <= '0;
     end else begin
-      ready_prev_q <= mbx_sched_ready;
+      ready_prev_q <= tenant_ready;
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (!mbx_sched_ready[t] || ((switch_turn || pick_first) && (nxt_q == TENANT_W'(t)))) begin
+        if (!tenant_ready[t] || ((switch_turn || pick_first) && (nxt_q == TENANT_W'(t)))) begin
           new_q[t] <= 1'b0;
         end else if (new_set[t]) begin
           new_q[t] <= 1'b1;
@@ -331,7 +379,7 @@ module cnmp_rank_sched
       for (int i = 0; i < NUM_TENANTS; i++) begin
         for (int j = 0; j < NUM_TENANTS; j++) begin
           if (new_set[i]) begin
-            new_older_q[i][j] <= (new_q[j] && mbx_sched_ready[j]) || (new_set[j] && (j < i));
+            new_older_q[i][j] <= (new_q[j] && tenant_ready[j]) || (new_set[j] && (j < i));
           end else if (new_set[j]) begin
             new_older_q[i][j] <= 1'b0;
           end
@@ -343,14 +391,22 @@ module cnmp_rank_sched
   // DEFICITS
   // A tenant without a head row loses what it has saved but keeps its debt. The debt is
   // repaid by one quantum, up to zero, each time an ordinary turn change passes over it.
+  // A dropped pick gives its charge back, but only to a tenant without a head row, so that
+  // the deficit stays between its old value and zero and the turn decisions of the cycle,
+  // which were made without it, still hold.
   logic [NUM_TENANTS-1:0] repay;
+  deficit_t [NUM_TENANTS-1:0] idle_deficit;
   deficit_t [NUM_TENANTS-1:0] repaid;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
+      idle_deficit[t] = deficit_q[t];
+      if (mbx_sched_cancel && (pick_tenant_q == TENANT_W'(t))) begin
+        idle_deficit[t] = deficit_q[t] + pick_charge_q;
+      end
       repay[t] = switch_turn && !nxt_new_q && passed[t] && (nxt_q != TENANT_W'(t)) &&
-          (deficit_q[t] < 0);
-      repaid[t] = deficit_q[t] + deficit_t'({2'b00, quantum_q[t]});
+          (idle_deficit[t] < 0);
+      repaid[t] = idle_deficit[t] + deficit_t'({2'b00, quantum_q[t]});
       if (repaid[t] > 0) begin
         repaid[t] = '0;
       end
@@ -362,11 +418,13 @@ module cnmp_rank_sched
       deficit_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (!mbx_sched_ready[t]) begin
-          if (deficit_q[t] > 0) begin
+        if (!tenant_ready[t]) begin
+          if (idle_deficit[t] > 0) begin
             deficit_q[t] <= '0;
           end else if (repay[t]) begin
             deficit_q[t] <= repaid[t];
+          end else begin
+            deficit_q[t] <= idle_deficit[t];
           end
         end else if (switch_turn && (nxt_q == TENANT_W'(t))) begin
           if (!pick_nxt) begin
@@ -442,10 +500,10 @@ module cnmp_rank_sched
     ready_count = '0;
     none_count  = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      ready_count = ready_count + CountWidth'(mbx_sched_ready[t]);
+      ready_count = ready_count + CountWidth'(tenant_ready[t]);
       for (int q = 0; q < NUM_SUBCH; q++) begin
         none_count[q] = none_count[q] +
-            CountWidth'(mbx_sched_ready[t] && (held_q[t][q] == '0));
+            CountWidth'(tenant_ready[t] && (held_q[t][q] == '0));
       end
     end
   end
@@ -462,7 +520,7 @@ module cnmp_rank_sched
       end
       for (int t = 0; t < NUM_TENANTS; t++) begin
         for (int q = 0; q < NUM_SUBCH; q++) begin
-          holds_none_q[t][q] <= mbx_sched_ready[t] && (held_q[t][q] == '0);
+          holds_none_q[t][q] <= tenant_ready[t] && (held_q[t][q] == '0);
         end
       end
     end
@@ -471,9 +529,11 @@ module cnmp_rank_sched
   // FREE COUNTS
   for (genvar q = 0; q < NUM_SUBCH; q++) begin : g_rq_credit
     logic [ROW_BURSTS_W-1:0] returned;
+    logic [ROW_BURSTS_W-1:0] cancelled;
     logic [ROW_BURSTS_W-1:0] taken;
 
     assign returned = !ag_sched_ret_valid ? '0 : (q == 0) ? ag_sched_ret.rq0 : ag_sched_ret.rq1;
+    assign cancelled = mbx_sched_cancel ? pick_cost_q.rq_cost : '0;
     assign taken = pick_valid ? pick_cost.rq_cost : '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -481,23 +541,25 @@ module cnmp_rank_sched
         rq_free_q[q] <= RqFreeWidth'(RQ_ENTRIES);
       end else begin
         rq_free_q[q] <= rq_free_q[q] + RqFreeWidth'(ds_sched_rq_free[q]) +
-            RqFreeWidth'(returned) - RqFreeWidth'(taken);
+            RqFreeWidth'(returned) + RqFreeWidth'(cancelled) - RqFreeWidth'(taken);
       end
     end
   end
 
   logic [ROW_BURSTS_W-1:0] rb_returned;
+  logic [ROW_BURSTS_W-1:0] rb_cancelled;
   logic [ROW_BURSTS_W-1:0] rb_taken;
 
   assign rb_returned = ag_sched_ret_valid ? ag_sched_ret.rb : '0;
+  assign rb_cancelled = mbx_sched_cancel ? pick_cost_q.rb_cost : '0;
   assign rb_taken = pick_valid ? pick_cost.rb_cost : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rb_free_q <= RbFreeWidth'(RB_ENTRIES);
     end else begin
-      rb_free_q <= rb_free_q + RbFreeWidth'(rr_sched_rb_free) + RbFreeWidth'(rb_returned) -
-          RbFreeWidth'(rb_taken);
+      rb_free_q <= rb_free_q + RbFreeWidth'(rr_sched_rb_free) + RbFreeWidth'(rb_returned) +
+          RbFreeWidth'(rb_cancelled) - RbFreeWidth'(rb_taken);
     end
   end
 

@@ -64,8 +64,9 @@ module cnmp_rank_top
   logic mbx_sched_room;
   logic sched_mbx_pick_valid;
   logic [TENANT_W-1:0] sched_mbx_pick_tenant;
-  logic [1:0][TENANT_W-1:0] sched_mbx_cand_tenant;
-  logic sched_mbx_pick_cand;
+  logic [NUM_TENANTS-1:0] mbx_sched_ready_after;
+  row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost_after;
+  logic mbx_sched_cancel;
 
   logic [NUM_TENANTS-1:0] slots_mbx_quota_ok;
   logic mbx_slots_open_valid;
@@ -192,11 +193,12 @@ module cnmp_rank_top
       .mbx_regs_proto_err_tenant   (mbx_regs_proto_err_tenant),
       .mbx_sched_ready             (mbx_sched_ready),
       .mbx_sched_cost              (mbx_sched_cost),
+      .mbx_sched_ready_after       (mbx_sched_ready_after),
+      .mbx_sched_cost_after        (mbx_sched_cost_after),
       .mbx_sched_room              (mbx_sched_room),
+      .mbx_sched_cancel            (mbx_sched_cancel),
       .sched_mbx_pick_valid        (sched_mbx_pick_valid),
       .sched_mbx_pick_tenant       (sched_mbx_pick_tenant),
-      .sched_mbx_cand_tenant       (sched_mbx_cand_tenant),
-      .sched_mbx_pick_cand         (sched_mbx_pick_cand),
       .rd_mbx_term_free_valid      (rd_sched_term_free_valid),
       .rd_mbx_term_free_slot       (rd_sched_term_free_slot),
       .slots_state                 (slots_state),
@@ -226,11 +228,12 @@ module cnmp_rank_top
       .regs_tenant_cfg      (regs_tenant_cfg),
       .mbx_sched_ready      (mbx_sched_ready),
       .mbx_sched_cost       (mbx_sched_cost),
+      .mbx_sched_ready_after(mbx_sched_ready_after),
+      .mbx_sched_cost_after (mbx_sched_cost_after),
       .mbx_sched_room       (mbx_sched_room),
+      .mbx_sched_cancel     (mbx_sched_cancel),
       .sched_mbx_pick_valid (sched_mbx_pick_valid),
       .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
-      .sched_mbx_cand_tenant(sched_mbx_cand_tenant),
-      .sched_mbx_pick_cand  (sched_mbx_pick_cand),
       .ds_sched_rq_free     (ds_sched_rq_free),
       .rr_sched_rb_free     (rr_sched_rb_free),
       .ag_sched_ret_valid   (ag_sched_ret_valid),

@@ -21,11 +21,12 @@ module tb_rank_sched;
   rank_tenant_cfg_t [NUM_TENANTS-1:0] regs_tenant_cfg;
   logic [NUM_TENANTS-1:0] mbx_sched_ready;
   row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost;
+  logic [NUM_TENANTS-1:0] mbx_sched_ready_after;
+  row_cost_t [NUM_TENANTS-1:0] mbx_sched_cost_after;
   logic mbx_sched_room;
+  logic mbx_sched_cancel;
   logic sched_mbx_pick_valid;
   logic [TENANT_W-1:0] sched_mbx_pick_tenant;
-  logic [1:0][TENANT_W-1:0] sched_mbx_cand_tenant;
-  logic sched_mbx_pick_cand;
   logic [NUM_SUBCH-1:0] ds_sched_rq_free;
   logic [1:0] rr_sched_rb_free;
   logic ag_sched_ret_valid;
@@ -37,11 +38,12 @@ module tb_rank_sched;
       .regs_tenant_cfg      (regs_tenant_cfg),
       .mbx_sched_ready      (mbx_sched_ready),
       .mbx_sched_cost       (mbx_sched_cost),
+      .mbx_sched_ready_after(mbx_sched_ready_after),
+      .mbx_sched_cost_after (mbx_sched_cost_after),
       .mbx_sched_room       (mbx_sched_room),
+      .mbx_sched_cancel     (mbx_sched_cancel),
       .sched_mbx_pick_valid (sched_mbx_pick_valid),
       .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
-      .sched_mbx_cand_tenant(sched_mbx_cand_tenant),
-      .sched_mbx_pick_cand  (sched_mbx_pick_cand),
       .ds_sched_rq_free     (ds_sched_rq_free),
       .rr_sched_rb_free     (rr_sched_rb_free),
       .ag_sched_ret_valid   (ag_sched_ret_valid),
@@ -53,9 +55,12 @@ module tb_rank_sched;
   int weight[NUM_TENANTS];
   int cost[NUM_TENANTS];
   bit backlogged[NUM_TENANTS];
+  bit backlogged_prev[NUM_TENANTS];  // as driven in the cycle of the registered pick
+  bit room_prev;
   longint bursts_total[NUM_TENANTS];
   longint cycle;
   int last_pick;
+  int drop_tenant;  // the next pick of this tenant is dropped, as after a flush
 
   // DOWNSTREAM MODEL
   // Rows go through an address generator of one burst per cycle, each subchannel serves
@@ -119,7 +124,12 @@ module tb_rank_sched;
     drive_config();
     mbx_sched_ready = '0;
     mbx_sched_cost = '0;
+    mbx_sched_ready_after = '0;
+    mbx_sched_cost_after = '0;
     mbx_sched_room = 1'b0;
+    mbx_sched_cancel = 1'b0;
+    backlogged_prev = '{default: 1'b0};
+    room_prev = 1'b0;
     ds_sched_rq_free = '0;
     rr_sched_rb_free = '0;
     ag_sched_ret_valid = 1'b0;
@@ -129,19 +139,32 @@ module tb_rank_sched;
     cycle = 0;
   endtask
 
-  // One cycle: drive inputs at the falling edge, sample the pick before the rising edge and
-  // advance the model.
+  // One cycle: drive inputs at the falling edge, sample the registered pick before the
+  // rising edge and advance the model. The pick seen was made in the previous cycle, and it
+  // is checked against the inputs of that cycle. A backlogged tenant has rows without end, so
+  // its flags after one more row equal its flags.
   task automatic step();
     int picked;
 
     @(negedge clk);
     drive_config();
+
+    // A dropped pick leaves its tenant with no row in the cycle it is carried out.
+    mbx_sched_cancel = 1'b0;
+    if ((drop_tenant >= 0) && sched_mbx_pick_valid &&
+        (int'(sched_mbx_pick_tenant) == drop_tenant)) begin
+      mbx_sched_cancel = 1'b1;
+      backlogged[drop_tenant] = 1'b0;
+      drop_tenant = -1;
+    end
     for (int t = 0; t < NUM_TENANTS; t++) begin
       mbx_sched_ready[t] = backlogged[t];
       mbx_sched_cost[t].rq_cost = ROW_BURSTS_W'(cost[t]);
       mbx_sched_cost[t].rb_cost = ROW_BURSTS_W'(cost[t]);
+      mbx_sched_ready_after[t] = backlogged[t];
+      mbx_sched_cost_after[t] = mbx_sched_cost[t];
     end
-    mbx_sched_room = (ag_rows.size() < AgRowsMax);
+    mbx_sched_room = (ag_rows.size() + int'(sched_mbx_pick_valid) < AgRowsMax);
 
     // Credit returns decided last cycle
     ag_sched_ret_valid = ag_ret_pending;
@@ -210,13 +233,13 @@ module tb_rank_sched;
 
     #1;
     picked = -1;
-    if (sched_mbx_pick_valid) begin
+    if (sched_mbx_pick_valid && !mbx_sched_cancel) begin
       picked = int'(sched_mbx_pick_tenant);
-      if (!backlogged[picked]) begin
+      if (!backlogged_prev[picked]) begin
         $display("ERROR cycle %0d: pick of tenant %0d with no row", cycle, picked);
         errors++;
       end
-      if (!mbx_sched_room) begin
+      if (!room_prev) begin
         $display("ERROR cycle %0d: pick without room", cycle);
         errors++;
       end
@@ -232,6 +255,8 @@ module tb_rank_sched;
       end
     end
     last_pick = picked;
+    backlogged_prev = backlogged;
+    room_prev = mbx_sched_room;
     cycle++;
   endtask
 
@@ -321,7 +346,7 @@ module tb_rank_sched;
   // The newcomer is placed next in the round, so before its first pick the others take at
   // most the rest of one turn (quantum and carried deficit) and the row picked while its
   // arrival is seen.
-  task automatic run_first_pick(string name, int newcomer, int trials);
+  task automatic run_first_pick(string name, int newcomer, int trials, bit drop_first = 1'b0);
     int worst_cycles;
     int worst_bursts;
     int burst_bound;
@@ -345,6 +370,28 @@ module tb_rank_sched;
 
       repeat ($urandom_range(3000, 6000)) step();
       refill_others(newcomer);
+
+      // The first pick is dropped, and the tenant is backlogged again a little later.
+      if (drop_first) begin
+        backlogged[newcomer] = 1'b1;
+        drop_tenant = newcomer;
+        waited = 0;
+        while ((drop_tenant >= 0) && (waited < 4 * FirstBurstCycles)) begin
+          step();
+          refill_others(newcomer);
+          waited++;
+        end
+        if (drop_tenant >= 0) begin
+          $display("ERROR %s: trial %0d newcomer not picked for the drop", name, trial);
+          errors++;
+          drop_tenant = -1;
+        end
+        repeat ($urandom_range(1, 50)) begin
+          step();
+          refill_others(newcomer);
+        end
+      end
+
       others_start = 0;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (t != newcomer) begin
@@ -427,6 +474,7 @@ module tb_rank_sched;
 
     errors = 0;
     last_pick = -1;
+    drop_tenant = -1;
     if (!$value$plusargs("scenario=%s", scenario)) begin
       scenario = "fair";
     end
@@ -516,6 +564,19 @@ module tb_rank_sched;
         end
         drive_config();
         run_first_pick("first_pick_refill", 15, 20);
+      end
+
+      // A 1 KiB newcomer at weight 1 whose first pick, taken on credit, is dropped. It must
+      // come back as new and be picked within the same bound.
+      "first_pick_drop": begin
+        drain_period = 2;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          weight[t] = (t == 6) ? 1 : 15;
+          cost[t] = (t == 6) ? 16 : 4;
+          backlogged[t] = (t != 6);
+        end
+        drive_config();
+        run_first_pick("first_pick_drop", 6, 20, 1'b1);
       end
 
       "rate": begin

@@ -3,7 +3,7 @@ RANK_SCHED_BIN := $(BUILD_DIR)/sim/tb_rank_sched/Vtb_rank_sched
 RANK_SCHED_SRCS := rtl/rank/cnmp_rank_sched.sv rtl/rank/chk/cnmp_rank_sched_chk.sv \
 	rtl/rank/chk/cnmp_rank_ctl_bind.sv
 RANK_SCHED_SCENARIOS := fair fair_mixed first_pick first_pick_int4 first_pick_slow first_pick_refill \
-	rate rate_turns
+	first_pick_drop rate rate_turns
 rank_sched_run = $(RANK_SCHED_BIN) +verilator+seed+$(2) +verilator+rand+reset+2 +scenario=$(1)
 
 # One test per scenario, each on two seeds

@@ -2,9 +2,9 @@
 bind cnmp_rank_sched cnmp_rank_sched_formal_chk u_sched_formal_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .mbx_sched_ready      (mbx_sched_ready),
-    .sched_mbx_pick_valid (sched_mbx_pick_valid),
-    .sched_mbx_pick_tenant(sched_mbx_pick_tenant),
+    .mbx_sched_ready      (tenant_ready),
+    .sched_mbx_pick_valid (pick_valid),
+    .sched_mbx_pick_tenant(pick_tenant),
     .pick_cost            (pick_cost),
     .ready_prev_q         (ready_prev_q),
     .deficit_q            (deficit_q)

@@ -11,6 +11,8 @@ module cnmp_rank_mailbox_chk
     input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] head_next_ptr,
     input mbx_entry_t       [NUM_TENANTS-1:0]                  head_entry_q,
     input mbx_entry_t       [NUM_TENANTS-1:0]                  next_entry_q,
+    input mbx_entry_t       [NUM_TENANTS-1:0]                  third_entry_q,
+    input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] second_ptr,
     input mbx_entry_t                                          entry_q              [MBX_ENTRIES],
     input logic             [NUM_TENANTS-1:0]                  push,
     input logic             [NUM_TENANTS-1:0]                  pick_pop,
@@ -18,10 +20,16 @@ module cnmp_rank_mailbox_chk
     input logic             [NUM_TENANTS-1:0]                  flush,
     input logic                                                wr_accept,
     input logic                                                wr_drop,
-    input logic             [NUM_TENANTS-1:0]                  mbx_sched_ready,
-    input logic                                                mbx_sched_room,
+    input logic                                                wr_open,
+    input logic             [    RSLOT_W-1:0]                  wr_slot,
+    input slot_state_t      [ RANK_SLOTS-1:0]                  slots_state,
+    input slot_state_t      [ RANK_SLOTS-1:0]                  slots_next_state,
+    input logic             [ RANK_SLOTS-1:0][MBX_DEPTH_W-1:0] slot_queued_q,
     input logic                                                sched_mbx_pick_valid,
     input logic             [   TENANT_W-1:0]                  sched_mbx_pick_tenant,
+    input logic                                                pick_row,
+    input logic                                                pick_marker,
+    input logic                                                mbx_sched_cancel,
     input logic                                                read_valid_q,
     input logic                                                row_fifo_in_ready,
     input logic                                                mbx_ag_row_valid,
@@ -77,15 +85,64 @@ module cnmp_rank_mailbox_chk
     a_next_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
         (count_q[t] > MBX_DEPTH_W'(1)) |-> next_entry_q[t] == entry_q[head_next_ptr[t]]);
+
+    a_third_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[t] > MBX_DEPTH_W'(2)) |-> third_entry_q[t] == entry_q[second_ptr[t]]);
+
+    // The head flags leave out the open and free terms of the slot table, which is sound
+    // only while the slot of a queued packet neither opens nor frees.
+    a_head_slot_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[t] != '0) |->
+        slots_state[head_entry_q[t].rank_slot].active &&
+        slots_next_state[head_entry_q[t].rank_slot].active &&
+        !(wr_open && (wr_slot == head_entry_q[t].rank_slot)));
+
+    a_next_slot_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[t] > MBX_DEPTH_W'(1)) |->
+        slots_state[next_entry_q[t].rank_slot].active &&
+        slots_next_state[next_entry_q[t].rank_slot].active &&
+        !(wr_open && (wr_slot == next_entry_q[t].rank_slot)));
+  end
+
+  for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot
+    a_queued_slot_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (slot_queued_q[s] != '0) |->
+        slots_state[s].active && slots_next_state[s].active &&
+        !(wr_open && (wr_slot == RSLOT_W'(s))));
   end
 
   a_accept_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_accept && wr_drop));
 
-  // PICKS
-  a_pick_ready :
+  // PICK IN FLIGHT
+  // A pick carried out for a row finds a packet queued, unless the FIFO was flushed since the
+  // pick was made, and then the pick is dropped and its credits given back.
+  a_pick_has_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_mbx_pick_valid |-> mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
+      pick_row |-> count_q[sched_mbx_pick_tenant] != '0);
+
+  a_pick_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_mbx_pick_valid |-> $onehot(
+      {pick_row, pick_marker, mbx_sched_cancel}
+  ));
+
+  logic [NUM_TENANTS-1:0] flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= '0;
+    end else begin
+      flushed_q <= flush;
+    end
+  end
+
+  a_cancel_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbx_sched_cancel |-> flushed_q[sched_mbx_pick_tenant]);
 
   a_row_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> row_fifo_in_ready);

@@ -9,9 +9,13 @@ module cnmp_rank_sched_chk
     input logic                                          clk,
     input logic                                          rst_n,
     input logic      [NUM_TENANTS-1:0]                   mbx_sched_ready,
+    input logic      [NUM_TENANTS-1:0]                   mbx_sched_ready_after,
     input logic                                          mbx_sched_room,
-    input logic                                          sched_mbx_pick_valid,
-    input logic      [   TENANT_W-1:0]                   sched_mbx_pick_tenant,
+    input logic                                          mbx_sched_cancel,
+    input logic                                          pick_valid,
+    input logic      [   TENANT_W-1:0]                   pick_tenant,
+    input logic                                          pick_valid_q,
+    input logic      [   TENANT_W-1:0]                   pick_tenant_q,
     input logic                                          pick_cur,
     input logic                                          pick_nxt,
     input logic                                          pick_first,
@@ -26,13 +30,26 @@ module cnmp_rank_sched_chk
   localparam int DeficitHigh = (MaxRowCost - 1) + 2 * (2 ** WEIGHT_W - 1);
   localparam int DeficitLow = -2 * MaxRowCost;
 
+  // The tenant of the pick in flight is offered through its flags after one more row.
+  logic [NUM_TENANTS-1:0] ready;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      ready[t] = (pick_valid_q && (pick_tenant_q == TENANT_W'(t))) ? mbx_sched_ready_after[t] :
+          mbx_sched_ready[t];
+    end
+  end
+
   // ONE PICK PER CYCLE
   a_one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({pick_cur, pick_nxt, pick_first}));
 
   a_pick_backlogged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_mbx_pick_valid |-> mbx_sched_ready[sched_mbx_pick_tenant] && mbx_sched_room);
+      pick_valid |-> ready[pick_tenant] && mbx_sched_room);
+
+  a_cancel_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) mbx_sched_cancel |-> pick_valid_q);
 
   // CREDITS
   for (genvar q = 0; q < NUM_SUBCH; q++) begin : g_rq
@@ -41,7 +58,7 @@ module cnmp_rank_sched_chk
 
     a_rq_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sched_mbx_pick_valid |-> rq_free_q[q] >= RqFreeWidth'(pick_cost.rq_cost));
+        pick_valid |-> rq_free_q[q] >= RqFreeWidth'(pick_cost.rq_cost));
   end
 
   a_rb_capacity :
@@ -49,7 +66,7 @@ module cnmp_rank_sched_chk
 
   a_rb_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_mbx_pick_valid |-> rb_free_q >= RbFreeWidth'(pick_cost.rb_cost));
+      pick_valid |-> rb_free_q >= RbFreeWidth'(pick_cost.rb_cost));
 
   // DEFICITS
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_deficit
@@ -60,7 +77,7 @@ module cnmp_rank_sched_chk
 
     a_idle_no_saving :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !mbx_sched_ready[t] |=> ($signed(deficit_q[t]) <= 0) || mbx_sched_ready[t]);
+        !ready[t] |=> ($signed(deficit_q[t]) <= 0) || ready[t]);
   end
 
 endmodule

@@ -358,10 +358,9 @@ does not fail CI.
   depths, but abc pdr and a k-induction with helper invariants did not
   converge. The scheduler checker's first-pick bound allows two turns of
   other tenants, because a tenant already chosen as next takes its turn
-  before a newcomer. The mailbox's refill of the entry after the head is
-  correct only while a tenant's region lies within the 128 entries, as the
-  interface requires, and the rule that a queued packet's slot is never
-  opened or freed in the cycle of its flags is argued, not asserted.
+  before a newcomer. The rule that a queued packet's slot is never opened
+  or freed in the cycle of its flags is asserted in the mailbox checker and
+  in the head flag proof, which is bounded at depth 8.
 - The waived mutant `mb_pick_row` is equivalent at the rank ports by
   reasoning only. An eqy run on the earlier decoder was stopped after 4
   minutes without a verdict, and none was run on the present one.
