@@ -70,7 +70,10 @@ copies are loaded by one rule:
 A copy is loaded from the input register whether or not the packet is
 accepted, so that no copy waits for the arrival checks. A refused packet
 leaves the count unchanged, and a copy beyond the count is never used. Only
-the third copy is loaded from the 128 flop entries.
+the third copy is loaded from the 128 flop entries, through a pointer three
+places after the head that each tenant keeps in a flop beside its head
+pointer. It steps with every pop and restarts three places after the base
+whenever the head does.
 
 Credits count modulo 256 every packet that leaves a FIFO (popped, discarded
 or flushed) and every packet dropped on arrival. A flush adds the whole count
@@ -464,8 +467,9 @@ Checkers
 The bound checkers assert the following.
 
 * Mailbox: no FIFO overflows or underflows, the count steps by pushes and
-  pops, a head pointer stays in its region, and the three copies equal the
-  flop entries they stand for. The slot of every queued packet, and of every
+  pops, a head pointer stays in its region, the three copies equal the flop
+  entries they stand for, and the fetch pointer stays three places after the
+  head. The slot of every queued packet, and of every
   head and next copy within the count, is active in this cycle and the next
   and is not being opened. Every pick carried out finds its FIFO holding a
   packet or is dropped, a drop follows only a flush in the pick cycle, and

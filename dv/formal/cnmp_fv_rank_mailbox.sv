@@ -259,6 +259,24 @@ module cnmp_fv_rank_mailbox
     end
   end
 
+  // Places two and three region steps after each head
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] second_ptr;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] third_ptr;
+
+  function automatic logic [MBX_IDX_W-1:0] region_step(logic [MBX_IDX_W-1:0] ptr, int t);
+    logic [MBX_DEPTH_W:0] stepped;
+
+    stepped = (MBX_DEPTH_W + 1)'(ptr) + 1'b1;
+    return (stepped == u_dut.limit[t]) ? u_dut.base[t] : stepped[MBX_IDX_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      second_ptr[t] = region_step(u_dut.head_next_ptr[t], t);
+      third_ptr[t]  = region_step(second_ptr[t], t);
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
@@ -284,12 +302,13 @@ module cnmp_fv_rank_mailbox
         // A third queued entry is first popped at step 7, past the depth of the order proof.
         if (u_dut.count_q[t] != '0) begin
           assert (u_dut.head_entry_q[t] == u_dut.entry_q[u_dut.head_ptr_q[t]]);
+          assert (u_dut.fetch_ptr_q[t] == third_ptr[t]);
         end
         if (u_dut.count_q[t] > MBX_DEPTH_W'(1)) begin
           assert (u_dut.next_entry_q[t] == u_dut.entry_q[u_dut.head_next_ptr[t]]);
         end
         if (u_dut.count_q[t] > MBX_DEPTH_W'(2)) begin
-          assert (u_dut.third_entry_q[t] == u_dut.entry_q[u_dut.second_ptr[t]]);
+          assert (u_dut.third_entry_q[t] == u_dut.entry_q[second_ptr[t]]);
         end
 `endif
       end

@@ -121,15 +121,18 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] head_next_ptr;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] tail_next_ptr;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base_next_ptr;
-  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] second_ptr;  // two entries after the head
-  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] fetch_ptr;  // three entries after the head
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] fetch_ptr_q;  // three entries after the head
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] fetch_next_ptr;
+  logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base_fetch_ptr;  // three entries after the base
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_region
     logic [LimitWidth-1:0] head_step;
     logic [LimitWidth-1:0] tail_step;
     logic [LimitWidth-1:0] base_step;
-    logic [LimitWidth-1:0] second_step;
     logic [LimitWidth-1:0] fetch_step;
+    logic [LimitWidth-1:0] base_second_step;
+    logic [ MBX_IDX_W-1:0] base_second_ptr;
+    logic [LimitWidth-1:0] base_third_step;
 
     assign base[t] = regs_tenant_cfg[t].mbx_base;
     assign limit[t] = LimitWidth'(regs_tenant_cfg[t].mbx_base) +
@@ -142,11 +145,16 @@ module cnmp_rank_mailbox
     assign base_step = LimitWidth'(base[t]) + 1'b1;
     assign base_next_ptr[t] = (base_step == limit[t]) ? base[t] : base_step[MBX_IDX_W-1:0];
 
-    // The fetch feeds only the third copy, so single steps in series are short enough here.
-    assign second_step = LimitWidth'(head_next_ptr[t]) + 1'b1;
-    assign second_ptr[t] = (second_step == limit[t]) ? base[t] : second_step[MBX_IDX_W-1:0];
-    assign fetch_step = LimitWidth'(second_ptr[t]) + 1'b1;
-    assign fetch_ptr[t] = (fetch_step == limit[t]) ? base[t] : fetch_step[MBX_IDX_W-1:0];
+    // The fetch pointer is kept in a flop beside the head, so the refill of the third copy
+    // waits for one region step only. The three steps from the base feed only that flop.
+    assign fetch_step = LimitWidth'(fetch_ptr_q[t]) + 1'b1;
+    assign fetch_next_ptr[t] = (fetch_step == limit[t]) ? base[t] : fetch_step[MBX_IDX_W-1:0];
+    assign base_second_step = LimitWidth'(base_next_ptr[t]) + 1'b1;
+    assign base_second_ptr = (base_second_step == limit[t]) ? base[t] :
+        base_second_step[MBX_IDX_W-1:0];
+    assign base_third_step = LimitWidth'(base_second_ptr) + 1'b1;
+    assign base_fetch_ptr[t] = (base_third_step == limit[t]) ? base[t] :
+        base_third_step[MBX_IDX_W-1:0];
   end
 
   // ARRIVAL CHECKS
@@ -273,8 +281,8 @@ module cnmp_rank_mailbox
   // Every tenant keeps its first three entries in flops, so that no head flag waits for a
   // lookup of the 128 flop entries. A pop refills the third copy with the entry three places
   // after the head, and the refill feeds only that register.
-  assign pop_fetch_entry = entry_q[fetch_ptr[sched_mbx_pick_tenant]];
-  assign discard_fetch_entry = entry_q[fetch_ptr[dec_mbx_discard_tenant]];
+  assign pop_fetch_entry = entry_q[fetch_ptr_q[sched_mbx_pick_tenant]];
+  assign discard_fetch_entry = entry_q[fetch_ptr_q[dec_mbx_discard_tenant]];
 
   // Next state is prepared for both pop outcomes and selected by the late pop.
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_fifo
@@ -310,18 +318,22 @@ module cnmp_rank_mailbox
         count_q[t] <= '0;
         head_ptr_q[t] <= '0;
         tail_ptr_q[t] <= '0;
+        fetch_ptr_q[t] <= '0;
       end else if (flush[t]) begin
         count_q[t] <= '0;
         head_ptr_q[t] <= base[t];
         tail_ptr_q[t] <= base[t];
+        fetch_ptr_q[t] <= base_fetch_ptr[t];
       end else if (pop[t]) begin
         count_q[t] <= count_pop;
         head_ptr_q[t] <= head_pop;
         tail_ptr_q[t] <= tail_pop;
+        fetch_ptr_q[t] <= empty_pop ? base_fetch_ptr[t] : fetch_next_ptr[t];
       end else if (push[t]) begin
         count_q[t] <= count_stay;
         head_ptr_q[t] <= head_stay;
         tail_ptr_q[t] <= tail_stay;
+        fetch_ptr_q[t] <= ((count_q[t] == '0) || empty_stay) ? base_fetch_ptr[t] : fetch_ptr_q[t];
       end
     end
 

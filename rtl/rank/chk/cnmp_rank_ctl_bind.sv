@@ -9,7 +9,7 @@ bind cnmp_rank_mailbox cnmp_rank_mailbox_chk u_mailbox_chk (
     .head_entry_q         (head_entry_q),
     .next_entry_q         (next_entry_q),
     .third_entry_q        (third_entry_q),
-    .second_ptr           (second_ptr),
+    .fetch_ptr_q          (fetch_ptr_q),
     .entry_q              (entry_q),
     .push                 (push),
     .pick_pop             (pick_pop),

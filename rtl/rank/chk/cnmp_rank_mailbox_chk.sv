@@ -12,7 +12,7 @@ module cnmp_rank_mailbox_chk
     input mbx_entry_t       [NUM_TENANTS-1:0]                  head_entry_q,
     input mbx_entry_t       [NUM_TENANTS-1:0]                  next_entry_q,
     input mbx_entry_t       [NUM_TENANTS-1:0]                  third_entry_q,
-    input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] second_ptr,
+    input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] fetch_ptr_q,
     input mbx_entry_t                                          entry_q              [MBX_ENTRIES],
     input logic             [NUM_TENANTS-1:0]                  push,
     input logic             [NUM_TENANTS-1:0]                  pick_pop,
@@ -37,7 +37,17 @@ module cnmp_rank_mailbox_chk
     input row_req_t                                            mbx_ag_row
 );
 
+
   localparam int LimitWidth = MBX_DEPTH_W + 1;
+
+  function automatic logic [MBX_IDX_W-1:0] region_step(logic [MBX_IDX_W-1:0] ptr,
+                                                       logic [MBX_IDX_W-1:0] region_base,
+                                                       logic [LimitWidth-1:0] region_limit);
+    logic [LimitWidth-1:0] stepped;
+
+    stepped = LimitWidth'(ptr) + 1'b1;
+    return (stepped == region_limit) ? region_base : stepped[MBX_IDX_W-1:0];
+  endfunction
 
   // FIFO OCCUPANCY
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
@@ -86,9 +96,20 @@ module cnmp_rank_mailbox_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         (count_q[t] > MBX_DEPTH_W'(1)) |-> next_entry_q[t] == entry_q[head_next_ptr[t]]);
 
+    // Places after the head, one region step at a time
+    logic [MBX_IDX_W-1:0] second_ptr;
+    logic [MBX_IDX_W-1:0] third_ptr;
+
+    assign second_ptr = region_step(head_next_ptr[t], regs_tenant_cfg[t].mbx_base, limit);
+    assign third_ptr  = region_step(second_ptr, regs_tenant_cfg[t].mbx_base, limit);
+
     a_third_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (count_q[t] > MBX_DEPTH_W'(2)) |-> third_entry_q[t] == entry_q[second_ptr[t]]);
+        (count_q[t] > MBX_DEPTH_W'(2)) |-> third_entry_q[t] == entry_q[second_ptr]);
+
+    a_fetch_ptr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (count_q[t] != '0) |-> fetch_ptr_q[t] == third_ptr);
 
     // The head flags leave out the open and free terms of the slot table, which is sound
     // only while the slot of a queued packet neither opens nor frees.
