@@ -370,6 +370,38 @@ every chunk against the model.
    * - ``rank_fp_specials``, ``rank_epoch_wrap``, ``rank_shared_rows``
      - special values and overflow in every format, link tags 254, 255 and 1,
        and two tenants' tables over the same rows
+   * - ``rank_pick_rate``
+     - a tenant of 64-byte rows at weight 15 and one of 1 KiB rows at weight
+       1, every RD a row hit, so that the bus stays busy only if the first
+       tenant is picked back to back. Rows per cycle (0.941 with a pick in
+       every cycle) and each data bus busy at least 0.70. The same shapes
+       then run at equal weight on random rows, where bank timing bounds the
+       rate, and their figures are reported only
+   * - ``rank_pick_next_packet``, ``rank_pick_alternate``,
+       ``rank_pick_end_only``
+     - packets in consecutive cycles behind a head of one or two 64-byte
+       rows, two tenants whose packets alternate cycle by cycle, and end-only
+       packets, abort-marked bag ends and empty bags followed at once by the
+       next bag
+   * - ``rank_pick_term_ring``, ``rank_pick_quota``,
+       ``rank_pick_mailbox_limit``
+     - two rows in consecutive cycles for a deterministic slot with one term
+       place left, first packets past the slot quota right after the last
+       slot opened, and mailbox FIFOs of depth 1 to 3 kept full
+   * - ``rank_pick_abort``, ``rank_pick_abort_tenant``
+     - abort slot and abort tenant in the cycle after the slot's or tenant's
+       packets or a few cycles later, while its rows are picked and another
+       tenant streams
+   * - ``rank_pick_queue_room``, ``rank_pick_buffer_room``
+     - one tenant keeps a read queue full (misses on one bank) or the return
+       buffer full (INT4 row hits) while three others stay backlogged. Every
+       tenant gets bursts in a span of 16,384 cycles
+   * - ``rank_ecc_param_burst``
+     - double-bit errors in the parameter burst of INT8 and INT4 rows of two
+       and three bursts, in a scale or bias beat and in another beat, first,
+       in the middle or last in bags of both modes, while another tenant
+       streams clean rows. Every chunk of a default bag and every term from
+       the poisoned row on carries cause 3
    * - ``rank_bus_busy``, ``rank_fairness``, ``rank_fairness_sliding``, ``rank_first_burst`` and its variants
      - the targets below
 
@@ -780,9 +812,11 @@ A point that no passed test hits fails its check, unless it stands in
      - ``cp_window_close_mid_row``, ``cp_window_close_banks_open``,
        ``cp_window_close_banks_closed``, ``cp_window_close_act_select``
    * - Corrected error in each of the 16 beat positions, uncorrectable error
-       in a deterministic bag's last burst and in a row's only burst
+       in a deterministic bag's last burst, in a row's only burst and in the
+       parameter burst of a longer INT8 or INT4 row
      - ``cp_ecc_corrected_beat_0`` to ``_15``,
-       ``cp_ecc_uncorr_det_last_burst``, ``cp_ecc_uncorr_only_burst``
+       ``cp_ecc_uncorr_det_last_burst``, ``cp_ecc_uncorr_only_burst``,
+       ``cp_ecc_uncorr_param_burst_int8``, ``cp_ecc_uncorr_param_burst_int4``
    * - Wrap of the credit counter (256), the generation (16), the epoch
        (skipping 0), the submission ring and the completion ring with its
        phase flip
@@ -792,9 +826,11 @@ A point that no passed test hits fails its check, unless it stands in
        with depth 0, chunk read of a slot that is not complete
      - ``cp_slot_quota_reached``, ``cp_mailbox_at_depth_t0`` to ``_t15``,
        ``cp_mailbox_depth_zero``, ``cp_chunk_read_not_complete``
-   * - Both read queues full, the return buffer full, the row-hit cap reached
+   * - Both read queues full, the return buffer full, one entry left in a
+       read queue or the return buffer, the row-hit cap reached
      - ``cp_read_queues_both_full``, ``cp_read_queue_full_sc0`` and ``_sc1``,
-       ``cp_return_buffer_full``, ``cp_row_hit_cap_sc0`` and ``_sc1``
+       ``cp_return_buffer_full``, ``cp_read_queue_one_left_sc0``,
+       ``cp_return_buffer_one_left``, ``cp_row_hit_cap_sc0`` and ``_sc1``
    * - Each timing parameter the binding constraint of some command
      - ``cp_binding_t_rcd``, ``_t_rp``, ``_t_ras``, ``_t_rc``, ``_t_ccd_s``,
        ``_t_ccd_l``, ``_t_rrd_s``, ``_t_rrd_l``, ``_t_faw``
@@ -821,9 +857,6 @@ A point that no passed test hits fails its check, unless it stands in
      - ``cp_fp_<kind>_<format>`` for the kinds ``pos_zero``, ``neg_zero``,
        ``subnormal``, ``inf``, ``nan`` and ``overflow`` and the formats
        ``fp32``, ``fp16``, ``bf16``, ``int8`` and ``int4`` (30 points)
-
-One plan entry has no cover point: an uncorrectable error in a parameter
-burst.
 
 Some points need a rule to be observable in one cycle:
 

@@ -1834,6 +1834,8 @@
     final_checks();
   endtask
 
+  `include "cnmp_tb_rank_pick_tests.svh"
+
   // TEST SELECTION
   // Each test runs in its own process, which keeps every generated coroutine small.
   function automatic bit known_test(string name);
@@ -1879,7 +1881,19 @@
       "rank_term_full",
       "rank_fp_specials",
       "rank_epoch_wrap",
-      "rank_shared_rows": return 1;
+      "rank_shared_rows",
+      "rank_pick_rate",
+      "rank_pick_next_packet",
+      "rank_pick_alternate",
+      "rank_pick_term_ring",
+      "rank_pick_abort",
+      "rank_pick_abort_tenant",
+      "rank_pick_end_only",
+      "rank_pick_quota",
+      "rank_pick_mailbox_limit",
+      "rank_pick_queue_room",
+      "rank_pick_buffer_room",
+      "rank_ecc_param_burst": return 1;
       default: return 0;
     endcase
   endfunction
@@ -2133,5 +2147,77 @@
   initial
     if (test_selected("rank_shared_rows")) begin
       test_shared_rows();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_rate")) begin
+      test_pick_rate();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_next_packet")) begin
+      test_pick_next_packet();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_alternate")) begin
+      test_pick_alternate();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_term_ring")) begin
+      test_pick_term_ring();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_abort")) begin
+      test_pick_abort();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_end_only")) begin
+      test_pick_end_only();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_quota")) begin
+      test_pick_quota();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_abort_tenant")) begin
+      test_pick_abort_tenant();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_mailbox_limit")) begin
+      test_pick_mailbox_limit();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_queue_room")) begin
+      test_pick_queue_room();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_buffer_room")) begin
+      test_pick_buffer_room();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_ecc_param_burst")) begin
+      test_ecc_param_burst();
       end_test();
     end

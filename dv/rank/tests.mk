@@ -5,7 +5,8 @@ RANK_TB_SRCS := $(RANK_TB_DIR)/cnmp_tb_pkg.sv dv/model/cnmp_model_pkg.sv $(RANK_
 	$(RANK_TB_DIR)/cnmp_tb_rank_monitor.sv $(RANK_TB_DIR)/chk/cnmp_tb_rank_port_chk.sv \
 	$(RANK_TB_DIR)/chk/cnmp_tb_rank_window_chk.sv $(RANK_TB_DIR)/chk/cnmp_tb_rank_read_chk.sv \
 	$(RANK_TB_DIR)/chk/cnmp_tb_rank_bind.sv $(RANK_TB_DIR)/cnmp_tb_rank.sv
-RANK_TB_DEPS := $(RANK_TB_SRCS) $(RANK_TB_DIR)/cnmp_tb_rank_tests.svh dv/model/cnmp_model_dpi.c
+RANK_TB_DEPS := $(RANK_TB_SRCS) $(RANK_TB_DIR)/cnmp_tb_rank_tests.svh $(RANK_TB_DIR)/cnmp_tb_rank_pick_tests.svh \
+	dv/model/cnmp_model_dpi.c
 
 $(RANK_TB): $(RANK_SRCS) $(RANK_TB_DEPS) $(MODEL_DPI)
 	$(call verilate,cnmp_tb_rank,$(RANK_SIM) +incdir+$(RANK_TB_DIR) $(RANK_TB_SRCS) $(MODEL_DPI))
@@ -200,3 +201,42 @@ rank_epoch_wrap_DEPS := $(RANK_TB)
 rank_epoch_wrap_CMD := $(call rank_run,rank_epoch_wrap,53)
 rank_shared_rows_DEPS := $(RANK_TB)
 rank_shared_rows_CMD := $(call rank_run,rank_shared_rows,54)
+
+# PICKS THAT MEET
+# One or two 64-byte rows queued when the next packet arrives, two tenants alternating, a
+# deterministic term FIFO one place from full, abort slot and abort tenant while rows of the slot
+# or tenant are picked, end-only and abort-marked bag ends, a tenant at its slot quota, mailbox
+# FIFOs at their depth, and the last entries of a read queue or the return buffer
+TESTS += rank_pick_next_packet rank_pick_alternate rank_pick_term_ring rank_pick_abort rank_pick_abort_tenant \
+	rank_pick_end_only rank_pick_quota rank_pick_mailbox_limit rank_pick_queue_room rank_pick_buffer_room
+rank_pick_next_packet_DEPS := $(RANK_TB)
+rank_pick_next_packet_CMD := $(call rank_run,rank_pick_next_packet,61)
+rank_pick_alternate_DEPS := $(RANK_TB)
+rank_pick_alternate_CMD := $(call rank_run,rank_pick_alternate,62)
+rank_pick_term_ring_DEPS := $(RANK_TB)
+rank_pick_term_ring_CMD := $(call rank_run,rank_pick_term_ring,63)
+rank_pick_abort_DEPS := $(RANK_TB)
+rank_pick_abort_CMD := $(call rank_run,rank_pick_abort,64)
+rank_pick_abort_tenant_DEPS := $(RANK_TB)
+rank_pick_abort_tenant_CMD := $(call rank_run,rank_pick_abort_tenant,69)
+rank_pick_end_only_DEPS := $(RANK_TB)
+rank_pick_end_only_CMD := $(call rank_run,rank_pick_end_only,65)
+rank_pick_quota_DEPS := $(RANK_TB)
+rank_pick_quota_CMD := $(call rank_run,rank_pick_quota,66)
+rank_pick_mailbox_limit_DEPS := $(RANK_TB)
+rank_pick_mailbox_limit_CMD := $(call rank_run,rank_pick_mailbox_limit,67)
+rank_pick_queue_room_DEPS := $(RANK_TB)
+rank_pick_queue_room_CMD := $(call rank_run,rank_pick_queue_room,70)
+rank_pick_buffer_room_DEPS := $(RANK_TB)
+rank_pick_buffer_room_CMD := $(call rank_run,rank_pick_buffer_room,71)
+
+# Two backlogged tenants of 64-byte and 1 KiB rows, on row hits and on random rows: rows per
+# cycle and data bus busy
+TESTS += rank_pick_rate
+rank_pick_rate_DEPS := $(RANK_TB)
+rank_pick_rate_CMD := $(call rank_run,rank_pick_rate,60)
+
+# Uncorrectable beats in the parameter burst of INT8 and INT4 rows, in both modes
+TESTS += rank_ecc_param_burst
+rank_ecc_param_burst_DEPS := $(RANK_TB)
+rank_ecc_param_burst_CMD := $(call rank_run,rank_ecc_param_burst,68)

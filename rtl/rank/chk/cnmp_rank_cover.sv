@@ -275,6 +275,14 @@ module cnmp_rank_cover
   cp_return_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n) &rb_busy_q);
 
+  cp_read_queue_one_left_sc0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $countones(rq_entry_valid_q[0]) == RQ_ENTRIES - 1);
+
+  cp_return_buffer_one_left :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $countones(rb_busy_q) == RB_ENTRIES - 1);
+
   cp_row_hit_cap_sc0 :
   cover property (@(posedge clk) disable iff (!rst_n) ds_capped[0] != '0);
 
@@ -445,6 +453,17 @@ module cnmp_rank_cover
   cp_ecc_uncorr_only_burst :
   cover property (@(posedge clk) disable iff (!rst_n)
       ecc_poisoned && (reduce_meta.row_bursts == ROW_BURSTS_W'(1)));
+
+  // The only burst of a one-burst row is counted above, so these take longer rows only.
+  cp_ecc_uncorr_param_burst_int8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ecc_poisoned && reduce_meta.param_burst && (reduce_meta.fmt == FMT_INT8)
+      && (reduce_meta.row_bursts != ROW_BURSTS_W'(1)));
+
+  cp_ecc_uncorr_param_burst_int4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ecc_poisoned && reduce_meta.param_burst && (reduce_meta.fmt == FMT_INT4)
+      && (reduce_meta.row_bursts != ROW_BURSTS_W'(1)));
 
   // CHUNK READS AND CAUSES
   cp_chunk_read_not_complete :
