@@ -678,6 +678,221 @@
     report_traffic();
   endtask
 
+  // HOST DESIGN-POINT LOAD
+  // Counts taken at the ports while rate_on is set, to show what bounds the index and chunk rates.
+  bit rate_on;
+  bit rate_ready_full;
+  longint unsigned rate_cycles;
+  longint unsigned rate_index_words;
+  longint unsigned rate_entries;
+  longint unsigned rate_chunks;
+  longint unsigned rate_r_beats;
+  longint unsigned rate_ar_stalls;
+  longint unsigned rate_req_valid[NUM_CHANNELS];
+  longint unsigned rate_req_stalls[NUM_CHANNELS];
+  longint unsigned rate_req_instr[NUM_CHANNELS];
+  longint unsigned rate_req_chunk[NUM_CHANNELS];
+  longint unsigned rate_req_status[NUM_CHANNELS];
+  longint unsigned rate_credit_waits;  // tenant and rank pairs with every credit held, summed over cycles
+  longint unsigned rate_quota_waits;  // tenant and rank pairs with every rank slot of the quota open
+  int unsigned rate_tenants;
+  int unsigned rate_depth;
+  int unsigned rate_quota;
+  int unsigned rate_last_chunk;
+  logic [CREDIT_W-1:0] rate_sent[NUM_DEST][NUM_TENANTS];
+  logic [CREDIT_W-1:0] rate_returned[NUM_DEST][NUM_TENANTS];
+  int unsigned rate_open[NUM_DEST][NUM_TENANTS];
+  bit rate_slot_open[NUM_DEST][RANK_SLOTS];
+  logic [TENANT_W-1:0] rate_slot_tenant[NUM_DEST][RANK_SLOTS];
+
+  // The controller models take every request once this is set.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_rate_ready
+    initial begin
+      wait (rate_ready_full);
+      g_chan[c].u_ctl.ready_percent = 100;
+    end
+  end
+
+  always @(posedge clk) begin
+    int unsigned d;
+    pkt_hdr_t hdr;
+    rsp_hdr_t rsp;
+    status_t st;
+    if (rate_tenants != 0) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        d = 2 * c + int'(host_ctl_req[c].rank);
+        hdr = host_ctl_req[c].hdr;
+        if (host_ctl_req_valid[c] && ctl_host_req_ready[c] && host_ctl_req[c].write && hdr.pkt_type == PKT_INSTR) begin
+          rate_sent[d][hdr.tenant]++;
+          if (hdr.first && !rate_slot_open[d][hdr.rank_slot]) begin
+            rate_slot_open[d][hdr.rank_slot] = 1;
+            rate_slot_tenant[d][hdr.rank_slot] = hdr.tenant;
+            rate_open[d][hdr.tenant]++;
+          end
+        end
+        if (ctl_host_rsp_valid[c]) begin
+          d = 2 * c + int'(ctl_host_rsp[c].rank);
+          rsp = ctl_host_rsp[c].hdr;
+          if (rsp.rsp_type == RSP_STATUS) begin
+            st = status_t'(ctl_host_rsp[c].payload);
+            for (int t = 0; t < NUM_TENANTS; t++) rate_returned[d][t] = st.credits[t];
+          end
+          if (rsp.rsp_type == RSP_CHUNK && !rsp.error && 32'(rsp.chunk) == rate_last_chunk &&
+              rate_slot_open[d][rsp.rank_slot]) begin
+            rate_slot_open[d][rsp.rank_slot] = 0;
+            rate_open[d][rate_slot_tenant[d][rsp.rank_slot]]--;
+          end
+        end
+      end
+    end
+    if (rate_on) begin
+      rate_cycles++;
+      if (m_axi_arvalid && !m_axi_arready) rate_ar_stalls++;
+      if (m_axi_rvalid && m_axi_rready) rate_r_beats++;
+      if (m_axi_arvalid && m_axi_arready)
+        for (int i = 0; i + 1 < index_ranges.size(); i += 2)
+          if (m_axi_araddr >= index_ranges[i] && m_axi_araddr < index_ranges[i+1])
+            rate_index_words += 16 * (longint'(m_axi_arlen) + 1);
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (host_ctl_req_valid[c]) begin
+          rate_req_valid[c]++;
+          if (!ctl_host_req_ready[c]) rate_req_stalls[c]++;
+          else if (host_ctl_req[c].write && host_ctl_req[c].hdr.pkt_type == PKT_INSTR) begin
+            rate_req_instr[c]++;
+            rate_entries += host_ctl_req[c].hdr.count;
+          end else if (!host_ctl_req[c].write && host_ctl_req[c].rd_req.kind == RD_CHUNK) rate_req_chunk[c]++;
+          else if (!host_ctl_req[c].write) rate_req_status[c]++;
+        end
+        if (ctl_host_rsp_valid[c] && ctl_host_rsp[c].hdr.rsp_type == RSP_CHUNK) rate_chunks++;
+      end
+      foreach (populated[i])
+        for (int t = 0; t < rate_tenants; t++) begin
+          if (32'(CREDIT_W'(rate_sent[populated[i]][t] - rate_returned[populated[i]][t])) >= rate_depth)
+            rate_credit_waits++;
+          if (rate_open[populated[i]][t] >= rate_quota) rate_quota_waits++;
+        end
+    end
+  end
+
+  function automatic void rate_report();
+    real cycles = real'(rate_cycles);
+    real pairs = real'(populated.size() * rate_tenants) * cycles;
+    real valid_max = 0.0;
+    real valid_sum = 0.0;
+    real stall_sum = 0.0;
+    real instr_sum = 0.0;
+    real chunk_sum = 0.0;
+    real status_sum = 0.0;
+    if (rate_cycles == 0) begin
+      tb_fail("design-point load: no cycles measured");
+      return;
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      real valid = real'(rate_req_valid[c]) / cycles;
+      if (valid > valid_max) valid_max = valid;
+      valid_sum += valid;
+      stall_sum += real'(rate_req_stalls[c]) / cycles;
+      instr_sum += real'(rate_req_instr[c]) / cycles;
+      chunk_sum += real'(rate_req_chunk[c]) / cycles;
+      status_sum += real'(rate_req_status[c]) / cycles;
+    end
+    tb_measure_int("sys_rate_cycles", longint'(rate_cycles));
+    tb_measure("sys_rate_index_words_per_cycle", real'(rate_index_words) / cycles);
+    tb_measure("sys_rate_instruction_entries_per_cycle", real'(rate_entries) / cycles);
+    tb_measure("sys_rate_chunks_per_cycle", real'(rate_chunks) / cycles);
+    tb_measure("sys_rate_axi_r_beats_per_cycle", real'(rate_r_beats) / cycles);
+    tb_measure("sys_rate_axi_ar_stall_fraction", real'(rate_ar_stalls) / cycles);
+    tb_measure("sys_rate_channel_request_fraction_mean", valid_sum / CHANNELS);
+    tb_measure("sys_rate_channel_request_fraction_max", valid_max);
+    tb_measure("sys_rate_channel_stall_fraction_mean", stall_sum / CHANNELS);
+    tb_measure("sys_rate_channel_instructions_per_cycle_mean", instr_sum / CHANNELS);
+    tb_measure("sys_rate_channel_chunk_reads_per_cycle_mean", chunk_sum / CHANNELS);
+    tb_measure("sys_rate_channel_status_reads_per_cycle_mean", status_sum / CHANNELS);
+    tb_measure("sys_rate_credit_wait_fraction", real'(rate_credit_waits) / pairs);
+    tb_measure("sys_rate_rank_quota_wait_fraction", real'(rate_quota_waits) / pairs);
+  endfunction
+
+  // Eight tenants of SUM bags, each bag four 128-byte BF16 rows on every one of the 24 ranks, so
+  // that a bag brings 96 index words and, at dim 64, 96 chunks. AXI and the channel controllers
+  // take every request at once. The rates are counted from the first doorbell plus 2,000 cycles
+  // until the first tenant is done, and reported with the port counts that show what holds them
+  // back. They are not checked against the design points, because the splitter spends one cycle
+  // on each bag's start and one on its end besides a cycle per four indices (the host splitter
+  // notes), which bounds a 96-index bag at 96/26 = 3.69 index words per cycle.
+  task automatic test_sys_all_channels_rate();
+    localparam int TENANTS = 8;
+    localparam int BAGS = 48;
+    localparam int DIM = 64;
+    localparam int PER_RANK = 4;
+    int unsigned entries[$];
+    int unsigned by_dest[NUM_DEST][$];
+    int unsigned tag = 16'h2800;
+    longint unsigned start;
+    bit any_done;
+    watchdog_cycles = 1500000;
+    if (CHANNELS != NUM_CHANNELS || SECOND_RANK != '1) begin
+      tb_fail($sformatf("sys_all_channels_rate needs %0d channels of two ranks, this build has %0d", NUM_CHANNELS,
+                        CHANNELS));
+      return;
+    end
+    u_mem.ar_ready_percent = 100;
+    u_mem.r_valid_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.b_valid_percent = 100;
+    rate_ready_full = 1;
+    rate_tenants = TENANTS;
+    rate_depth = 16;
+    rate_quota = 4;
+    rate_last_chunk = DIM / CHUNK_FP32 - 1;
+    bring_up(12'hFFF, 12'hFFF);
+    reg_write(CNMP_POLL_INTERVAL, 8);
+    for (int e = 0; e < 32; e++) begin
+      entries.push_back(e % NUM_DEST);
+      by_dest[e%NUM_DEST].push_back(e);
+    end
+    for (int t = 0; t < TENANTS; t++) setup_tenant(t, 1, rate_quota, rate_depth, 32, 64);
+    for (int t = 0; t < TENANTS; t++) add_spread_table(t, t, FMT_BF16, DIM, entries, 1024, t == 0 ? -1 : 0);
+
+    for (int round = 0; round < 2; round++)
+      for (int t = 0; t < TENANTS; t++) begin
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        for (int b = 0; b < BAGS; b++) begin
+          logic [31:0] bag[$];
+          for (int d = 0; d < NUM_DEST; d++)
+            repeat (PER_RANK)
+              bag.push_back(by_dest[d][$urandom_range(by_dest[d].size() - 1, 0)] + 32 * $urandom_range(31, 0));
+          bag.shuffle();
+          lengths.push_back(bag.size());
+          foreach (bag[i]) indices.push_back(bag[i]);
+        end
+        queue_desc(t, build_desc(OP_SUM, FMT_BF16, 0, t, DIM, 16'(tag++), lengths, indices));
+      end
+    for (int t = 0; t < TENANTS; t++) ring(t);
+
+    phase = "design-point load";
+    start = cycle;
+    repeat (2000) @(posedge clk);
+    rate_on = 1;
+    do begin
+      repeat (16) @(posedge clk);
+      any_done = 0;
+      for (int t = 0; t < TENANTS; t++) begin
+        cnmp_desc_expect e = model.expected[t][model.expected[t].size()-1];
+        if (model.mem.read_line(e.cpl_addr)[CPL_W-1] === e.cpl_phase) any_done = 1;
+      end
+    end while (!any_done && cycle - start < 1200000 && !ended);
+    rate_on = 0;
+    rate_report();
+    tb_measure("sys_rate_splitter_bound_index_words_per_cycle", real'(NUM_DEST * PER_RANK) /
+                                                                 real'(NUM_DEST * PER_RANK / 4 + 2));
+
+    for (int t = 0; t < TENANTS; t++) finish_tenant(t, 1300000);
+    expect_idle(4000);
+    report_traffic();
+  endtask
+
   // Each test runs in a process of its own. Verilator inlines every task into its caller, and
   // one dispatcher calling every test grew into a single coroutine that took most of the
   // build time.
@@ -708,3 +923,4 @@
   `CNMP_SYS_TEST("sys_long_bag", test_sys_long_bag())
   `CNMP_SYS_TEST("sys_bounds_abort", test_sys_bounds_abort())
   `CNMP_SYS_TEST("sys_all_channels", test_sys_all_channels())
+  `CNMP_SYS_TEST("sys_all_channels_rate", test_sys_all_channels_rate())

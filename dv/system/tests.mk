@@ -69,3 +69,9 @@ sys_bounds_abort_CMD := $(call sys_run,sys_bounds_abort,48)
 TESTS_OUTSIDE_CI += sys_all_channels
 sys_all_channels_DEPS := $(SYS_TB_ALL)
 sys_all_channels_CMD := $(call sys_all_run,sys_all_channels,49)
+
+# The host's design points of four index words and four chunks per cycle over all 12 channels,
+# with the counts at the ports that show what bounds the rate.
+TESTS_OUTSIDE_CI += sys_all_channels_rate
+sys_all_channels_rate_DEPS := $(SYS_TB_ALL)
+sys_all_channels_rate_CMD := $(call sys_all_run,sys_all_channels_rate,50)
