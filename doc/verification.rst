@@ -379,23 +379,29 @@ every chunk against the model.
        rate, and their figures are reported only
    * - ``rank_pick_next_packet``, ``rank_pick_alternate``,
        ``rank_pick_end_only``
-     - packets in consecutive cycles behind a head of one or two 64-byte
-       rows, two tenants whose packets alternate cycle by cycle, and end-only
-       packets, abort-marked bag ends and empty bags followed at once by the
-       next bag
+     - packets in consecutive cycles or a few cycles apart behind a head of
+       one or two 64-byte rows, two tenants whose packets alternate cycle by
+       cycle, and end-only packets, abort-marked bag ends and empty bags
+       followed at once by the next bag
    * - ``rank_pick_term_ring``, ``rank_pick_quota``,
        ``rank_pick_mailbox_limit``
-     - two rows in consecutive cycles for a deterministic slot with one term
-       place left, first packets past the slot quota right after the last
-       slot opened, and mailbox FIFOs of depth 1 to 3 kept full
-   * - ``rank_pick_abort``, ``rank_pick_abort_tenant``
+     - one row more than the term places left (one or two) in consecutive
+       cycles for a deterministic slot at dim 16, 128 and 256, first packets
+       past the slot quota right after the last slot opened, and mailbox
+       FIFOs of depth 1 to 3 kept full
+   * - ``rank_pick_abort``, ``rank_pick_abort_tenant``,
+       ``rank_pick_flush_first_burst``
      - abort slot and abort tenant in the cycle after the slot's or tenant's
        packets or a few cycles later, while its rows are picked and another
-       tenant streams
+       tenant streams. In the third, a weight-1 tenant of 1 KiB rows is
+       flushed at its first pick with 15 tenants backlogged, and its next
+       bag, sent as soon as it is idle, must get its first burst within
+       1,500 cycles
    * - ``rank_pick_queue_room``, ``rank_pick_buffer_room``
-     - one tenant keeps a read queue full (misses on one bank) or the return
-       buffer full (INT4 row hits) while three others stay backlogged. Every
-       tenant gets bursts in a span of 16,384 cycles
+     - tenants that keep both read queues full (misses on one bank of each
+       subchannel) or the return buffer full (INT4 row hits) while three
+       others stay backlogged. Every tenant gets bursts in a span of 16,384
+       cycles
    * - ``rank_ecc_param_burst``
      - double-bit errors in the parameter burst of INT8 and INT4 rows of two
        and three bursts, in a scale or bias beat and in another beat, first,
@@ -481,6 +487,15 @@ status shows it free.
      - 12 channels of two ranks, 16 tenants, every format and op, random AXI
        backpressure. Reports the rates at the host ports and per rank, over
        the run and in its busiest 1,024 cycles (R5)
+   * - ``sys_all_channels_rate``
+     - 12 channels of two ranks, eight tenants of SUM bags with four 128-byte
+       BF16 rows on every rank, so that each bag brings 96 index words and 96
+       chunks, with AXI and every controller ready at once. Reports both
+       rates against the design points of four per cycle, with the port
+       counts that hold them back. The splitter spends a cycle on each bag's
+       start and end, which bounds these bags at 96/26 = 3.69 index words
+       per cycle, so the design points are reported and not checked. It has
+       not been run yet
    * - ``sys_det_r1``
      - the R1 bag on one rank and interleaved over both, next to two
        reorderings of it. Element 0 must be 0x3F800000, and the model's fold
@@ -829,8 +844,9 @@ A point that no passed test hits fails its check, unless it stands in
    * - Both read queues full, the return buffer full, one entry left in a
        read queue or the return buffer, the row-hit cap reached
      - ``cp_read_queues_both_full``, ``cp_read_queue_full_sc0`` and ``_sc1``,
-       ``cp_return_buffer_full``, ``cp_read_queue_one_left_sc0``,
-       ``cp_return_buffer_one_left``, ``cp_row_hit_cap_sc0`` and ``_sc1``
+       ``cp_return_buffer_full``, ``cp_read_queue_one_left_sc0`` and
+       ``_sc1``, ``cp_return_buffer_one_left``, ``cp_row_hit_cap_sc0`` and
+       ``_sc1``
    * - Each timing parameter the binding constraint of some command
      - ``cp_binding_t_rcd``, ``_t_rp``, ``_t_ras``, ``_t_rc``, ``_t_ccd_s``,
        ``_t_ccd_l``, ``_t_rrd_s``, ``_t_rrd_l``, ``_t_faw``

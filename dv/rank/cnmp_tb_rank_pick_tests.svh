@@ -48,8 +48,9 @@
   endtask
 
   // Queues the packets for consecutive cycles once every instruction among them holds a credit,
-  // and waits until the last one is written.
-  task automatic send_together(cnmp_tb_packet packets[$]);
+  // and waits until the last one is written. A nonzero spacing puts up to that many idle cycles
+  // after each packet.
+  task automatic send_together(cnmp_tb_packet packets[$], int unsigned spacing = 0);
     int unsigned need[NUM_TENANTS];
     bit ready;
     foreach (need[t]) need[t] = 0;
@@ -59,9 +60,13 @@
       foreach (need[t]) if (need[t] > credits_free(t)) ready = 0;
       if (!ready) @(posedge clk);
     end while (!ready && !ended);
+    foreach (packets[i]) if (packets[i].hdr.pkt_type == PKT_INSTR) queued_count[packets[i].hdr.tenant]++;
     foreach (packets[i]) begin
-      if (packets[i].hdr.pkt_type == PKT_INSTR) queued_count[packets[i].hdr.tenant]++;
       pkt_queue.push_back(packets[i]);
+      if (spacing != 0) begin
+        while (!packets[i].sent && !ended) @(posedge clk);
+        repeat ($urandom_range(0, spacing)) @(posedge clk);
+      end
     end
     while (!packets[packets.size()-1].sent && !ended) @(posedge clk);
     foreach (packets[i])
@@ -180,7 +185,8 @@
 
   // PICKS THAT MEET
   // Tenant 0 holds one or two 64-byte rows when the next packet of the bag, or the first of its
-  // next bag, arrives in the following cycle. Tenant 1 competes in the second half.
+  // next bag, arrives in the following cycle or a few cycles later. Tenant 1 competes in the
+  // second half.
   task automatic test_pick_next_packet();
     int unsigned small_tables[$] = '{3};
     watchdog_cycles = 30000;
@@ -193,14 +199,14 @@
     u_ctl.wait_writes_done();
     u_ctl.poll_interval = 4;
     u_ctl.window_open();
-    for (int i = 0; i < 60; i++) begin
+    for (int i = 0; i < 72; i++) begin
       cnmp_tb_packet packets[$];
       cnmp_tb_packet more[$];
       cnmp_tb_bag bag;
       cnmp_tb_bag next_bag;
       int unsigned counts[$];
-      int unsigned shape = i % 8;
-      if (i == 30) stream_tenant(1, small_tables, 1);
+      int unsigned shape = i % 9;
+      if (i == 36) stream_tenant(1, small_tables, 1);
       bag = new_bag(0, 1, 0, $urandom_range(0, 1), $urandom_range(0, 2) == 0);
       case (shape)
         0: counts = '{1, 1};
@@ -210,7 +216,8 @@
         4: counts = '{1};
         5: counts = '{1, bag.weighted ? WEIGHTED_ENTRIES : PLAIN_ENTRIES};
         6: counts = '{1, 2};
-        default: counts = '{2};
+        7: counts = '{2};
+        default: counts = '{1, 1, 3};
       endcase
       foreach (counts[k]) repeat (counts[k]) add_row(bag, LROW_W'($urandom_range(0, 255)));
       claim_slot(bag);
@@ -226,7 +233,7 @@
         foreach (more[k]) packets.push_back(more[k]);
       end
       repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(10, 40)) @(posedge clk);
-      send_together(packets);
+      send_together(packets, shape == 8 || i % 3 == 2 ? 4 : 0);
     end
     finish_pick_test();
   endtask
@@ -269,13 +276,15 @@
     finish_pick_test();
   endtask
 
-  // A deterministic slot one place from full takes two rows in consecutive cycles, in one packet
-  // or in two, at dim 256 (4 places) and dim 16 (64 places). The second row must wait until the
-  // host pops a term, and the other tenant must go on meanwhile.
+  // A deterministic slot with one or two term places left takes one row more than that in
+  // consecutive cycles, in one packet or in packets of one row, at dim 256 (4 places), dim 128
+  // (8 places) and dim 16 (64 places). The last row must wait until the host pops a term, and the
+  // other tenant must go on meanwhile.
   task automatic test_pick_term_ring();
     int unsigned other_tables[$] = '{3};
-    int unsigned dims[2] = '{256, 16};
-    watchdog_cycles = 40000;
+    int unsigned dims[3] = '{256, 16, 128};
+    int unsigned det_tables[3] = '{1, 2, 4};
+    watchdog_cycles = 80000;
     start_rank();
     set_tenant(0, 1, 2, 0, 16, 0, 2);
     set_tenant(1, 1, 2, 16, 16, 2, 2);
@@ -283,54 +292,56 @@
     add_table_auto(1, 0, FMT_BF16, 256, 8, 128);
     add_table_auto(2, 1, FMT_FP32, 16, 1, 256);
     add_table_auto(3, 2, FMT_FP16, 64, 2, 256);
+    add_table_auto(4, 0, FMT_BF16, 128, 4, 128);
     u_ctl.wait_writes_done();
     u_ctl.poll_interval = 4;
     u_ctl.window_open();
     stream_tenant(2, other_tables, 3);
-    for (int round = 0; round < 6; round++) begin
-      int unsigned d = round % 2;
+    for (int round = 0; round < 18; round++) begin
+      int unsigned d = round % 3;
+      int unsigned left = 1 + (round / 3) % 2;
+      int unsigned variant = round / 6;
       int unsigned places = 1024 / dims[d];
-      int unsigned variant = round / 2;
+      int unsigned table_id = det_tables[d];
+      int unsigned tenant = model.tables[table_id].owner;
+      int unsigned tail_packets;
       int unsigned done_before;
-      cnmp_tb_bag bag = new_bag(d, d + 1, 0, $urandom_range(0, 1), 1);
+      cnmp_tb_bag bag = new_bag(tenant, table_id, 0, $urandom_range(0, 1), 1);
       cnmp_tb_packet packets[$];
       cnmp_tb_packet head[$];
       cnmp_tb_packet tail[$];
       int unsigned counts[$];
       status_t st;
       longint start;
-      repeat (places + 1) add_row(bag, LROW_W'($urandom_range(0, model.tables[d+1].rows - 1)));
+      repeat (places + 1) add_row(bag, LROW_W'($urandom_range(0, model.tables[table_id].rows - 1)));
       claim_slot(bag);
       bag.manual = 1;
-      counts_full(bag, places - 1, counts);
-      case (variant)
-        0: counts.push_back(2);
-        1: begin
-          counts.push_back(1);
-          counts.push_back(1);
-          counts.push_back(0);
-        end
-        default: begin
-          counts.push_back(1);
-          counts.push_back(1);
-        end
-      endcase
+      counts_full(bag, places - left, counts);
+      if (variant == 0) begin
+        counts.push_back(left + 1);
+        tail_packets = 1;
+      end else begin
+        repeat (left + 1) counts.push_back(1);
+        if (variant == 1) counts.push_back(0);
+        tail_packets = variant == 1 ? left + 2 : left + 1;
+      end
       packets_sized(bag, counts, packets);
-      foreach (packets[k]) if (k < packets.size() - (variant == 0 ? 1 : variant == 1 ? 3 : 2)) head.push_back(packets[k]);
-      else tail.push_back(packets[k]);
+      foreach (packets[k])
+        if (k < packets.size() - tail_packets) head.push_back(packets[k]);
+        else tail.push_back(packets[k]);
       send_together(head);
 
-      // One place left
+      // Places left
       start = cycle;
       do begin
         repeat (8) @(posedge clk);
         u_ctl.status_read(st);
-      end while (st.term_avail[bag.slot] < places - 1 && cycle - start < 4000 && !ended);
-      require(st.term_avail[bag.slot] == places - 1,
-              $sformatf("%s: term_avail %0d before the last two rows, expected %0d", bag.describe(),
-                        st.term_avail[bag.slot], places - 1));
+      end while (st.term_avail[bag.slot] < places - left && cycle - start < 4000 && !ended);
+      require(st.term_avail[bag.slot] == places - left,
+              $sformatf("%s: term_avail %0d before the last %0d rows, expected %0d", bag.describe(),
+                        st.term_avail[bag.slot], left + 1, places - left));
 
-      // Both rows in consecutive cycles, then the FIFO held full
+      // The rows in consecutive cycles, then the FIFO held full
       send_together(tail);
       done_before = bags_done;
       start = cycle;
@@ -620,6 +631,67 @@
     finish_pick_test();
   endtask
 
+  // FIRST BURST AFTER A FLUSH
+  // Tenant 15 (weight 1, 1 KiB rows) arrives while 15 tenants at weight 15 stay backlogged. Every
+  // other arrival is flushed by abort tenant 0 to 5 cycles after its packet, so that the flush
+  // meets the tenant's first pick, and the next arrival follows as soon as the tenant is idle.
+  // The first burst of every arrival that is not flushed must come within 1,500 cycles.
+  task automatic test_pick_flush_first_burst();
+    int unsigned tables[NUM_TENANTS][$];
+    longint latency_max = 0;
+    int unsigned measured = 0;
+    watchdog_cycles = 150000;
+    start_rank();
+    for (int t = 0; t < NUM_TENANTS; t++) set_tenant(t, t < 15 ? 15 : 1, 2, 8 * t, 8, 2 * t, 2);
+    for (int t = 0; t < 15; t++) begin
+      add_table_auto(t + 1, t, FMT_BF16, 128, 4, 4096);
+      tables[t].push_back(t + 1);
+    end
+    add_table_auto(16, 15, FMT_FP32, 256, 16, 1024);
+    u_ctl.wait_writes_done();
+    u_ctl.poll_interval = 8;
+    u_ctl.window_open();
+    for (int t = 0; t < 15; t++) stream_tenant(t, tables[t], 16);
+    repeat (3000) @(posedge clk);
+
+    for (int arrival = 0; arrival < 12; arrival++) begin
+      bit flush = arrival % 2 == 0;
+      cnmp_tb_bag bag = new_bag(15, 16, 2);
+      cnmp_tb_packet packets[$];
+      int unsigned counts[$] = '{2};
+      claim_slot(bag);
+      packets_sized(bag, counts, packets);
+      first_armed[15] = !flush;
+      send_together(packets);
+      if (flush) begin
+        cnmp_tb_packet abort = new;
+        status_t st;
+        abort.hdr = control_hdr(PKT_ABORT_TENANT, 15);
+        abort.payload = '0;
+        repeat (arrival / 2 % 6) @(posedge clk);
+        pkt_queue.push_back(abort);
+        while (!abort.sent && !ended) @(posedge clk);
+        do begin
+          repeat (4) @(posedge clk);
+          u_ctl.status_read(st);
+        end while (!st.tenant_idle[15] && !ended);
+        while (!bag.done && !ended) @(posedge clk);
+      end else begin
+        while (!bag.done && !ended) @(posedge clk);
+        if (first_latency[15].size() != measured + 1) tb_fail($sformatf("arrival %0d: first burst not seen", arrival));
+        else begin
+          $display("arrival %0d: first burst after %0d cycles", arrival, first_latency[15][measured]);
+          if (first_latency[15][measured] > latency_max) latency_max = first_latency[15][measured];
+          measured++;
+        end
+        repeat ($urandom_range(200, 1200)) @(posedge clk);
+      end
+    end
+    finish_pick_test();
+    tb_measure_int("rank_pick_flush_first_burst_max", latency_max);
+    require(latency_max <= 1500, $sformatf("first burst %0d cycles after the first packet, target 1500", latency_max));
+  endtask
+
   // ROOM IN THE READ QUEUES AND THE RETURN BUFFER
   // Bursts of each tenant in a span, which must be nonzero for every backlogged tenant.
   task automatic require_progress(string load, int unsigned tenants[$], int unsigned span);
@@ -636,27 +708,31 @@
     end
   endtask
 
-  // Tenant 0's rows all miss in bank 0 of bank group 0 on subchannel 0, so that read queue fills
-  // and drains one burst per tRC. A pick reserves its bursts in both read queues, so tenants 1
-  // and 2 (random rows on both subchannels) and tenant 3 (one-row bags) contend for the last
-  // entries of that queue all the time.
+  // Tenant 0's rows all miss in bank 0 of bank group 0 on subchannel 0, and tenant 4's in the same
+  // bank on subchannel 1, so that both read queues fill and drain one burst per tRC. A pick
+  // reserves its bursts in both read queues, so tenants 1 and 2 (random rows on both
+  // subchannels) and tenant 3 (one-row bags) contend for the last entries of each queue all the
+  // time.
   task automatic test_pick_queue_room();
-    int unsigned slow_tables[$] = '{1};
+    int unsigned slow_tables[2][$] = '{'{1}, '{5}};
     int unsigned tables[3][$] = '{'{2}, '{3}, '{4}};
-    int unsigned others[$] = '{0, 1, 2, 3};
+    int unsigned others[$] = '{0, 1, 2, 3, 4};
     watchdog_cycles = 80000;
     start_rank();
     set_tenant(0, 1, 8, 0, 16, 0, 8);
     for (int t = 1; t < 4; t++) set_tenant(t, 1 + t, 4, 16 * t, 16, 4 + 4 * t, 4);
+    set_tenant(4, 1, 8, 64, 16, 20, 8);
     add_table(1, 0, FMT_BF16, 32, 1, 2048 * 64, 0);
-    next_base = 2048 * 64;
+    add_table(5, 4, FMT_BF16, 32, 1, 2048 * 64, 2048 * 64 + 32);
+    next_base = 2048 * 128 + 64;
     add_table_auto(2, 1, FMT_BF16, 128, 4, 4096);
     add_table_auto(3, 2, FMT_FP32, 16, 1, 4096);
     add_table_auto(4, 3, FMT_FP16, 64, 2, 4096);
     u_ctl.wait_writes_done();
     u_ctl.poll_interval = 8;
     u_ctl.window_open();
-    stream_tenant(0, slow_tables, 16, 2048, 64);
+    stream_tenant(0, slow_tables[0], 16, 2048, 64);
+    stream_tenant(4, slow_tables[1], 16, 2048, 64);
     stream_tenant(1, tables[0], 8);
     stream_tenant(2, tables[1], 4);
     stream_tenant(3, tables[2], 1);

@@ -1888,6 +1888,7 @@
       "rank_pick_term_ring",
       "rank_pick_abort",
       "rank_pick_abort_tenant",
+      "rank_pick_flush_first_burst",
       "rank_pick_end_only",
       "rank_pick_quota",
       "rank_pick_mailbox_limit",
@@ -2195,6 +2196,12 @@
   initial
     if (test_selected("rank_pick_abort_tenant")) begin
       test_pick_abort_tenant();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_pick_flush_first_burst")) begin
+      test_pick_flush_first_burst();
       end_test();
     end
 

@@ -204,11 +204,13 @@ rank_shared_rows_CMD := $(call rank_run,rank_shared_rows,54)
 
 # PICKS THAT MEET
 # One or two 64-byte rows queued when the next packet arrives, two tenants alternating, a
-# deterministic term FIFO one place from full, abort slot and abort tenant while rows of the slot
-# or tenant are picked, end-only and abort-marked bag ends, a tenant at its slot quota, mailbox
-# FIFOs at their depth, and the last entries of a read queue or the return buffer
+# deterministic term FIFO one or two places from full, abort slot and abort tenant while rows of
+# the slot or tenant are picked, a new tenant's first burst right after its flush, end-only and
+# abort-marked bag ends, a tenant at its slot quota, mailbox FIFOs at their depth, and the last
+# entries of a read queue or the return buffer
 TESTS += rank_pick_next_packet rank_pick_alternate rank_pick_term_ring rank_pick_abort rank_pick_abort_tenant \
-	rank_pick_end_only rank_pick_quota rank_pick_mailbox_limit rank_pick_queue_room rank_pick_buffer_room
+	rank_pick_flush_first_burst rank_pick_end_only rank_pick_quota rank_pick_mailbox_limit rank_pick_queue_room \
+	rank_pick_buffer_room
 rank_pick_next_packet_DEPS := $(RANK_TB)
 rank_pick_next_packet_CMD := $(call rank_run,rank_pick_next_packet,61)
 rank_pick_alternate_DEPS := $(RANK_TB)
@@ -219,6 +221,8 @@ rank_pick_abort_DEPS := $(RANK_TB)
 rank_pick_abort_CMD := $(call rank_run,rank_pick_abort,64)
 rank_pick_abort_tenant_DEPS := $(RANK_TB)
 rank_pick_abort_tenant_CMD := $(call rank_run,rank_pick_abort_tenant,69)
+rank_pick_flush_first_burst_DEPS := $(RANK_TB)
+rank_pick_flush_first_burst_CMD := $(call rank_run,rank_pick_flush_first_burst,72)
 rank_pick_end_only_DEPS := $(RANK_TB)
 rank_pick_end_only_CMD := $(call rank_run,rank_pick_end_only,65)
 rank_pick_quota_DEPS := $(RANK_TB)

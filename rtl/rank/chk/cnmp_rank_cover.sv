@@ -279,6 +279,10 @@ module cnmp_rank_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       $countones(rq_entry_valid_q[0]) == RQ_ENTRIES - 1);
 
+  cp_read_queue_one_left_sc1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $countones(rq_entry_valid_q[1]) == RQ_ENTRIES - 1);
+
   cp_return_buffer_one_left :
   cover property (@(posedge clk) disable iff (!rst_n)
       $countones(rb_busy_q) == RB_ENTRIES - 1);
