@@ -305,11 +305,13 @@ module cnmp_host_df_pf
           stream_q[t][s] <= st;
         end
 
-        // Offsets frontier
+        // Offsets frontier, held at a failed line, because a later read of the stream would
+        // move it past offsets that never became readable
         if (items_pf_start_valid && int'(items_pf_start_tenant) == t) begin
           frontier_q[t]   <= '0;
           final_word_q[t] <= DF_WORD_W'(desc.off_ptr[5:2] + desc.bags[DF_WORD_W-1:0]);
-        end else if (stream_q[t][STREAM_OFF].state == ST_RUN) begin
+        end else if (stream_q[t][STREAM_OFF].state == ST_RUN &&
+                     !stream_q[t][STREAM_OFF].error) begin
           if (axi_pf_beat.frontier_valid && int'(axi_pf_beat.tenant) == t) begin
             frontier_q[t] <= axi_pf_beat.frontier;
           end else if (axi_pf_pop.frontier_valid && int'(axi_pf_pop.tenant) == t) begin

@@ -803,6 +803,36 @@ module tb_host_desc_fetch;
     idx_array_hi = 0;
   endtask
 
+  // The offsets start two lines before a 4 KiB boundary, so their three lines take two reads,
+  // and the second line fails. The read of the third line may return before or after the
+  // failed one, and neither may let the index stream pass the offsets of the first line.
+  task automatic scenario_offsets_split();
+    setup_tenants(1, 64, 8, 3, 1'b0);
+    u_mem.ar_ready_pct = 70;
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 60;
+    for (int n = 0; n < 6; n++) begin
+      desc_exp e;
+      longint unsigned page;
+      e = build(0, 40, 20, 0, 0, (n % 2 == 0) ? OP_SUM : OP_WSUM, 1'b0);
+      page = (alloc_ptr[0] + 4095) & ~64'hFFF;
+      e.d.off_ptr = page + 62 * 64;
+      alloc_ptr[0] = page + 4096 + 64;
+      u_mem.map_range(e.d.off_ptr, 4 * 41);
+      for (int unsigned b = 0; b <= 40; b++) begin
+        u_mem.write32(e.d.off_ptr + 4 * longint'(b), e.off[b]);
+      end
+      u_mem.set_error(e.d.off_ptr + 64);
+      e.axi_error = 1'b1;
+      idx_array_lo = e.d.idx_ptr;
+      idx_array_hi = e.d.idx_ptr + 4 * (longint'(e.off[40]) + 1);
+      idx_line_limit = (e.d.idx_ptr + 4 * longint'(e.off[15]) + 63) >> 6;
+      submit(e);
+      drain(200000);
+    end
+    idx_array_hi = 0;
+  endtask
+
   task automatic scenario_teardown();
     setup_tenants(4, 64, 8, 2, 1'b0);
     u_mem.latency_min = 10;
@@ -905,6 +935,7 @@ module tb_host_desc_fetch;
       "random": scenario_random();
       "errors": scenario_errors();
       "offsets_error": scenario_offsets_error();
+      "offsets_split": scenario_offsets_split();
       "teardown": scenario_teardown();
       "reset": scenario_reset();
       "rate": begin
