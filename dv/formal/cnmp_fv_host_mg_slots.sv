@@ -47,6 +47,7 @@ module cnmp_fv_host_mg_slots
   logic slots_det_start_valid;
   logic [TENANT_W-1:0] slots_det_start_tenant;
   logic [MSLOT_W-1:0] slots_det_start_slot;
+  logic [CHUNK_W-1:0] slots_det_start_last_chunk;
   logic slots_det_end_valid;
   logic [TENANT_W-1:0] slots_det_end_tenant;
   logic [MSLOT_W-1:0] slots_det_end_slot;
@@ -83,6 +84,7 @@ module cnmp_fv_host_mg_slots
       .slots_det_start_valid (slots_det_start_valid),
       .slots_det_start_tenant(slots_det_start_tenant),
       .slots_det_start_slot  (slots_det_start_slot),
+      .slots_det_start_last_chunk(slots_det_start_last_chunk),
       .slots_det_end_valid   (slots_det_end_valid),
       .slots_det_end_tenant  (slots_det_end_tenant),
       .slots_det_end_slot    (slots_det_end_slot),

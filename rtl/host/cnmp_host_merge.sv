@@ -162,6 +162,7 @@ module cnmp_host_merge
   logic slots_det_start_valid;
   logic [TENANT_W-1:0] slots_det_start_tenant;
   logic [MSLOT_W-1:0] slots_det_start_slot;
+  logic [CHUNK_W-1:0] slots_det_start_last_chunk;
   logic slots_det_end_valid;
   logic [TENANT_W-1:0] slots_det_end_tenant;
   logic [MSLOT_W-1:0] slots_det_end_slot;
@@ -200,6 +201,7 @@ module cnmp_host_merge
       .slots_det_start_valid (slots_det_start_valid),
       .slots_det_start_tenant(slots_det_start_tenant),
       .slots_det_start_slot  (slots_det_start_slot),
+      .slots_det_start_last_chunk(slots_det_start_last_chunk),
       .slots_det_end_valid   (slots_det_end_valid),
       .slots_det_end_tenant  (slots_det_end_tenant),
       .slots_det_end_slot    (slots_det_end_slot),
@@ -268,6 +270,7 @@ module cnmp_host_merge
       .slots_det_start_valid (slots_det_start_valid),
       .slots_det_start_tenant(slots_det_start_tenant),
       .slots_det_start_slot  (slots_det_start_slot),
+      .slots_det_start_last_chunk(slots_det_start_last_chunk),
       .slots_det_end_valid   (slots_det_end_valid),
       .slots_det_end_tenant  (slots_det_end_tenant),
       .slots_det_end_slot    (slots_det_end_slot),

@@ -25,10 +25,11 @@ module cnmp_host_mg_det
     input logic                   slots_det_start_valid,
     input logic [   TENANT_W-1:0] slots_det_start_tenant,
     input logic [    MSLOT_W-1:0] slots_det_start_slot,
+    input logic [    CHUNK_W-1:0] slots_det_start_last_chunk,
     input logic                   slots_det_end_valid,
     input logic [   TENANT_W-1:0] slots_det_end_tenant,
     input logic [    MSLOT_W-1:0] slots_det_end_slot,
-    input logic [MERGE_SLOTS-1:0] slots_det_cancel,        // bag aborted or stopped
+    input logic [MERGE_SLOTS-1:0] slots_det_cancel,            // bag aborted or stopped
 
     output logic               det_slots_pop_valid,
     output logic [MSLOT_W-1:0] det_slots_pop_slot,
@@ -75,6 +76,7 @@ module cnmp_host_mg_det
   logic [Contexts-1:0] cx_out_valid_q;  // term granted, chunks still due
   logic [Contexts-1:0][DEST_W-1:0] cx_out_dest_q;
   logic [Contexts-1:0][CHUNK_W-1:0] cx_out_chunk_q;
+  logic [Contexts-1:0][CHUNK_W-1:0] cx_last_chunk_q;
   logic [Contexts-1:0] cx_parked_q;  // found with no term ready, out of the offers
 
   // TENANT RINGS AND LISTS
@@ -88,6 +90,7 @@ module cnmp_host_mg_det
   logic [NUM_TENANTS-1:0][MSLOT_W-1:0] list_tail_q;
   logic [MSLOT_W-1:0] next_q[MERGE_SLOTS];
   logic [PosWidth-1:0] end_pos_q[MERGE_SLOTS];
+  logic [CHUNK_W-1:0] last_chunk_q[MERGE_SLOTS];
   logic [MERGE_SLOTS-1:0] ended_q;
 
   // BAG ENDS, one cycle late like the trace write
@@ -129,6 +132,9 @@ module cnmp_host_mg_det
     if (end_valid_q) begin
       end_pos_q[end_slot_q] <= trace_det_wpos_next[end_tenant_q];
     end
+    if (slots_det_start_valid) begin
+      last_chunk_q[slots_det_start_slot] <= slots_det_start_last_chunk;
+    end
   end
 
   // ADMISSION
@@ -155,6 +161,7 @@ module cnmp_host_mg_det
   logic [PosWidth-1:0] admit_limit;
   logic [CtxWidth-1:0] admit_ctx;
   logic [MSLOT_W-1:0] admit_next;
+  logic [CHUNK_W-1:0] admit_last_chunk;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -208,6 +215,7 @@ module cnmp_host_mg_det
       ring_index(ring_head_q[admit_tenant], ring_count_q[admit_tenant][MG_DET_BAG_W-1:0])
     };
     admit_next = next_q[admit_slot];
+    admit_last_chunk = last_chunk_q[admit_slot];
   end
 
   // CANCEL SAMPLING
@@ -302,7 +310,12 @@ module cnmp_host_mg_det
   // A context whose term count was zero at its check is parked and not offered until a term
   // flag of its destination rises, so a ready term does not wait behind contexts that are
   // stuck on a closed window.
+  // A context whose granted term is down to its last chunk is offered early, when no other
+  // context of the tenant is offerable, and the check in the next cycle grants it only once
+  // that chunk has been taken. The port buffers add a cycle between a chunk's handshake and
+  // its take, and the early offer wins that cycle back.
   logic [Contexts-1:0] cx_offer;
+  logic [Contexts-1:0] cx_offer_early;
   logic [NUM_TENANTS-1:0] offer_valid_q;
   logic [NUM_TENANTS-1:0][MG_DET_BAGS-1:0] offer_hot_q;  // offered context, one-hot
   mg_trace_entry_t [NUM_TENANTS-1:0] offer_ent_q;
@@ -312,17 +325,21 @@ module cnmp_host_mg_det
     for (int c = 0; c < Contexts; c++) begin
       cx_offer[c] = cx_active_q[c] && !cx_popped_q[c] && !cx_cancel_q[c] && cx_ent_valid_q[c] &&
           !cx_out_valid_q[c];
+      cx_offer_early[c] = cx_active_q[c] && !cx_popped_q[c] && !cx_cancel_q[c] &&
+          cx_ent_valid_q[c] && cx_out_valid_q[c] && cx_out_chunk_q[c] == cx_last_chunk_q[c];
     end
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_offer
+    logic [MG_DET_BAGS-1:0] offer_now;
     logic [MG_DET_BAGS-1:0] offer_req;
     logic [MG_DET_BAGS-1:0] offer_grant;
     logic [MG_DET_BAG_W-1:0] offer_idx;
     logic offer_any;
 
-    assign offer_req = cx_offer[t*MG_DET_BAGS+:MG_DET_BAGS] &
+    assign offer_now = cx_offer[t*MG_DET_BAGS+:MG_DET_BAGS] &
         ~cx_parked_q[t*MG_DET_BAGS+:MG_DET_BAGS];
+    assign offer_req = (offer_now != '0) ? offer_now : cx_offer_early[t*MG_DET_BAGS+:MG_DET_BAGS];
 
     cnmp_arb_rr #(
         .N(MG_DET_BAGS)
@@ -556,6 +573,7 @@ module cnmp_host_mg_det
       cx_out_valid_q <= '0;
       cx_out_dest_q <= '0;
       cx_out_chunk_q <= '0;
+      cx_last_chunk_q <= '0;
       cx_parked_q <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
@@ -567,6 +585,7 @@ module cnmp_host_mg_det
         if (admit) begin
           cx_active_q[c] <= 1'b1;
           cx_slot_q[c] <= admit_slot;
+          cx_last_chunk_q[c] <= admit_last_chunk;
           cx_pos_q[c] <= admit_pos;
           cx_limit_q[c] <= admit_limit;
           cx_ended_q[c] <= admit_ended;

@@ -36,6 +36,7 @@ module cnmp_host_mg_slots
     output logic                   slots_det_start_valid,
     output logic [   TENANT_W-1:0] slots_det_start_tenant,
     output logic [    MSLOT_W-1:0] slots_det_start_slot,
+    output logic [    CHUNK_W-1:0] slots_det_start_last_chunk,
     output logic                   slots_det_end_valid,
     output logic [   TENANT_W-1:0] slots_det_end_tenant,
     output logic [    MSLOT_W-1:0] slots_det_end_slot,
@@ -51,7 +52,7 @@ module cnmp_host_mg_slots
     input  logic     [MG_LANES-1:0]             in_lane_valid_s1,
     input  logic     [MG_LANES-1:0][DEST_W-1:0] in_slots_source_s1,
     // verilator lint_off UNUSEDSIGNAL
-    // Rank id, rank slot and term number are not part of the tag check.
+    // Rank id, rank slot and the high bits of the term number are not part of the tag check.
     input  rsp_hdr_t [MG_LANES-1:0]             in_slots_hdr_s1,
     // verilator lint_on UNUSEDSIGNAL
     output logic     [MG_LANES-1:0]             slots_add_accept_s1,
@@ -84,7 +85,7 @@ module cnmp_host_mg_slots
   mg_slot_info_t [MERGE_SLOTS-1:0] info_q;
   logic [NUM_DEST-1:0] expected_q[MERGE_SLOTS];
   logic [NUM_DEST-1:0] complete_q[MERGE_SLOTS];  // every chunk of the source added
-  logic [NUM_DEST-1:0][CHUNK_W-1:0] next_chunk_q[MERGE_SLOTS];
+  logic [NUM_DEST-1:0][CHUNK_W-1:0] next_chunk_q[MERGE_SLOTS];  // terms taken, if deterministic
   logic [ChunksMax-1:0] written_q[MERGE_SLOTS];  // chunk holds a partial
   cause_e cause_q[MERGE_SLOTS];
   logic [MERGE_SLOTS-1:0] cause_dest_valid_q;  // the cause came from a known rank
@@ -172,7 +173,9 @@ module cnmp_host_mg_slots
   logic [MG_LANES-1:0][CHUNK_W-1:0] lane_chunk;
 
   // A deterministic chunk must be the next chunk of the term granted for the bag, which the
-  // order unit matches. It is taken while the bag is still open too.
+  // order unit matches. It is taken while the bag is still open too. Its term number must also
+  // match the count of terms taken from the source, kept in the source's chunk counter, or a
+  // late repeat of the previous term's last chunk would pass for the granted term's chunk.
   always_comb begin
     slots_stale_drop_s1 = '0;
     for (int l = 0; l < MG_LANES; l++) begin
@@ -198,7 +201,8 @@ module cnmp_host_mg_slots
           !complete_q[lane_slot[l]][lane_source[l]] &&
           next_chunk_q[lane_slot[l]][lane_source[l]] == lane_chunk[l];
       det_ok = info_q[lane_slot[l]].det && (slot_phase == PH_OPEN || slot_phase == PH_WAIT) &&
-          !stop_q[lane_slot[l]] && det_slots_match_s1[l];
+          !stop_q[lane_slot[l]] && det_slots_match_s1[l] &&
+          next_chunk_q[lane_slot[l]][lane_source[l]] == in_slots_hdr_s1[l].term_seq[CHUNK_W-1:0];
       lane_det[l] = tag_ok && det_ok;
       lane_take[l] = tag_ok && (default_ok || det_ok);
       lane_last[l] = lane_chunk[l] == slot_last_chunk;
@@ -526,6 +530,10 @@ module cnmp_host_mg_slots
             complete_q[lane_slot[l]][lane_source[l]] <= 1'b1;
           end
         end
+        if (lane_det[l] && lane_last[l]) begin
+          next_chunk_q[lane_slot[l]][lane_source[l]] <=
+              next_chunk_q[lane_slot[l]][lane_source[l]] + 1'b1;
+        end
       end
     end
   end
@@ -605,6 +613,7 @@ module cnmp_host_mg_slots
   assign slots_det_start_valid = sp_mg_bag_start_valid && sp_mg_bag_start.det;
   assign slots_det_start_tenant = sp_mg_bag_start.tenant;
   assign slots_det_start_slot = sp_mg_bag_start.merge_slot;
+  assign slots_det_start_last_chunk = CHUNK_W'((sp_mg_bag_start.dim >> 4) - 1'b1);
   assign slots_det_end_valid = sp_mg_bag_end_valid && info_q[sp_mg_bag_end.merge_slot].det &&
       phase_q[sp_mg_bag_end.merge_slot] == PH_OPEN;
   assign slots_det_end_tenant = info_q[sp_mg_bag_end.merge_slot].tenant;

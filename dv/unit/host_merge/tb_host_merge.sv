@@ -218,6 +218,7 @@ module tb_host_merge;
     bit hold_streams = '0;
     bit stale_before = '0;  // stale chunks offered ahead of the real ones
     bit repeat_chunks = '0;
+    bit repeat_last_term = '0;  // deterministic: a term's last chunk again inside the next term
     bit early_chunk = '0;  // a chunk offered before the bag end, held until taken
     bit early_taken = '0;
     longint end_release = 0;
@@ -373,6 +374,8 @@ module tb_host_merge;
   bit port_hold[NUM_CHANNELS];
   port_chunk_t port_cur[NUM_CHANNELS];
   mg_stream port_cur_stream[NUM_CHANNELS];
+  longint port_recent_cycle[NUM_CHANNELS][$];  // last handshakes, newest last
+  int port_recent_tenant[NUM_CHANNELS][$];
   int port_offer_pct;
   int src_delay_min;
   int src_delay_max;
@@ -772,6 +775,19 @@ module tb_host_merge;
     end
   endfunction
 
+  // A chunk handed over before a teardown can still wait in its port buffer or sit in s1 when
+  // the merge sees the teardown, and is then dropped. Each port holds at most three such
+  // chunks, two buffered and one in its lane, and the input checker bounds a buffered chunk's
+  // stay to 1,024 cycles.
+  function automatic void allow_buffered_drops(int t);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      foreach (port_recent_cycle[c][k]) begin
+        if (port_recent_tenant[c][k] == t && cycle - port_recent_cycle[c][k] <= 1024)
+          chunks_maybe_drop++;
+      end
+    end
+  endfunction
+
   function automatic void sample_ports();
     int taken = 0;
     int waiting = 0;
@@ -812,6 +828,12 @@ module tb_host_merge;
           b.end_release = cycle + 3;
         end
         port_hold[c] = 1'b0;
+        port_recent_cycle[c].push_back(cycle);
+        port_recent_tenant[c].push_back(int'(ch.hdr.tenant));
+        if (port_recent_cycle[c].size() > 3) begin
+          void'(port_recent_cycle[c].pop_front());
+          void'(port_recent_tenant[c].pop_front());
+        end
       end else if (cp_mg_chunk_valid[c]) begin
         longint key = longint'(cp_mg_chunk[c].hdr.merge_slot) * 16 + longint'(cp_mg_chunk[c].hdr.chunk);
         waiting++;
@@ -952,6 +974,7 @@ module tb_host_merge;
     int pos;
     mg_stream st;
     int seq;
+    int prev_pos;
     if (!mg_cp_term_grant_valid) return;
     grants_seen++;
     last_progress = cycle;
@@ -988,8 +1011,17 @@ module tb_host_merge;
     st.source = d;
     st.term = 1'b1;
     st.ready_at = cycle + 1 + longint'($urandom_range(grant_delay_max, 0));
+    prev_pos = -1;
+    for (int k = pos - 1; k >= 0 && prev_pos < 0; k--) if (b.trace_dest[k] == d) prev_pos = k;
     for (int c = 0; c < b.dim / CHUNK_FP32; c++) begin
       port_chunk_t pc;
+      // The last chunk of this source's term before, with its own term number, lands where
+      // the new term's last chunk is due, so only the term number tells them apart.
+      if (b.repeat_last_term && prev_pos >= 0 && c == b.dim / CHUNK_FP32 - 1) begin
+        pc.chunk = chunk_of(b, d, c, 1'b1, seq - 1, b.all_terms[prev_pos].p);
+        pc.stale = 1'b1;
+        st.chunks.push_back(pc);
+      end
       pc.chunk = chunk_of(b, d, c, 1'b1, seq, b.all_terms[pos].p);
       pc.stale = 1'b0;
       if (pos == b.flag_term && c == b.flag_chunk) begin
@@ -1715,6 +1747,8 @@ module tb_host_merge;
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       port_hold[c] = 1'b0;
+      port_recent_cycle[c].delete();
+      port_recent_tenant[c].delete();
       ack_due[c] = -1;
       ack_bag[c] = null;
     end
@@ -1949,6 +1983,7 @@ module tb_host_merge;
       "det_rate": run_det_rate();
       "det_window": run_det_window();
       "det_park": run_det_park();
+      "det_repeat": run_det_repeat();
       default: begin
         fail($sformatf("unknown scenario %s", scenario));
       end

@@ -347,6 +347,7 @@
     while (!(d2.dispatched == 4 && d2.bags[3].trace_written > 40)) wait_cycles_of(1);
     torn_at = cycle;
     sp_teardown[4] = 1'b1;
+    allow_buffered_drops(4);
     regs_tenant_cfg[4].teardown = 1'b1;
     while (prog[4].size() > sp_desc_ptr[4] + 1) void'(prog[4].pop_back());
     foreach (bags_all[i]) begin
@@ -592,4 +593,24 @@
     $display("DET_PARK longest wait of a ready term %0d cycles", ready_wait_max);
     if (ready_wait_max > 4)
       fail($sformatf("a ready term waited %0d cycles for its grant", ready_wait_max));
+  endtask
+
+  // Deterministic bags whose terms come from two or three sources, and every term after the
+  // first at a source is preceded at its last chunk by the last chunk of that source's term
+  // before. The repeat carries the tags and chunk index the merge waits for, with the older
+  // term number, and must be dropped and counted as stale.
+  task automatic run_det_repeat();
+    int dims[3] = '{16, 64, 256};
+    do_reset();
+    foreach (dims[k]) begin
+      mg_desc dd = add_desc(4 + k, AllOps[k], 1'b1, dims[k], 6);
+      foreach (dd.bags[j]) begin
+        dd.bags[j].force_sources = random_sources(j % 2 == 0 ? 2 : 3);
+        dd.bags[j].min_terms = 6;
+        dd.bags[j].max_terms = 12;
+        dd.bags[j].repeat_last_term = 1'b1;
+      end
+    end
+    run_until_done(400000);
+    if (chunks_stale_sent == 0) fail("no repeated term chunk was sent");
   endtask

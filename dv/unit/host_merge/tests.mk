@@ -60,9 +60,4 @@ $(eval $(call host_merge_test,rate,rate,24))
 $(eval $(call host_merge_test,det_rate,det_rate,25))
 $(eval $(call host_merge_test,det_window,det_window,26))
 $(eval $(call host_merge_test,det_park,det_park,27))
-
-# Known issues, one reason each
-# host_merge_det_park: the test counts a term as ready from the port handshake of the last
-#   chunk of the term before it. The merge's port buffers take that chunk into a lane a cycle
-#   or more later, so the longest wait from the handshake is 5 cycles against the test's 4.
-KNOWN_FAIL += host_merge_det_park
+$(eval $(call host_merge_test,det_repeat,det_repeat,28))

@@ -298,6 +298,8 @@ module cnmp_host_mg_det_chk
   logic [MERGE_SLOTS-1:0][PosWidth-1:0] bag_next_q;
   logic [MERGE_SLOTS-1:0][PosWidth-1:0] bag_end_q;
   logic [MERGE_SLOTS-1:0][DEST_W-1:0] term_dest_q;
+  logic [MERGE_SLOTS-1:0][TERM_SEQ_W-1:0] term_seq_q;  // term number the open term must carry
+  logic [MERGE_SLOTS-1:0][NUM_DEST-1:0][TERM_SEQ_W-1:0] dest_grants_q;  // per bag and source
   logic [MERGE_SLOTS-1:0][CHUNK_W-1:0] term_chunk_q;
   logic grant_pend_q;
   logic [MSLOT_W-1:0] grant_slot_q;
@@ -356,7 +358,8 @@ module cnmp_host_mg_det_chk
       logic [MSLOT_W-1:0] slot;
       slot = in_slots_hdr_s1[l].merge_slot;
       lane_order_ok[l] = term_open_q[slot] && term_dest_q[slot] == in_slots_source_s1[l] &&
-          term_chunk_q[slot] == in_slots_hdr_s1[l].chunk;
+          term_chunk_q[slot] == in_slots_hdr_s1[l].chunk &&
+          term_seq_q[slot] == in_slots_hdr_s1[l].term_seq;
     end
   end
 
@@ -366,9 +369,10 @@ module cnmp_host_mg_det_chk
         in_lane_valid_s1[l] && slots_det_take_s1[l] |-> lane_order_ok[l])
     else
       $error(
-          "lane %0d took chunk %0d of slot %0d from %0d, not the next chunk of its granted term",
+          "lane %0d took chunk %0d, term %0d, slot %0d from %0d, not the next of its granted term",
           l,
           in_slots_hdr_s1[l].chunk,
+          in_slots_hdr_s1[l].term_seq,
           in_slots_hdr_s1[l].merge_slot,
           in_slots_source_s1[l]
       );
@@ -411,12 +415,19 @@ module cnmp_host_mg_det_chk
       bag_end_q    <= '0;
       term_dest_q  <= '0;
       term_chunk_q <= '0;
+      term_seq_q <= '0;
+      for (int s = 0; s < MERGE_SLOTS; s++) begin
+        dest_grants_q[s] <= '0;
+      end
     end else begin
       if (mg_cp_term_grant_valid && grant_pend_q) begin
-        bag_next_q[grant_slot_q]   <= bag_next_q[grant_slot_q] + 1'b1;
-        term_open_q[grant_slot_q]  <= 1'b1;
-        term_dest_q[grant_slot_q]  <= mg_cp_term_grant_dest;
+        bag_next_q[grant_slot_q] <= bag_next_q[grant_slot_q] + 1'b1;
+        term_open_q[grant_slot_q] <= 1'b1;
+        term_dest_q[grant_slot_q] <= mg_cp_term_grant_dest;
         term_chunk_q[grant_slot_q] <= '0;
+        term_seq_q[grant_slot_q] <= dest_grants_q[grant_slot_q][mg_cp_term_grant_dest];
+        dest_grants_q[grant_slot_q][mg_cp_term_grant_dest] <=
+            dest_grants_q[grant_slot_q][mg_cp_term_grant_dest] + 1'b1;
       end
 
       for (int l = 0; l < MG_LANES; l++) begin
@@ -446,12 +457,13 @@ module cnmp_host_mg_det_chk
       end
 
       if (slots_det_start_valid) begin
-        bag_live_q[slots_det_start_slot]   <= 1'b1;
-        bag_ended_q[slots_det_start_slot]  <= 1'b0;
+        bag_live_q[slots_det_start_slot] <= 1'b1;
+        bag_ended_q[slots_det_start_slot] <= 1'b0;
         bag_cancel_q[slots_det_start_slot] <= 1'b0;
-        term_open_q[slots_det_start_slot]  <= 1'b0;
+        term_open_q[slots_det_start_slot] <= 1'b0;
         bag_tenant_q[slots_det_start_slot] <= slots_det_start_tenant;
-        bag_next_q[slots_det_start_slot]   <= written_q[slots_det_start_tenant];
+        bag_next_q[slots_det_start_slot] <= written_q[slots_det_start_tenant];
+        dest_grants_q[slots_det_start_slot] <= '0;
       end
     end
   end
