@@ -46,7 +46,14 @@ module cnmp_host_regs_log
   localparam int DescSlots = 2;
 
   hreg_log_t [NUM_TENANTS-1:0] log_q;
+  hreg_log_t [NUM_TENANTS-1:0] log_shown;  // log_q with the pending bags added
   logic [NUM_TENANTS-1:0][DescSlots-1:0][31:0] desc_index_q;
+  logic unsent_pend_q;
+  logic [TENANT_W-1:0] unsent_tenant_q;
+  logic [31:0] unsent_bags_q;
+  logic [NUM_TENANTS-1:0] unsent_pend_hit;
+  logic [31:0] unsent_count;
+  logic [31:0] unsent_aborted;
   logic [31:0] irq_status_q;
   logic [31:0] stale_drops_q;
   logic irq_q;
@@ -62,6 +69,39 @@ module cnmp_host_regs_log
     end
   end
 
+  // UNSENT BAGS
+  // The bags of a descriptor that were never dispatched reach the two bag counters a cycle
+  // late, to keep the merge's unsent outputs out of the 32-bit adds. Every read sees the
+  // pending number added, so software sees the counters move in the cycle of the report.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent_pend_q <= 1'b0;
+    end else begin
+      unsent_pend_q <= mg_regs_unsent_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mg_regs_unsent_valid) begin
+      unsent_tenant_q <= mg_regs_unsent_tenant;
+      unsent_bags_q   <= mg_regs_unsent_bags;
+    end
+  end
+
+  assign unsent_count   = log_q[unsent_tenant_q].count + unsent_bags_q;
+  assign unsent_aborted = log_q[unsent_tenant_q].bags_aborted + unsent_bags_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      unsent_pend_hit[t] = unsent_pend_q && int'(unsent_tenant_q) == t;
+      log_shown[t] = log_q[t];
+      if (unsent_pend_hit[t]) begin
+        log_shown[t].count = unsent_count;
+        log_shown[t].bags_aborted = unsent_aborted;
+      end
+    end
+  end
+
   // ERROR RECORDS
   hreg_log_t [NUM_TENANTS-1:0] log_next;
 
@@ -70,7 +110,7 @@ module cnmp_host_regs_log
       logic df_hit;
       logic mg_hit;
       logic unsent_hit;
-      logic [31:0] unsent;
+      logic abort_hit;
       // verilator lint_off UNUSEDSIGNAL
       // The tenant is known from the loop.
       host_err_t err;
@@ -78,12 +118,12 @@ module cnmp_host_regs_log
       df_hit = df_regs_err_valid && int'(df_regs_err.tenant) == t;
       mg_hit = mg_regs_err_valid && int'(mg_regs_err.tenant) == t;
       unsent_hit = mg_regs_unsent_valid && int'(mg_regs_unsent_tenant) == t;
-      unsent = unsent_hit ? mg_regs_unsent_bags : '0;
-      log_next[t] = log_q[t];
+      abort_hit = mg_regs_bag_abort_valid && int'(mg_regs_bag_tenant) == t;
+      log_next[t] = log_shown[t];
 
       // Both errors of one cycle are counted, and the record keeps the merge one. Bags that
       // were never dispatched are counted as errors together and leave the record as it was.
-      log_next[t].count = log_q[t].count + unsent + 32'(df_hit) + 32'(mg_hit);
+      log_next[t].count = log_shown[t].count + 32'(df_hit) + 32'(mg_hit);
       if (log_causes_clear_valid && int'(log_causes_clear_tenant) == t) begin
         log_next[t].causes = log_q[t].causes & ~log_causes_clear;
       end
@@ -113,9 +153,8 @@ module cnmp_host_regs_log
       if (mg_regs_bag_done_valid && int'(mg_regs_bag_tenant) == t) begin
         log_next[t].bags_done = log_q[t].bags_done + 1'b1;
       end
-      if ((mg_regs_bag_abort_valid && int'(mg_regs_bag_tenant) == t) || unsent_hit) begin
-        log_next[t].bags_aborted = log_q[t].bags_aborted + unsent +
-            32'(mg_regs_bag_abort_valid && int'(mg_regs_bag_tenant) == t);
+      if (abort_hit) begin
+        log_next[t].bags_aborted = log_shown[t].bags_aborted + 1'b1;
       end
     end
   end
@@ -172,7 +211,7 @@ module cnmp_host_regs_log
   end
 
   // OUTPUTS
-  assign log_tenant = log_q;
+  assign log_tenant = log_shown;
   assign log_irq_status = irq_status_q;
   assign log_stale_drops = stale_drops_q;
   assign irq = irq_q;
