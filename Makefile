@@ -192,7 +192,7 @@ SLANG_LINT = slang -q -Wextra -Wno-useless-cast -Werror --error-limit 0
 lint_files = -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(call top_f,$(1)) -f $(CHK_F) -f $(patsubst %.f,%_chk.f,$(call top_f,$(1)))
 
 # The macro tiling is linted once per RAM size the design instantiates.
-RAM_ASAP7_SIZES := 1rw:512:256 1r1w:512:128 1r1w:640:128 1r1w:80:2048 1r1w:512:256 1r1w:573:16 \
+RAM_ASAP7_SIZES := 1rw:512:256 1r1w:512:128 1r1w:640:128 1r1w:80:2048 1r1w:512:256 1r1w:573:16 1r1w:362:16 \
 	1rw:32:64 1r1w:16:8
 ram_module = cnmp_ram_$(word 1,$(subst :, ,$(1)))
 ram_params = -GWIDTH=$(word 2,$(subst :, ,$(1))) -GDEPTH=$(word 3,$(subst :, ,$(1)))

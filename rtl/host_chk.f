@@ -10,6 +10,7 @@ rtl/host/chk/cnmp_host_mg_add_chk.sv
 rtl/host/chk/cnmp_host_mg_in_chk.sv
 rtl/host/chk/cnmp_host_mg_bind.sv
 rtl/host/chk/cnmp_host_desc_fetch_chk.sv
+rtl/host/chk/cnmp_host_df_rings_chk.sv
 rtl/host/chk/cnmp_host_regs_chk.sv
 rtl/host/chk/cnmp_host_df_bind.sv
 rtl/host/chk/cnmp_host_mg_slots_formal_chk.sv

@@ -55,7 +55,10 @@ module cnmp_host_df_rings
   logic [NUM_TENANTS-1:0][1:0] alloc_q;  // descriptors read and not yet completed, 0 to 2
   logic [NUM_TENANTS-1:0][1:0] open_q;  // descriptors read and not yet retired by the items
   logic [NUM_TENANTS-1:0][Slots-1:0] held_q;
-  df_desc_t [NUM_TENANTS-1:0][Slots-1:0] desc_q;
+  df_desc_t [NUM_TENANTS-1:0] current_q;  // descriptor of the read slot
+  logic move_valid_q;  // next descriptor of a tenant on its way out of the RAM
+  logic [TENANT_W-1:0] move_tenant_q;
+  df_desc_t next_rdata;
   logic [NUM_TENANTS-1:0][Slots-1:0][31:0] index_q;  // ring position of each slot
   df_rd_req_t [NUM_TENANTS-1:0] req_q;
 
@@ -232,20 +235,66 @@ module cnmp_host_df_rings
     end
   end
 
+  // DESCRIPTOR STORE
+  // Only the descriptor of each read slot is in flops, because the items and prefetch units
+  // read every tenant's at once. The other slot waits in a RAM of one word per tenant and
+  // moves into the flops in the cycle after the retire, so the next descriptor is offered a
+  // cycle later. A check that lands on the slot becoming current in the retire cycle goes
+  // straight to the flops, as the RAM read of that cycle returns the old word.
+  logic retire_check;
+  logic check_current;
+  logic next_we;
+  logic move_re;
+
+  assign retire_check = items_rings_retire_valid && items_rings_retire_tenant == check_tenant_q;
+  assign check_current = check_slot_q == (rd_slot_q[check_tenant_q] ^ retire_check);
+  assign next_we = check_valid_q && !check_current;
+  assign move_re = items_rings_retire_valid
+      && held_q[items_rings_retire_tenant][!rd_slot_q[items_rings_retire_tenant]];
+
+  cnmp_ram_1r1w #(
+      .WIDTH($bits(df_desc_t)),
+      .DEPTH(NUM_TENANTS)
+  ) u_next_ram (
+      .clk      (clk),
+      .in_re    (move_re),
+      .in_raddr (items_rings_retire_tenant),
+      .out_rdata(next_rdata),
+      .in_we    (next_we),
+      .in_waddr (check_tenant_q),
+      .in_wdata (check_rec)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        desc_q[t] <= '0;
+      move_valid_q  <= 1'b0;
+      move_tenant_q <= '0;
+    end else begin
+      move_valid_q <= move_re;
+      if (move_re) begin
+        move_tenant_q <= items_rings_retire_tenant;
       end
-    end else if (check_valid_q) begin
-      desc_q[check_tenant_q][check_slot_q] <= check_rec;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_q <= '0;
+    end else begin
+      if (check_valid_q && check_current) begin
+        current_q[check_tenant_q] <= check_rec;
+      end
+      if (move_valid_q) begin
+        current_q[move_tenant_q] <= next_rdata;
+      end
     end
   end
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      rings_items_valid[t] = held_q[t][rd_slot_q[t]];
-      rings_items_desc[t]  = desc_q[t][rd_slot_q[t]];
+      rings_items_valid[t] = held_q[t][rd_slot_q[t]]
+          && !(move_valid_q && move_tenant_q == TENANT_W'(t));
+      rings_items_desc[t] = current_q[t];
       rings_tenant_busy[t] = open_q[t] != '0;
     end
   end

@@ -4,6 +4,7 @@ HOST_DF_RTL := rtl/host/cnmp_host_df_pkg.sv rtl/host/cnmp_host_df_rings.sv \
 	rtl/host/cnmp_host_df_axi.sv rtl/host/cnmp_host_df_pf.sv rtl/host/cnmp_host_df_items.sv \
 	rtl/host/cnmp_host_desc_fetch.sv
 HOST_DF_CHK := $(filter rtl/common/%,$(CHK_SRCS)) rtl/host/chk/cnmp_host_desc_fetch_chk.sv \
+	rtl/host/chk/cnmp_host_df_rings_chk.sv \
 	rtl/host/chk/cnmp_host_regs_chk.sv rtl/host/chk/cnmp_host_df_bind.sv
 HOST_DF_SCENARIOS := basic random errors offsets_error teardown reset rate
 host_df_run = $(foreach s,$(2),$(HOST_DF_BIN) +scenario=$(1) +verilator+seed+$(s) \

@@ -8,7 +8,7 @@ module tb_ram;
   } shape_t;
 
   // SHAPES
-  localparam int Harnesses = 12;
+  localparam int Harnesses = 13;
   localparam int Passes = 4;
   localparam shape_t Shapes[Harnesses] = '{
       '{1'b0, 16'd256, 16'd512},  // host merge slot bank, rank accumulator half bank
@@ -17,6 +17,7 @@ module tb_ram;
       '{1'b1, 16'd2048, 16'd80},  // host order trace
       '{1'b1, 16'd256, 16'd512},  // host prefetch bank
       '{1'b1, 16'd16, 16'd573},  // channel port chunk buffer, in cnmp_fifo_ram
+      '{1'b1, 16'd16, 16'd362},  // next descriptor of each tenant
       '{1'b0, 16'd64, 16'd32},  // flops
       '{1'b1, 16'd8, 16'd16},  // flops
       '{1'b0, 16'd64, 16'd100},  // ragged width

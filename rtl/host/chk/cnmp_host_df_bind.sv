@@ -65,3 +65,22 @@ bind cnmp_host_regs cnmp_host_regs_chk u_regs_chk (
     .mg_regs_cpl_valid (mg_regs_cpl_valid),
     .mg_regs_cpl_tenant(mg_regs_cpl_tenant)
 );
+
+bind cnmp_host_df_rings cnmp_host_df_rings_chk u_rings_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .check_valid_q            (check_valid_q),
+    .check_tenant_q           (check_tenant_q),
+    .check_slot_q             (check_slot_q),
+    .check_rec                (check_rec),
+    .check_current            (check_current),
+    .held_q                   (held_q),
+    .rd_slot_q                (rd_slot_q),
+    .items_rings_retire_valid (items_rings_retire_valid),
+    .items_rings_retire_tenant(items_rings_retire_tenant),
+    .move_re                  (move_re),
+    .move_valid_q             (move_valid_q),
+    .move_tenant_q            (move_tenant_q),
+    .rings_items_valid        (rings_items_valid),
+    .rings_items_desc         (rings_items_desc)
+);
