@@ -86,7 +86,10 @@ module cnmp_host_cp_poll
   logic stale_tag;
 
   logic [15:0] poll_count_q;
-  logic poll_due;
+  logic [15:0] poll_count_step;
+  logic poll_due_q;  // the next status poll may go out
+  logic poll_due_taken;
+  logic poll_due_step;
   logic status_busy_q;
   logic status_after_rreg_q;
   logic [NUM_TENANTS-1:0] status_after_td_q;
@@ -179,20 +182,28 @@ module cnmp_host_cp_poll
   end
 
   // POLL TIMER
-  assign poll_due = poll_count_q + 1'b1 >= regs_poll_interval;
+  // The interval compare is made a cycle ahead on the next count, to keep it off the request
+  // select. It is 17 bits wide, so a count held at its maximum still polls.
   assign work = link_q == LINK_WAIT
       || (link_q == LINK_UP && (slots_busy || credit_out || rreg_q == RREG_WAIT || td_busy));
-  assign poll_status_valid = poll_due && work && !status_busy_q;
+  assign poll_status_valid = poll_due_q && work && !status_busy_q;
+
+  assign poll_count_step = (poll_count_q != '1) ? poll_count_q + 1'b1 : poll_count_q;
+  assign poll_due_taken = regs_poll_interval <= 16'd1;
+  assign poll_due_step = 17'(poll_count_step) + 17'd1 >= 17'(regs_poll_interval);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       poll_count_q  <= '0;
+      poll_due_q    <= 1'b0;
       status_busy_q <= 1'b0;
     end else begin
       if (poll_status_take) begin
         poll_count_q <= '0;
-      end else if (poll_count_q != '1) begin
-        poll_count_q <= poll_count_q + 1'b1;
+        poll_due_q   <= poll_due_taken;
+      end else begin
+        poll_count_q <= poll_count_step;
+        poll_due_q   <= poll_due_step;
       end
       if (read_lost) begin
         status_busy_q <= 1'b0;

@@ -85,12 +85,14 @@ module cnmp_host_cp_read
 
   // READS IN FLIGHT
   // Responses return in order, so the age of the oldest read restarts with every response.
+  // A rank whose oldest read has reached the limit gets no read in that cycle, so the loss
+  // is decided from registers alone and stays off the request select.
   always_comb begin
     lost_places = '0;
     for (int r = 0; r < RANKS_PER_CHANNEL; r++) begin
       rsp_rank[r]   = rsp_valid_q && read_rsp_q.rank == 1'(r);
       issue_here[r] = issue_valid && issue_rank == 1'(r);
-      read_lost[r]  = age_q[r] == CP_RSP_AGE_W'(CP_RSP_TIMEOUT - 1) && !issue_here[r];
+      read_lost[r]  = age_q[r] == CP_RSP_AGE_W'(CP_RSP_TIMEOUT - 1);
       if (read_lost[r]) begin
         lost_places = lost_places + CP_PLACE_W'(chunk_inflight_q[r]);
       end
@@ -125,7 +127,7 @@ module cnmp_host_cp_read
 
   always_comb begin
     for (int r = 0; r < RANKS_PER_CHANNEL; r++) begin
-      read_room[r] = read_inflight_q[r] < ReadsMax;
+      read_room[r] = read_inflight_q[r] < ReadsMax && !read_lost[r];
     end
   end
 

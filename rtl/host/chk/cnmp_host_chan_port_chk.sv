@@ -45,6 +45,7 @@ module cnmp_host_chan_port_chk
     input logic [       CP_PLACE_W-1:0]                    read_place_q,
     input logic                                            read_overflow,
     input logic [RANKS_PER_CHANNEL-1:0]                    read_lost,
+    input logic [RANKS_PER_CHANNEL-1:0]                    read_take,
     input logic                                            abort_pend_q,
 
     // DETERMINISTIC TERMS
@@ -116,6 +117,10 @@ module cnmp_host_chan_port_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         read_inflight_q[r] <= CP_RD_COUNT_W'(PKT_RD_OUTSTANDING))
     else $error("port read counter of rank %0d past the limit", r);
+
+    a_no_read_at_loss :
+    assert property (@(posedge clk) disable iff (!rst_n) read_lost[r] |-> !read_take[r])
+    else $error("read taken for rank %0d in the cycle its reads are given up", r);
 
     a_rsp_expected :
     assert property (@(posedge clk) disable iff (!rst_n) rsp_counted[r] |-> reads_q[r] != '0)

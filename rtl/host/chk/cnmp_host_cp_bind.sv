@@ -25,6 +25,7 @@ bind cnmp_host_chan_port cnmp_host_chan_port_chk u_chan_port_chk (
     .read_place_q         (read_place_q),
     .read_overflow        (read_overflow),
     .read_lost            (read_lost),
+    .read_take            (take_status | take_read),
     .abort_pend_q         (abort_pend_q),
     .term_grant           (term_grant),
     .mg_cp_term_grant_slot(mg_cp_term_grant_slot),
