@@ -39,11 +39,12 @@ module cnmp_host_mg_in
     return addr.slot[MG_BANK_W-1:0] + addr.chunk;
   endfunction
 
-  host_chunk_t [NUM_CHANNELS-1:0][BufferEntries-1:0] entry_q;
+  mg_in_entry_t [NUM_CHANNELS-1:0][BufferEntries-1:0] entry_q;  // header fields the merge reads
   logic [NUM_CHANNELS-1:0][BufferEntries-1:0][MG_BANK_W-1:0] entry_bank_q;
   logic [NUM_CHANNELS-1:0][BufferEntries-1:0] entry_valid_q;
   logic [NUM_CHANNELS-1:0] fill_idx_q;  // entry the next chunk goes to
   logic [NUM_CHANNELS-1:0] head_idx_q;  // oldest entry
+  mg_in_entry_t [NUM_CHANNELS-1:0] head_entry;
   host_chunk_t [NUM_CHANNELS-1:0] head;
   logic [NUM_CHANNELS-1:0] head_valid;
   logic [NUM_CHANNELS-1:0] port_push;
@@ -61,6 +62,8 @@ module cnmp_host_mg_in
   logic [MG_LANES-1:0][MG_BANK_W-1:0] lane_bank;
   logic [MG_LANES-1:0] lane_go;
   logic [MG_LANE_W-1:0] lane_prio_q;
+  mg_in_entry_t [MG_LANES-1:0] lane_entry_q;
+  logic [MG_LANES-1:0][MG_BANK_W-1:0] lane_bank_q;
 
   // BUSY ADDRESSES
   function automatic logic addr_busy(
@@ -88,7 +91,8 @@ module cnmp_host_mg_in
   always_comb begin
     for (int p = 0; p < NUM_CHANNELS; p++) begin
       port_push[p] = cp_mg_chunk_valid[p] && entry_valid_q[p] != '1;
-      head[p] = entry_q[p][head_idx_q[p]];
+      head_entry[p] = entry_q[p][head_idx_q[p]];
+      head[p] = mg_in_chunk(head_entry[p]);
       head_valid[p] = entry_valid_q[p][head_idx_q[p]];
     end
   end
@@ -118,7 +122,7 @@ module cnmp_host_mg_in
     for (genvar e = 0; e < BufferEntries; e++) begin : g_entry
       always_ff @(posedge clk) begin
         if (port_push[p] && fill_idx_q[p] == 1'(e)) begin
-          entry_q[p][e] <= cp_mg_chunk[p];
+          entry_q[p][e] <= mg_in_keep(cp_mg_chunk[p]);
           entry_bank_q[p][e] <= bank_of(
               '{slot: cp_mg_chunk[p].hdr.merge_slot, chunk: cp_mg_chunk[p].hdr.chunk}
           );
@@ -287,8 +291,15 @@ module cnmp_host_mg_in
   for (genvar l = 0; l < MG_LANES; l++) begin : g_lane_reg
     always_ff @(posedge clk) begin
       if (lane_go[l]) begin
-        in_lane_s1[l] <= '{chunk: head[l+MG_LANES*int'(lane_idx[l])], bank: lane_bank[l]};
+        lane_entry_q[l] <= head_entry[l+MG_LANES*int'(lane_idx[l])];
+        lane_bank_q[l]  <= lane_bank[l];
       end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < MG_LANES; l++) begin
+      in_lane_s1[l] = '{chunk: mg_in_chunk(lane_entry_q[l]), bank: lane_bank_q[l]};
     end
   end
 

@@ -66,6 +66,56 @@ package cnmp_host_mg_pkg;
     logic [MG_BANK_W-1:0] bank;
   } mg_lane_t;
 
+  // Input buffer word: the chunk header fields that the merge reads, the rest rebuilt as zero
+  typedef struct packed {
+    logic [DEST_W-1:0] source;
+    logic [TERM_SEQ_W-1:0] term_seq;
+    logic [CAUSE_W-1:0] cause;
+    logic error;
+    logic term;
+    logic [CHUNK_W-1:0] chunk;
+    logic [GEN_W-1:0] gen;
+    logic [MSLOT_W-1:0] merge_slot;
+    logic [TENANT_W-1:0] tenant;
+    rsp_type_e rsp_type;
+    logic [PAYLOAD_W-1:0] payload;
+  } mg_in_entry_t;
+
+  function automatic mg_in_entry_t mg_in_keep(host_chunk_t chunk);
+    return
+    '{
+        source: chunk.source,
+        term_seq: chunk.hdr.term_seq,
+        cause: chunk.hdr.cause,
+        error: chunk.hdr.error,
+        term: chunk.hdr.term,
+        chunk: chunk.hdr.chunk,
+        gen: chunk.hdr.gen,
+        merge_slot: chunk.hdr.merge_slot,
+        tenant: chunk.hdr.tenant,
+        rsp_type: chunk.hdr.rsp_type,
+        payload: chunk.payload
+    }
+    ;
+  endfunction
+
+  function automatic host_chunk_t mg_in_chunk(mg_in_entry_t entry);
+    host_chunk_t chunk;
+    chunk = '0;
+    chunk.source = entry.source;
+    chunk.hdr.term_seq = entry.term_seq;
+    chunk.hdr.cause = entry.cause;
+    chunk.hdr.error = entry.error;
+    chunk.hdr.term = entry.term;
+    chunk.hdr.chunk = entry.chunk;
+    chunk.hdr.gen = entry.gen;
+    chunk.hdr.merge_slot = entry.merge_slot;
+    chunk.hdr.tenant = entry.tenant;
+    chunk.hdr.rsp_type = entry.rsp_type;
+    chunk.payload = entry.payload;
+    return chunk;
+  endfunction
+
   typedef struct packed {
     logic [MSLOT_W-1:0] slot;
     logic [CHUNK_W-1:0] chunk;

@@ -100,8 +100,9 @@ module cnmp_host_mg_in_chk
     assert property (@(posedge clk) disable iff (!rst_n) port_take[p] |-> head_valid[p]);
 
     a_head_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        head_valid[p] |-> head[p] == queue_q[p][0]);
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[p] |-> head[p] == mg_in_chunk(
+        mg_in_keep(queue_q[p][0])
+    ));
 
     a_head_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
