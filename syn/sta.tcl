@@ -5,7 +5,8 @@ set corner WC
 set path_count 10
 set summary_file $::env(REPORTS_DIR)/synth_summary.txt
 set timing_file $::env(REPORTS_DIR)/synth_timing.rpt
-file delete -force $summary_file $timing_file
+set violation_file $::env(REPORTS_DIR)/synth_violations.txt
+file delete -force $summary_file $timing_file $violation_file
 
 # The reset tree is buffered only at placement, so recovery and removal are left to layout
 # and this run times data pins only.
@@ -73,6 +74,25 @@ foreach path_end $path_ends {
 set total_negative [sta::total_negative_slack -corner $corner -max]
 set violations [sta::endpoint_violation_count max]
 
+# VIOLATING ENDPOINTS
+# Every violating endpoint is listed with the worst path to it, so that the failures can be
+# grouped by unit.
+set violation_lines {}
+if {$violations > 0} {
+  foreach path_end [find_timing_paths -path_delay max -corner $corner -sort_by_slack \
+    -group_path_count $violations -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0] {
+    lappend violation_lines [format "%9.1f %6d  %s -> %s" [get_property $path_end slack] \
+      [logic_levels $path_end] [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+set violation_report [open $violation_file w]
+puts $violation_report [format "%9s %6s  %s" slack levels "startpoint -> endpoint"]
+if {[llength $violation_lines] > 0} {
+  puts $violation_report [join $violation_lines "\n"]
+}
+close $violation_report
+
 # REPORTS
 report_checks -path_delay max -corner $corner -group_path_count $path_count \
   -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} \
@@ -80,6 +100,12 @@ report_checks -path_delay max -corner $corner -group_path_count $path_count \
 
 set summary [open $summary_file w]
 puts $summary "design $::env(DESIGN_NAME)"
+if {[info exists ::env(SYNTH_PARTS)] && $::env(SYNTH_PARTS) ne ""} {
+  puts $summary "netlist bottom-up, the top with its parts as black boxes stitched with one run per part"
+  puts $summary "parts $::env(SYNTH_PARTS)"
+} else {
+  puts $summary "netlist one run"
+}
 puts $summary "corner $corner"
 puts $summary [format "clock period %.0f ps" [get_property [get_clocks clk] period]]
 puts $summary "standard cells $cell_count"

@@ -169,6 +169,26 @@ parameters share one module and each kept module is mapped once: the 32
 lanes are one ABC call, and the 12 channel ports, which take their channel
 number on an input, are one. The speed script of ABC is used.
 
+The host is built bottom-up, because it has not finished as one Yosys run on
+this machine. Each part named in `SYNTH_HOST_PARTS` (the channel port once,
+the descriptor fetch, the splitter, the host registers, and the merge's
+input, slot, trace, order, adder and writer units) is synthesized alone in a
+flow run of its own, and the top is synthesized flat with the parts as black
+boxes (`SYNTH_BLACKBOXES`), up to `SYNTH_JOBS` runs at a time.
+`syn/cnmp_stitch.py` joins the netlists into one. Every module below a
+part's root takes the part's name as a prefix, and the script fails unless
+every instantiated module is defined exactly once and every pin of a module
+instance is a port of that module. The stitched netlist takes the place of
+synthesis in the flow (`SYNTH_NETLIST_FILES`) and is timed whole by OpenSTA,
+so every path between parts is timed as in a whole run. Logic is not
+optimized across a part boundary, so a constant on a part's input (the
+channel number of each channel port) is not propagated into the part. A
+part is synthesized at its default parameters and is therefore instantiated
+without overrides. The rank is synthesized in one run (`SYNTH_RANK_PARTS` is
+empty). Each run also writes `synth_violations.txt`, which lists every
+violating endpoint with the slack, logic levels and startpoint of its worst
+path.
+
 | Top | Tree | Cells | Cell area (µm²) | Macros | Worst setup slack | Failing endpoints | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cnmp_rank_top` | present | 1,216,828 | 156,060 | 34 | -420.6 ps | 1,568 | 54 min, 5.9 GB peak |
