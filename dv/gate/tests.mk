@@ -59,6 +59,9 @@ GATE_BLOCK_JOBS ?= 2
 
 # Coverage is measured on the RTL only.
 $(GATE_RANK_TB) $(GATE_SYS_TB): COVERAGE_FLAGS :=
+# The compile of a large netlist block takes gigabytes (0.47 GB for a block of 22,000 cells),
+# so the netlist builds compile GATE_BLOCK_JOBS files at a time whatever the size of the pool.
+$(GATE_RANK_TB) $(GATE_SYS_TB): SIM_CXX_FLAGS += -j$(GATE_BLOCK_JOBS)
 
 $(GATE_RANK_SHARED)/cnmp_rank_top.v: $(GATE_RANK_NETLIST) dv/gate/cnmp_gate_share.py
 	rm -rf $(@D) && python3 dv/gate/cnmp_gate_share.py $< $(@D) $(GATE_DIR)/rank_blocks.vlt --top cnmp_rank_top
