@@ -60,12 +60,28 @@ HOST_SIM := -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(HOST_F) -f $(CHK_F) -f $(HOST_
 LIB_SRCS := $(COMMON_SRCS) $(COMMON_CHK_SRCS)
 
 # VERILATOR BUILDS
-# The generated C++ is compiled by a sub-make that joins the job pool, in as many units as
-# the pool has jobs. It is compiled at -O1, which builds twice as fast as the default -Os
-# and runs faster too. The initialization code runs once, so it is compiled at -O0.
+# The generated C++ is compiled by a sub-make that joins the job pool, one unit per generated
+# file, so that a compiler cache can reuse every file that a change leaves alone. It is
+# compiled at -O1, which builds twice as fast as the default -Os and runs faster too. The
+# initialization code runs once, so it is compiled at -O0.
 SIM_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --verilate-jobs 1 --output-groups $(POOL)
+	--x-assign unique --x-initial unique -O2 --verilate-jobs 1 --output-groups 0
 SIM_CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# COMPILER CACHE
+# Verilator's makefiles put OBJCACHE in front of every compile. The cache lives in the build
+# folder, so that an empty HOME works, and a mutant copy names the cache of the build that
+# made it. Paths under the tree are hashed relative to it, so copies share entries. The
+# generated headers are newer than the compile that reads them, so their times are ignored.
+SIM_CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(SIM_CCACHE_DIR)
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE := 20G
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 # The third argument names the build folder when it is not the top.
 sim_dir = $(BUILD_DIR)/sim/$(or $(3),$(1))
@@ -73,11 +89,7 @@ sim_dir = $(BUILD_DIR)/sim/$(or $(3),$(1))
 # A test program is an initial block with every task it calls inlined, one coroutine of up
 # to 70,000 lines, and -O1 takes six times as long as -O0 on it. A file that holds nothing
 # but initial blocks is therefore compiled like the initialization code, with its header.
-# The awk script writes the make rules for each such file. The tops below, whose test
-# programs are a third of their code, are compiled file by file for this, at about a second
-# more per file.
-SIM_PER_FILE_TOPS := cnmp_tb_system
-
+# The awk script writes the make rules for each such file.
 initial_only_rules = awk 'FNR == 1 { initial_only(); file = FILENAME; defs = 0; initials = 0 } \
 	/^[A-Za-z_][^;]*$$/ && /\(/ { defs++ } \
 	/^VlCoroutine [A-Za-z0-9_]*___eval_initial__[^;]*$$/ { initials++ } \
@@ -88,8 +100,7 @@ initial_only_rules = awk 'FNR == 1 { initial_only(); file = FILENAME; defs = 0; 
 	END { initial_only() }'
 
 define verilate
-mkdir -p $(sim_dir) && verilator $(SIM_FLAGS) $(COVERAGE_FLAGS) $(if $(filter $(1),$(SIM_PER_FILE_TOPS)),--output-groups 0) \
-	--top-module $(1) -Mdir $(sim_dir) $(2)
+mkdir -p $(sim_dir) && verilator $(SIM_FLAGS) $(COVERAGE_FLAGS) --top-module $(1) -Mdir $(sim_dir) $(2)
 cd $(sim_dir) && $(initial_only_rules) $$(ls V$(1)*.cpp | grep -v Slow) > V$(1)_initial.mk
 +$(MAKE) -s --no-print-directory -C $(sim_dir) -f V$(1).mk -f V$(1)_initial.mk $(SIM_CXX_FLAGS)
 endef
@@ -99,7 +110,7 @@ endef
 MODEL_DPI := $(abspath $(BUILD_DIR))/sim/dpi/cnmp_model_dpi.o
 
 $(MODEL_DPI): dv/model/cnmp_model_dpi.c
-	mkdir -p $(@D) && $(CXX) -O2 -ffp-contract=off -c -o $@ $<
+	mkdir -p $(@D) && $(OBJCACHE) $(CXX) -O2 -ffp-contract=off -c -o $@ $<
 
 # TESTS
 TESTS :=
@@ -242,13 +253,14 @@ planted:
 # One-line faults drawn at random, each applied to its own copy of the design under
 # BUILD_DIR/mutants/copies and run against the test named in its row of the table. A mutant
 # passes when that test fails on a check, when eqy proves it equivalent or when its row waives
-# it. Each copy builds only its one testbench, alone in one job of the pool and at -O0, because
-# one short test runs on it.
+# it. Each copy builds only its one testbench, alone in one job of the pool, with the flags of
+# make test and its compiler cache. The testbench of make test is built first, so that a copy
+# compiles only the few generated files that its fault changes.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows are left out of the run and counted as still to come
 MUTANT_UNITS_LATER ?=
 MUTANT_TIMEOUT ?= 3600
-MUTANT_CXX_FLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+MUTANT_CXX_FLAGS ?= $(SIM_CXX_FLAGS)
 
 # Rows as id:unit:test
 MUTANT_ROWS := $(shell awk -F'\t' '$$1 !~ /^(\#|id$$)/ && NF >= 8 {print $$1 ":" $$2 ":" $$8}' $(MUTANT_TABLE))
@@ -261,9 +273,11 @@ MUTANT_IDS := $(foreach r,$(MUTANT_RUN),$(if $(call mutant_large,$(r)),$(call mu
 MUTANT_NAMES := $(addprefix mutant-,$(MUTANT_IDS))
 
 mutant_cmd = MUTANT_CXX_FLAGS="$(MUTANT_CXX_FLAGS)" MUTANT_TEST_TIMEOUT=$(TEST_TIMEOUT) \
-	bash dv/mutants/run_mutant.sh $(1) $(BUILD_DIR)/mutants/copies
+	MUTANT_CCACHE_DIR=$(SIM_CCACHE_DIR) bash dv/mutants/run_mutant.sh $(1) $(BUILD_DIR)/mutants/copies
 MUTANT_LINES = $(foreach m,$(MUTANT_IDS),$(call manifest_line,mutant-$(m),,,$(call mutant_cmd,$(m))))
 MUTANT_MANIFEST = $(call manifest,mutants,mutants)
+
+$(foreach r,$(MUTANT_RUN),$(eval run-mutants/mutant-$(call mutant_field,$(r),1): | $($(call mutant_field,$(r),3)_DEPS)))
 
 run-mutants/%:
 	@TEST_TIMEOUT=$(MUTANT_TIMEOUT) bash dv/scripts/run_tests.sh $(BUILD_DIR)/mutants $(RUN_MANIFEST) $*

@@ -40,6 +40,3 @@ coverage:
 		--exclusions $(COVERAGE_EXCLUSIONS) --known $(COVERAGE_KNOWN) --runs $$files -- $(COVERAGE_SOURCES) \
 		| tee $(COVERAGE_DIR)/report.txt; \
 	$(RUN_CHECKS) --summary $(COVERAGE_DIR) $(COVERAGE_DIR)/checks.manifest
-
-# A mutant's copy runs one test for its verdict only, so it builds without coverage.
-run-mutants/%: export COVERAGE = 0

@@ -46,6 +46,7 @@ out=$(mkdir -p "$2" && cd "$2" && pwd)
 jobs=${MUTANT_JOBS:-1}
 test_timeout=${MUTANT_TEST_TIMEOUT:-600}
 cxx_flags=${MUTANT_CXX_FLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
+ccache_dir=${MUTANT_CCACHE_DIR:-$out/ccache}
 
 # The verdict line must not look like a failed check to run_tests.sh, so tool prefixes are dropped.
 verdict() {
@@ -113,9 +114,11 @@ if [[ $test == eqy ]]; then
 fi
 
 # TEST
-# The copy builds alone at the given jobs, outside the calling make's job pool.
+# The copy builds alone at the given jobs, outside the calling make's job pool. Its compiles
+# go through the given compiler cache, which the unchanged files of the copy hit.
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy/tree" --no-print-directory \
   BUILD_DIR=build JOBS="$jobs" TEST_TIMEOUT="$test_timeout" SIM_CXX_FLAGS="$cxx_flags" \
+  SIM_CCACHE_DIR="$ccache_dir" \
   "test-$test" < /dev/null > "$copy/make.log" 2>&1
 log=$copy/tree/build/results/$test.log
 status=$(cat "$copy/tree/build/results/$test.status" 2> /dev/null)
