@@ -99,7 +99,7 @@ figures from runs on copies of the present tree.
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, no run has finished | `make synth-host` |
-| Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass, worst hold slack +38 ps, the rest not run | `make pnr` |
+| Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass, 3.8 min, 7.9 GB peak | `make test-gate_rank_reset` |
 | CI on 8 cores, clean clone, wall time | 30 min | 38 min (make 2,269 s), 450 checks passed | `bash .ci/run` |
 
