@@ -2,13 +2,11 @@ Host channel port
 =================
 
 ``cnmp_host_chan_port`` joins the splitter and the merge to one channel of the
-host DDR5 controller, and through it to the two rank engines of that channel.
-The host holds 12 instances, one per channel, each with its channel number on
-the input ``top_cp_channel``, which the top ties to a constant. The number is a
-port and not a parameter so that the 12 instances share one module, which
-synthesis maps once. Every port keeps one ordered request stream per rank
-on the shared channel request port, so packets and reads to one rank reach it
-in the order the port chose.
+host DDR5 controller and its two rank engines. The host holds 12 instances.
+Each takes its channel number on the input ``top_cp_channel``, tied to a
+constant by the top, so that the 12 instances share one module in synthesis.
+Every port keeps one ordered request stream per rank, so packets and reads to
+one rank reach it in the order the port chose.
 
 Structure
 ---------
@@ -52,9 +50,8 @@ between these modules.
 Ports
 -----
 
-The ports are the per-channel slices of the signals in the host unit
-interfaces whose names start or end in ``cp``, plus the channel port of the
-interface specification.
+The ports are the per-channel slices of the ``cp`` signals of the host unit
+interfaces, plus the channel port of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -150,166 +147,132 @@ Normal operation
 
 Entries from the splitter enter a four-entry channel queue. The head goes to
 the packer of its rank as soon as that packer's packet queue has room, so an
-open packet of one rank never holds back an entry of the other. A packer opens
-a packet on ``pkt_first`` with the header fields of the entry, places weighted
-entries at ``[64k+63:64k]`` and plain ones at ``[32k+31:32k]``, and closes it on
+open packet of one rank never holds back the other. A packer opens a packet on
+``pkt_first`` with the header fields of the entry, places weighted entries at
+``[64k+63:64k]`` and plain ones at ``[32k+31:32k]``, and closes it on
 ``pkt_last`` or ``ENTRY_CLOSE``. ``ENTRY_END`` becomes a packet of its own with
-count 0 and ``last`` set, and leaves an open packet of another bag open. ``bag_first`` of the opening entry gives ``first``,
-and ``bag_last`` and ``abort_bag`` of the closing entry give ``last`` and
-``abort_bag``. The splitter has already reserved the credit of every packet,
-so the port never waits for one.
+count 0 and ``last`` set, and leaves an open packet of another bag open.
+``bag_first`` of the opening entry gives ``first``, and ``bag_last`` and
+``abort_bag`` of the closing entry give ``last`` and ``abort_bag``. The
+splitter has already reserved the credit of every packet.
 
 Each rank's requests are chosen in this order: a control packet (reset rank,
 register access, abort tenant), an abort slot packet, a status read, and then
 chunk reads and instruction packets in turn. A round-robin arbiter picks one
-rank per cycle, and the choice is loaded into the request register whenever
-it is empty or accepted.
+rank per cycle into the request register.
 
 The slot table records a bag's tenant, merge slot, generation, table and mode
 when its first entry is packed, and marks the slot ended when its last packet
 is sent. A status that shows an ended default-mode slot complete hands it to
 the read sequencer, which reads chunks 0 to ``dim/16 - 1`` in order, with
 ``dim`` from ``regs_tables``. The slot is reported free to the splitter once
-the response to its last chunk has arrived, if that response is not flagged.
-A flagged response does not show whether the rank freed the slot, because a
-rank never frees on a read a slot whose table is not valid there (after a
-rank reset, for example). The port therefore fences the slot, sends abort
-slot and reports it free once a status issued after abort slot shows it
-free, as for an aborted bag. The flagged chunk still goes to the merge,
-which aborts the bag. The port acts on its own here rather than waiting for
-the merge's abort, because the merge counts a source as read once its last
-chunk is in, flagged or not, so a one-chunk bag gets no abort at this port.
+the response to its last chunk has arrived unflagged. A flagged response does
+not show whether the rank freed the slot (a rank never frees on a read a slot
+whose table is not valid), so the port fences the slot, sends abort slot and
+reports it free once a later status shows it free. The flagged chunk still
+goes to the merge, which aborts the bag. The port acts on its own here,
+because the merge counts a source as read once its last chunk is in, so a
+one-chunk bag gets no abort at this port.
 
 A deterministic slot is reported free once a status issued after its last
 packet shows it free. That status can follow a one-packet bag by a single
-cycle, and the packet port rule that a read sees the slot opened by every
-earlier packet covers that case.
-
-Deterministic terms
--------------------
-
-A deterministic slot holds its terms at the rank until the merge grants them.
-The slot table keeps three counts per slot. The first is the number of terms
-that may still be granted, shown on ``cp_mg_terms``. The second counts terms
-granted but not yet popped (owed), and the third counts pops issued after the
-status read in flight (recent). A status sets the first count to its
-``term_avail`` less the owed and recent terms, because that status still
-counts them. A grant takes one off the count in the next cycle, so the merge
-never sees a term twice.
-
-The read sequencer serves owed terms like complete slots. It reads chunks 0
-to ``dim/16 - 1`` of the head term in order, and the read of the last chunk
-pops it at the rank. The chunks reach the merge with ``term`` set and
-``term_seq`` counting terms from 0. A slot waits one cycle after a term before
-its next one, so its owed count is current when it is picked again. The
-timer of a deterministic slot is held while the slot has terms available or
-owed, because the merge takes a bag's terms in index order over every rank
-and a slot can wait long with terms ready. It runs only while the slot has
-nothing to offer. The slot is freed when a status issued after its last
-packet shows it free.
-
-Reads in flight
----------------
+cycle, which the packet port's ordering rule covers.
 
 We keep at most 8 reads in flight per rank and one status read per rank. A
 chunk read is issued only while a place in the 16-entry chunk buffer is free,
 and the place is held until the merge takes the chunk or the response is
 dropped, so responses are never backpressured.
 
-Polling and credits
+While a rank has work (a slot in use, credits outstanding, a register read or
+a teardown), the port issues a status read ``POLL_INTERVAL`` cycles after the
+previous one. A credit counter that differs from the one last reported is
+passed to the splitter as the difference, one tenant per cycle.
+
+Deterministic terms
 -------------------
 
-While a rank has work, meaning a slot in use, instruction packets whose
-credits have not come back, a register read or a teardown in progress, the
-port issues a status read ``POLL_INTERVAL`` cycles after the previous one. Each
-status sets the latest credit counter of every tenant. A counter that differs
-from the one last reported is passed to the splitter as the difference, one
-tenant per cycle, so returns of one tenant merge while they wait.
+The slot table keeps three counts per deterministic slot: the terms that may
+still be granted (shown on ``cp_mg_terms``), the terms granted but not yet
+popped (owed), and the pops issued after the status read in flight (recent).
+A status sets the first count to its ``term_avail`` less the owed and recent
+terms. A grant takes one off the count in the next cycle, so the merge never
+sees a term twice.
+
+The read sequencer reads chunks 0 to ``dim/16 - 1`` of the head term of an
+owed slot, and the last read pops it. The chunks carry ``term`` and
+``term_seq``. A slot waits one cycle after a term before its next one, so its
+owed count is current. The timer of a deterministic slot runs only while the
+slot has no term available or owed, because the merge takes a bag's terms in
+index order over every rank and a slot can wait long with terms ready.
 
 Link start
 ----------
 
-The status field ``epoch`` carries a link tag. The port chooses it, counting
-from 1 and skipping 0, and writes it with reset rank. A rank reset clears it
-to 0, which the port never uses, so a rank reset is always seen.
+The port chooses the link tag, counting from 1 and skipping 0, and writes it
+with reset rank. After its own reset it discards responses until none has
+arrived for 64 cycles. Each populated rank (``CHANNEL_MASK`` and, for rank 1,
+the second rank mask) then gets reset rank with the next tag and is polled
+until a status issued after it shows that tag, every slot free and every FIFO
+empty. That status gives the credit baseline, and link up rises. A later
+status with another tag sends reset rank again with the next tag.
+Instructions, aborts and chunk reads are sent only while the link is up.
 
-After its own reset the port discards responses until none has arrived for
-64 cycles, because reads issued before the reset can still return. Each
-populated rank (``CHANNEL_MASK`` and, for rank 1, the second rank mask) then
-gets reset rank with the next tag, and is polled until a status issued after
-reset rank shows that tag, every slot free and every FIFO empty. That status
-gives the credit baseline, and link up rises. A status issued after reset
-rank that shows another tag means the rank was reset again, and reset rank is
-sent with the next tag. Instructions, aborts and chunk reads are sent only
-while the link is up.
-
-A status with another tag drops link up and starts link start again. On that
-restart:
+A status with another tag drops link up and restarts link start:
 
 * every slot in use is fenced, and each one whose bag the merge has not
-  aborted is reported on ``cp_mg_timeout`` with ``CAUSE_LINK``,
-* every entry that was in the channel queue for that rank, or arrives while
-  its link is down, is dropped without waiting for the packer, and each
-  dropped entry that opens a bag is reported the same way, because the
-  splitter may already have ended that bag at the merge,
-* the packer's open packet and queued packets for that rank are dropped,
-* pending slot free reports are cancelled, and no credit is returned while the
-  link is down.
+  aborted is reported on ``cp_mg_timeout`` with ``CAUSE_LINK``;
+* every entry for that rank in the channel queue, or arriving while its link
+  is down, is dropped, and each dropped entry that opens a bag is reported
+  the same way;
+* the packer's open and queued packets for that rank are dropped;
+* pending slot free reports are cancelled, and no credit is returned while
+  the link is down.
 
 Link up waits until every link report has gone and the packet queue is
-empty. Reset rank frees every slot at the rank and the splitter refills its
-pool when link up rises, so the fenced slots are freed without a report. A
-rank reset can also lose reads in flight. When the oldest read of a rank has
-waited 256 cycles, the port gives up its reads, releases their chunk places
-and starts link start again from the drain step.
+empty. The fenced slots are freed by reset rank without a report, and the
+splitter refills its pool when link up rises. When the oldest read of a rank
+has waited 256 cycles, the port gives up its reads, releases their chunk
+places and starts link start again from the drain step.
 
 Timeouts, aborts and teardown
 -----------------------------
 
 * A slot's timer starts when its last packet is sent (``TIMEOUT`` 0 disables
-  it). Expiry queues one timeout report for the merge, which is dropped if the
-  slot is read or fenced first.
-* The timers count ticks shared by the port, not cycles, so that a slot needs
-  a 5-bit counter instead of a 32-bit deadline and compare. A tick comes every
-  ``2^k`` cycles, where ``k`` is the position of the highest set bit of
-  ``TIMEOUT`` less 3, and at least 0. The limit is ``TIMEOUT`` in ticks,
-  rounded up, and at most 16. A timer expires at the first tick at which it
-  has counted the limit, which gives the bounds of the interface
-  specification. A new ``TIMEOUT`` value changes the tick and limit of running
-  timers as well.
+  it). Expiry queues one timeout report, which is dropped if the slot is read
+  or fenced first.
+* The timers count shared ticks, so a slot needs a 5-bit counter. A tick
+  comes every ``2^k`` cycles, where ``k`` is the position of the highest set
+  bit of ``TIMEOUT`` less 3, and at least 0. The limit is ``TIMEOUT`` in
+  ticks, rounded up, and at most 16. A timer expires at the first tick at
+  which it has counted the limit. A new ``TIMEOUT`` applies to running timers
+  as well.
 * An abort from the merge is held until every entry that was in the channel
-  queue when it arrived has reached the slot table, and then fences each
-  matching slot of the named ranks and is acknowledged. A fenced slot drops
-  every later response. A slot that status has already shown complete is
-  read out instead of aborted: one read of its last chunk frees it, and the
-  response (or an empty one, if an earlier read had freed it) frees the slot
-  here. A flagged response sends abort slot instead, as above. Any other
-  fenced slot sends abort slot, right after its last packet if that has not
-  been sent yet, so the rank sees the slot open. It is reported
-  free when a status issued after abort slot shows it free.
-* On a teardown request the port waits until ``sp_cp_tenant_done`` is set for
-  the tenant, the tenant has no entry in the channel queue and no bag is open
-  at the port, so abort tenant follows the tenant's last packet. It then sends
-  abort tenant to each rank,
-  fences the tenant's slots, and reports the tenant idle once a status issued
-  after the abort shows it idle at both populated ranks.
+  queue when it arrived has reached the slot table, then fences each matching
+  slot of the named ranks and is acknowledged. A fenced slot drops every
+  later response. A slot already shown complete is read out instead: one read
+  of its last chunk frees it, and the response (or an empty one) frees the
+  slot here, or a flagged one sends abort slot. Any other fenced slot sends
+  abort slot, after its last packet if that has not been sent, and is
+  reported free when a later status shows it free.
+* On a teardown the port waits until ``sp_cp_tenant_done`` is set, the tenant
+  has no entry in the channel queue and no bag is open at the port, then
+  sends abort tenant to each rank, fences the tenant's slots, and reports the
+  tenant idle once a later status shows it idle at both populated ranks.
 * An indirect register write finishes when its packet is sent. A read
-  finishes when a status issued after the read packet shows a new
-  ``reg_rd_seq``, with ``reg_rd_data`` as the result. An access to a rank that
-  is not populated finishes at once with data 0.
+  finishes when a later status shows a new ``reg_rd_seq``, with
+  ``reg_rd_data`` as the result. An access to a rank that is not populated
+  finishes at once with data 0.
 
 Verification
 ------------
 
-The unit testbench joins one port to two ``cnmp_rank_top`` instances through a
-controller model with random request backpressure. The DRAM model returns, for
-every element of local row ``n``, the FP32 value ``(n mod 7) + 1`` with valid
-Hsiao check bits, so the scoreboard predicts every chunk from the rows and
-weights it sent. The splitter model packs random bags with every form of
-packet end (marks on the last row, a close marker, an end-only packet, which
-may pass the next bag's open packet) and tracks credits and slots. The merge model checks the tags,
-source, slot and value of every chunk, takes each chunk once and drives
-aborts.
+The unit testbench joins one port to two ``cnmp_rank_top`` through a
+controller model with random request backpressure. The DRAM model returns
+``(n mod 7) + 1`` for every element of local row ``n``, with valid Hsiao
+check bits, so the scoreboard predicts every chunk. The splitter model packs
+random bags with every form of packet end and tracks credits and slots. The
+merge model checks the tags, source, slot and value of every chunk and drives
+aborts. Every test runs on seeds 1 and 2 from random initial state.
 
 .. list-table::
    :header-rows: 1
@@ -353,29 +316,13 @@ aborts.
        apart, so the read is answered empty and the bag still gets its link
        report
 
-Every test runs on seeds 1 and 2 with random initial state and with the port
-and common checkers bound. The rank's own checkers are left to the rank
-tests. The port checker asserts at most 8 reads in
-flight per rank (counted at the channel), no response without a read in
-flight, no chunk response without a reserved place, packet counts of 0 to 16
-(0 to 8 weighted) with count 0 only on a last packet, no instruction before
-link up, packet marks consistent with the open packet, and stable requests,
-chunks and timeout reports while they wait for ready. It also rebuilds from
-the channel which rank slots the ranks hold, from the opening packet to the
-read of a default-mode slot's last chunk with an unflagged response or a
-later status that shows the slot free, and asserts that no slot is reported
-free to the splitter while its rank holds it (``a_free_not_held``). At every free report the testbench
-also checks the slot table of the rank itself.
-
-All 13 tests pass on seeds 1 and 2. ``host_chan_det_backpressure`` used to
-stop with a deterministic part never finished. A bag of one packet was
-marked ended when that packet went out, and the status issued in the next
-cycle reached the rank while the packet was still in the mailbox input
-register, so it showed the slot free. The port freed the slot, the splitter
-gave it to another bag and the terms of the first were lost. The rank now
-shows a slot taken from the cycle after the write of its opening packet,
-as the packet port rule requires. On a copy of the design with that change
-taken out, seed 1 of ``host_chan_det_backpressure`` fails on the
-testbench's check of the rank's slot table at cycle 38,448, when slot 19 of
-rank 1 is reported free while the rank still holds it. ``a_free_not_held``
-does not fire there, because the status it trusts was the faulty one.
+The port checker asserts at most 8 reads in flight per rank, no response
+without a read in flight, no chunk response without a reserved place, packet
+counts of 0 to 16 (0 to 8 weighted) with count 0 only on a last packet, no
+instruction before link up, packet marks consistent with the open packet, and
+stable requests, chunks and timeout reports while they wait for ready. It
+rebuilds from the channel which rank slots the ranks hold and asserts that no
+slot is reported free while its rank holds it (``a_free_not_held``). At every
+free report the testbench also checks the rank's own slot table, which
+catches a rank that shows a slot free too early, where ``a_free_not_held``
+trusts the status.
