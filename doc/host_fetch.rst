@@ -8,7 +8,7 @@ splitter. The registers (``cnmp_host_regs``) hold the APB map, the tenant
 configuration and error logs, and decode the doorbell slave. Their ports are
 the ``regs`` and ``df`` signals of the host unit interfaces, plus ``s_apb``,
 ``s_axi_db`` and ``irq`` for the registers and the ``m_axi`` read channels for
-the fetch, named as in ``cnmp_host_top``.
+the fetch.
 
 Descriptor fetch
 ----------------
@@ -35,27 +35,24 @@ Descriptor fetch
 Reads
 ~~~~~
 
-Every tenant offers at most one read request per cycle, registered: a
+Every tenant offers at most one registered read request per cycle. It is a
 descriptor read when the tenant is enabled, its ring is not empty and fewer
-than two of its descriptors are between their read and their posted
-completion (``mg_df_cpl_valid`` from the merge), otherwise the first of its offset, weight and
-index streams that has data left and ring space. A weighted round robin over
+than two of its descriptors await their posted completion
+(``mg_df_cpl_valid``), otherwise the first of its offset, weight and index
+streams that has data left and ring space. A weighted round robin over
 tenants (``TCFG`` weight) picks one request per cycle among tenants below
-their ``AXI_RD_CAP``, and the lowest free ID of 32 is taken for it. A tenant
-is skipped in the cycle after its issue because its registered request is then
-stale. Bursts are INCR of up to 64 beats and stop at a 4 KiB boundary. While a
-ring is nearly full a stream waits until 8 lines (at most half the ring) are
-free, so a consumer that frees one line at a time does not cause one-beat
-reads. A tenant whose ``AXI_RD_CAP`` is 0 (the reset value) issues no read.
+their ``AXI_RD_CAP``, with the lowest free ID of 32. A tenant is skipped in
+the cycle after its issue, because its registered request is then stale.
+Bursts are INCR of up to 64 beats within a 4 KiB page. A stream waits until 8
+lines (at most half its ring) are free, to avoid one-beat reads. A tenant
+whose ``AXI_RD_CAP`` is 0 (the reset value) issues no read.
 
-Each read context holds the tenant, stream, the ring and the row of its next
+Each read context holds the tenant, stream, ring and the row of its next
 beat, so an R beat is written straight into its reserved row and
-``m_axi_rready`` is tied high. Reads of one stream are linked in issue order.
-A beat of the oldest read of its stream makes its line readable at once. When
-the oldest read has all its beats it is retired (one per cycle), its ID is
-freed and the next read of the stream brings the good beats it already holds.
-An R beat with ``rresp`` other than OKAY marks its stream, and no line at or
-past it in stream order ever becomes readable.
+``m_axi_rready`` is tied high. Reads of one stream are linked in issue order,
+and a beat of the oldest read makes its line readable at once. An R beat with
+``rresp`` other than OKAY marks its stream, and no line at or past it in
+stream order ever becomes readable.
 
 Prefetch buffer
 ~~~~~~~~~~~~~~~
@@ -80,17 +77,16 @@ an index line and a weight line in the same cycle.
 
 A region must hold at least 4 lines and end inside the buffer, otherwise every
 descriptor of the tenant is refused with ``CAUSE_DESC``. Regions of different
-tenants must not overlap. A stream never holds more lines than its ring, so a
-bag of any length streams through the ring as the splitter takes its items.
+tenants must not overlap. For SUM and MEAN the weight ring is unused, so a
+region gives indices only half its lines.
 
 The offset stream of a descriptor covers ``bags + 1`` entries. The index and
 weight streams start at the first offset and read up to the larger of the
-last offset that has arrived in order and the end of the current bag, so they
-never stop short of the bag being built. A bag that does not start where the
-previous good bag ended (after a flagged bag) restarts both streams at its
-first offset. A restart, and the start of a descriptor, wait until no read of
-any stream of the tenant is outstanding, because the rings of bank 1 are laid
-out again for each descriptor.
+last offset that has arrived in order and the end of the current bag. A bag
+that does not start where the previous good bag ended (after a flagged bag)
+restarts both streams at its first offset. A restart, and the start of a
+descriptor, wait until no read of the tenant is outstanding, because the
+rings of bank 1 are laid out again for each descriptor.
 
 Items
 ~~~~~
@@ -112,19 +108,17 @@ have an item to build and room in their queue.
 
 An ``ITEM_IDX`` takes up to four pairs and stops at the end of the bag and of
 the current index and weight lines. An ``ITEM_BAG`` blocks its tenant for one
-cycle because its length is known only in g1. Each tenant has a three-entry
-queue kept as a shift register, so the head item is always in flops and a new
-head is present in the cycle after a pop. One tenant can be served every
-cycle, which gives four indices per cycle on long bags.
+cycle, because its length is known only in g1. Each tenant has a three-entry
+head queue in flops, so a new head is present in the cycle after a pop.
 
 Descriptors and errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A descriptor read goes to the tenant's next slot and the descriptor is checked
-as it lands (op, format and dim against the host table, dim range, table valid
-and owned, pointer alignment, and the prefetch region). ``SQ_HEAD`` counts
-descriptors whose data has arrived, in ring order, so software may reuse every
-ring entry below it. ``desc_index`` is the ring position.
+A descriptor is checked as it lands (op, format and dim against the host
+table, dim range, table valid and owned, pointer alignment, and the prefetch
+region). ``SQ_HEAD`` counts descriptors whose data has arrived, in ring
+order, so software may reuse every ring entry below it. ``desc_index`` is the
+ring position.
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +152,7 @@ ring entry below it. ``desc_index`` is the ring position.
      - none
 
 An AXI error is reported only when the builder needs the failed line, so an
-error on data read ahead and then dropped by a restart has no effect. Under
+error on data read ahead and dropped by a restart has no effect. Under
 teardown no read is issued for the tenant and its reads drain.
 ``df_regs_tenant_idle`` is set when the tenant has no descriptor, no queued
 item and no read outstanding.
@@ -167,13 +161,12 @@ Registers
 ---------
 
 The addresses and field positions come from ``cnmp_host_regs_pkg``, which
-also lists the rank registers for the register header test. The error logs,
-bag counters and ``IRQ_STATUS`` sit in ``cnmp_host_regs_log``.
-
-A read is decoded in the APB setup cycle and its data is registered, so
-``pready`` is always high and every transfer takes two cycles. A write
-merges the strobed bytes into the value read in its setup cycle. ``pslverr``
-is never set. Unmapped addresses read 0 and ignore writes.
+also lists the rank registers for the header test. The error logs, bag
+counters and ``IRQ_STATUS`` sit in ``cnmp_host_regs_log``. A read is decoded
+in the APB setup cycle and registered, so ``pready`` is always high and every
+transfer takes two cycles. A write merges the strobed bytes into the value
+read in its setup cycle. ``pslverr`` is never set, and unmapped addresses
+read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -203,10 +196,10 @@ is never set. Unmapped addresses read 0 and ignore writes.
      - every channel in ``CHANNEL_MASK`` has rank 0 up, and rank 1 where its
        second-rank bit is set
 
-The doorbell slave takes one write burst and one read burst at a time. Each
-beat address follows the burst type. A beat at offset 0 of page ``t`` writes
-the strobed bytes of the tail, other beats are dropped, and every response is
-OKAY. Reads return the tail at offset 0 and 0 elsewhere.
+The doorbell slave takes one write burst and one read burst at a time, with
+beat addresses following the burst type. A beat at offset 0 of page ``t``
+writes the strobed bytes of the tail, other beats are dropped, and every
+response is OKAY. Reads return the tail at offset 0 and 0 elsewhere.
 
 Checks and tests
 ----------------
@@ -223,17 +216,13 @@ the single-cycle rank access request, issued only from idle, and busy held
 until done.
 
 The testbench in ``dv/unit/host_desc_fetch`` drives the fetch from a
-splitter model that pops random tenants and an AXI memory model with random
-AR backpressure, random latency and R beats interleaved across IDs, in order
-within an ID. A failing beat returns inverted data, so data taken from it is
-caught. A merge model posts each descriptor's completion up to 40 cycles
-after its last item, in order per tenant, and the testbench fails if a
-tenant announces a third descriptor before a completion. The expected items
-come from the descriptor, ring and error rules of the interface
-specification. Item boundaries are free, so indices and weights
-are compared as one sequence per bag.
-
-``make test`` runs every test below on seeds 1 and 7.
+splitter model that pops random tenants and an AXI memory with random AR
+backpressure, latency and R beats interleaved across IDs. A failing beat
+returns inverted data, so data taken from it is caught. A merge model posts
+each completion up to 40 cycles after the descriptor's last item, and the
+testbench fails if a tenant announces a third descriptor before a
+completion. Item boundaries are free, so indices and weights are compared as
+one sequence per bag. Every test runs on seeds 1 and 7.
 
 .. list-table::
    :header-rows: 1
@@ -257,10 +246,9 @@ are compared as one sequence per bag.
    * - ``host_desc_fetch_reset``
      - reset under traffic, then new traffic
    * - ``host_desc_fetch_rate``
-     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle.
-       It requires 3.6 indices per cycle for SUM and 3.0 for WSUM with
-       weights misaligned against the indices, and measured 3.99 and 3.15 to
-       3.16
+     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle,
+       at least 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
+       misaligned against the indices
    * - ``host_regs_directed``
      - reset values, unmapped reads, field masks and strobes, read-only
        registers, error log, interrupts, counters, link up, teardown, rank
@@ -281,12 +269,3 @@ are compared as one sequence per bag.
        through DPI-C, against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg``
        codes and layouts, and every symbol of the header checked
 
-Both units also run in every system test. The register block and the ring
-state of the fetch (``cnmp_host_df_rings``) have been synthesized alone, and
-neither has been laid out.
-
-Open points
------------
-
-* For SUM and MEAN the weight ring is unused and the odd lines of a region
-  all go to offsets, so a region gives indices only half its lines.
