@@ -51,96 +51,11 @@ Ports
 -----
 
 The ports are the per-channel slices of the ``cp`` signals of the host unit
-interfaces, plus the channel port of the interface specification.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - 1
-     - clock and the host's synchronized reset
-   * - ``top_cp_channel``
-     - in
-     - 4
-     - channel number, a constant of the top
-   * - ``regs_cfg``
-     - in
-     - ``host_cfg_t``
-     - poll interval, timeout and the masks of this channel
-   * - ``regs_tenant_cfg``
-     - in
-     - 16 x ``host_tenant_cfg_t``
-     - teardown bits
-   * - ``regs_tables``
-     - in
-     - 64 x ``host_table_t``
-     - ``dim`` of the table of each bag, for the chunk count
-   * - ``regs_cp_rreg_valid``, ``_dest``, ``_write``, ``_addr``, ``_wdata``
-     - in
-     - 1, 5, 1, 16, 32
-     - indirect rank register access, taken when ``dest / 2`` is ``top_cp_channel``
-   * - ``cp_regs_rreg_done``, ``cp_regs_rreg_rdata``
-     - out
-     - 1, 32
-     - access finished, read data valid in the same cycle
-   * - ``cp_regs_link_up``, ``cp_sp_link_up``
-     - out
-     - 2, 2
-     - link start finished for rank ``r`` in bit ``r``
-   * - ``cp_regs_tenant_idle``
-     - out
-     - 16
-     - teardown requested, abort tenant sent and both ranks show the tenant idle
-   * - ``sp_cp_tenant_done``
-     - in
-     - 16
-     - no further entry of the tenant will come from the splitter
-   * - ``sp_cp_valid``, ``sp_cp_entry``, ``cp_sp_ready``
-     - in, in, out
-     - 1, ``host_entry_t``, 1
-     - channel queue input
-   * - ``cp_sp_credit_valid``, ``_rank``, ``_tenant``, ``_count``
-     - out
-     - 1, 1, 4, 8
-     - mailbox credits returned by a rank
-   * - ``cp_sp_slot_free_valid``, ``_rank``, ``_slot``, ``_tenant``
-     - out
-     - 1, 1, 5, 4
-     - rank slot free for a new bag
-   * - ``cp_mg_chunk_valid``, ``cp_mg_chunk``, ``mg_cp_chunk_ready``
-     - out, out, in
-     - 1, ``host_chunk_t``, 1
-     - chunk read from a rank, source ``2*top_cp_channel + rank``
-   * - ``cp_mg_timeout_valid``, ``cp_mg_timeout``, ``mg_cp_timeout_ready``
-     - out, out, in
-     - 1, ``host_abort_report_t``, 1
-     - a rank slot's partial was not read in time (``CAUSE_TIMEOUT``), or its
-       bag was lost to a link start (``CAUSE_LINK``)
-   * - ``mg_cp_abort_valid``, ``mg_cp_abort``, ``cp_mg_abort_ack``
-     - in, in, out
-     - 1, ``host_abort_t``, 1
-     - fence the bag's unread sources, one acknowledgment pulse per abort
-   * - ``cp_mg_terms``
-     - out
-     - 2 x 32 x 7
-     - terms the merge may grant, per rank and slot
-   * - ``mg_cp_term_grant_valid``, ``_dest``, ``_slot``
-     - in
-     - 1, 5, 5
-     - grant of one term, taken when ``dest / 2`` is ``top_cp_channel``
-   * - ``host_ctl_req_valid``, ``ctl_host_req_ready``, ``host_ctl_req``
-     - out, in, out
-     - 1, 1, ``chan_req_t``
-     - channel request, held stable while not ready
-   * - ``ctl_host_rsp_valid``, ``ctl_host_rsp``
-     - in
-     - 1, ``chan_rsp_t``
-     - channel response, never backpressured
+interfaces and the channel port of the interface specification, plus
+``top_cp_channel`` (4 bits, the channel number). A port takes a rank register
+access or a term grant when ``dest / 2`` equals ``top_cp_channel``, and a
+chunk it forwards has the source ``2*top_cp_channel + rank``. Its channel
+request is held stable while not ready.
 
 Normal operation
 ----------------

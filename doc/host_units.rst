@@ -167,6 +167,10 @@ Splitter to channel ports
      - 12 x 2
      - cp, sp
      - the splitter sends nothing to a rank before its link is up
+   * - ``sp_cp_tenant_done``
+     - 16
+     - sp, all cp
+     - no further entry of the tenant will come from the splitter
 
 The splitter decides every packet boundary. ``pkt_first`` opens a packet
 whose credit the splitter has already taken, and ``pkt_last`` closes it after
@@ -240,7 +244,8 @@ Channel ports to merge
    * - ``cp_mg_timeout_valid``, ``cp_mg_timeout``, ``mg_cp_timeout_ready``
      - 12, 12 x ``host_abort_report_t``, 12
      - cp, mg
-     - a rank slot's partial was not read in time
+     - a rank slot's partial was not read in time (``CAUSE_TIMEOUT``), or its
+       bag was lost to a link start (``CAUSE_LINK``)
    * - ``mg_cp_abort_valid``, ``mg_cp_abort``
      - 1, ``host_abort_t``
      - mg, all cp
