@@ -11,9 +11,8 @@ or end in ``sp``.
 Pipeline
 --------
 
-An item moves through five stages, all advanced by one enable. The commit
-stage holds the enable low while it waits, so the stages never collapse
-bubbles.
+An item moves through five stages, all advanced by one enable, which the
+commit stage holds low while it waits.
 
 .. list-table::
    :header-rows: 1
@@ -39,24 +38,16 @@ bubbles.
      - packet state, channel queue pushes, merge records
 
 The commit stage ``cnmp_host_sp_pack`` holds the bag, packet and bag end
-state and decides what each item does. Three parts of it sit in modules of
-their own:
-
-* ``cnmp_host_sp_lanes`` carries the packet state from lane to lane, builds
-  the row entries and checks their room in the channel queues.
-* ``cnmp_host_sp_marks`` builds the end and close markers of every
-  destination and checks their room.
-* ``cnmp_host_sp_desc`` holds the descriptor state of each tenant and builds
-  the descriptor records for the merge and the error log.
-
-The local row ``(index >> k) * count + ordinal`` is built from the nine bits
-of ``count`` as two shifted sums, bits 0 to 4 in s2 and bits 5 to 8 added with
-the ordinal in s3. The output address ``out_ptr + 4*bag*dim`` is formed as
-``(bag * dim/16) << 6``, a sum of five shifted copies of the bag number.
+state. ``cnmp_host_sp_lanes`` carries the packet state from lane to lane and
+builds the row entries, ``cnmp_host_sp_marks`` builds the end and close
+markers, and ``cnmp_host_sp_desc`` builds the descriptor records. The local
+row ``(index >> k) * count + ordinal`` is built from the nine bits of
+``count`` as two shifted sums over s2 and s3, and the output address
+``out_ptr + 4*bag*dim`` as ``(bag * dim/16) << 6``.
 
 Twelve channel queues (``cnmp_host_sp_queue``, eight entries each) take up to
 four pushes per cycle and give one entry per cycle to their channel port.
-Every entry enters a queue only after its packet's credit has been taken.
+An entry enters a queue only after its packet's credit has been taken.
 
 Tenant selection
 ----------------
@@ -74,10 +65,9 @@ A head item is ready when the resources it may need are free:
   kept back for an end-only packet. An item of a deterministic bag also needs
   ``mg_sp_trace_full`` low for its tenant.
 * ``ITEM_DESC`` waits while the tenant has two descriptors whose completion
-  has not posted (``mg_sp_cpl_valid`` counts them down). The descriptor fetch
-  keeps the same limit, so this only guards it. ``ITEM_END`` is always ready.
-  A tenant's next ``ITEM_BAG`` waits until its descriptor has committed,
-  because the table mask is written there.
+  has not posted (``mg_sp_cpl_valid`` counts them down). ``ITEM_END`` is
+  always ready. A tenant's next ``ITEM_BAG`` waits until its descriptor has
+  committed, because the table mask is written there.
 
 The weighted arbiter (``cnmp_arb_wrr``) counts bags, advancing only on an item
 that ends one. A tenant in the middle of a bag keeps the splitter while its
@@ -85,14 +75,10 @@ next item is ready. When it stalls, the arbiter moves on, and the first item
 of another tenant at s4 closes every open packet first (design review R7).
 When no tenant is ready, s0 sends a close token for the stalled tenant, so its
 open packets are sent and their credits can return, and an abort token for a
-tenant under teardown that has a bag open. The close token goes out at once
-when the tenant's next item waits for credits or trace space, and after seven
-cycles when the item has not arrived from the descriptor fetch, so a bag held
-up for any reason never keeps a rank's rows back.
-
-Because the checks cover every destination of the region rather than those
-the item touches, a tenant with a wide table is held back by its most loaded
-rank. We chose this over a replay buffer for items that fail late.
+tenant under teardown with a bag open. The close token goes out at once when
+the next item waits for credits or trace space, and after seven cycles when
+the item has not arrived. The checks cover every destination of the region,
+so a tenant with a wide table is held back by its most loaded rank.
 
 Packets
 -------
@@ -144,22 +130,21 @@ Errors
 An aborted bag is ended at once. Every touched rank gets its last packet with
 ``abort_bag``, and the later items of the bag are discarded.
 
-``mg_sp_stop`` (tenant and merge slot) asks for a deterministic bag to be
-ended because the merge has aborted it. The commit stage marks the tenant's
-open bag if it holds that merge slot, and a stop for any other slot is
-ignored. Selection then passes the bag's next item without credits or trace
-space, or sends an abort token when there is none, and the commit ends the bag
-at it with abort-marked ends (``CAUSE_ABORT``). A 3-bit bag count per tenant,
-carried with every item, tells selection whether its current bag is the
-marked one.
+``mg_sp_stop`` (tenant and merge slot) ends a deterministic bag that the merge
+has aborted. The commit stage marks the tenant's open bag if it holds that
+merge slot, and ignores a stop for any other slot. Selection then passes the
+bag's next item without credits or trace space, or sends an abort token, and
+the commit ends the bag there with abort-marked ends (``CAUSE_ABORT``). A
+3-bit bag count per tenant, carried with every item, tells selection whether
+its current bag is the marked one.
 
-No row is pushed for a rank whose link is down. An entry already queued for a
-rank whose link goes down is still passed to the channel port, which discards
-it and reports the bag it opens to the merge. The open bags that had taken a
-slot there end aborted with ``CAUSE_LINK`` without a last packet to that
-rank. Credits and the slot pool of a rank are reset when its link comes
-up, and returns for a rank whose link is down are dropped. ``MBX_CREDITS``
-must be at least 2, because one credit per rank is held back.
+No row is pushed for a rank whose link is down. An entry already queued for
+such a rank goes to the channel port, which discards it and reports the bag
+it opens. The open bags that had taken a slot there end aborted with
+``CAUSE_LINK`` without a last packet to that rank. Credits and the slot pool
+of a rank are reset when its link comes up, and returns for a rank whose link
+is down are dropped. ``MBX_CREDITS`` must be at least 2, because one credit
+per rank is held back.
 
 Descriptor records
 ------------------
@@ -172,18 +157,13 @@ Order trace
 
 Every row of a deterministic bag is also written to the tenant's order trace
 in the merge, in index order, on ``sp_mg_trace`` (up to four lanes per cycle,
-packed from lane 0, one tenant per cycle). A lane carries the destination and
-the rank slot of the bag there. Only rows that are pushed are traced, so an
-aborted bag leaves the entries of the rows it sent. The trace-full flag stops
-the tenant's items at selection, and the close token then sends its open
+packed from lane 0, one tenant per cycle), with the destination and the
+bag's rank slot there. Only rows that are pushed are traced. The trace-full
+flag stops the tenant at selection, and the close token then sends its open
 packets, so the ranks can return the terms that free the trace.
 
-Limits
-------
-
-The bag end is not merged into the cycle of the last index, even when the
-queues have room for both, so every bag costs the splitter one cycle more
-than its index items.
+The bag end is not merged into the cycle of the last index, so every bag
+costs the splitter one cycle more than its index items.
 
 Checks and tests
 ----------------
@@ -230,22 +210,18 @@ destination and bag end from the interleave rules.
        takes no trace entry for 2,500 cycles so the trace fills, then stops of
        open bags and a stop for a slot that holds none
 
-Each test runs on seeds 1 and 7 with random initial state. The testbench's
-merge model posts a completion once every bag of the descriptor is released,
-and checks the order trace entry by entry against the bag's indices.
+Each test runs on seeds 1 and 7 with random initial state. The merge model
+posts a completion once every bag of the descriptor is released and checks
+the order trace entry by entry against the bag's indices.
 
-The rate test measured 3.56 and 3.60 indices per cycle over bags of up to 512
-indices, where four is the design point, and it prints the cycles in which
-the tenant had items left and popped none, by cause. On seed 1 they are 1,870
-cycles for 6,625 indices, with 80 cycles of a full channel queue, 56 waiting
-for rank slots at a bag start, 23 bag-end cycles and 8 at descriptor ends.
+``host_splitter_rate`` prints the cycles in which the tenant had items left
+and popped none, by cause. It falls short of the design point of four
+indices per cycle for three reasons:
 
-* The test's table puts 8 of its 32 pattern entries on channel 0, so that
-  channel takes a quarter of all indices, one entry per cycle at the design
-  point, which is all its port takes. Bag ends add close markers there, so
-  its queue fills. This is a limit of the test's interleave, not of the
-  splitter.
-* The tenant's rank quota of 4 with slot frees up to 60 cycles after a bag's
-  last packet holds short bags back at their start.
-* Each bag takes a commit cycle for its ``ITEM_BAG`` and one for its end,
-  about 3% at this bag length and nothing at 65,535 indices.
+* the test's table puts 8 of its 32 pattern entries on channel 0, which then
+  takes one entry per cycle at the design point, all that its port takes,
+  and its queue fills with the close markers of bag ends;
+* the tenant's rank quota of 4, with slot frees up to 60 cycles after a bag's
+  last packet, holds short bags back at their start;
+* each bag takes a commit cycle for its ``ITEM_BAG`` and one for its end,
+  about 3% at the test's bag length.
