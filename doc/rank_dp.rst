@@ -6,7 +6,7 @@ buffers whole bursts, and adds them into the accumulator copies of their bag
 slots. It is two units. ``cnmp_rank_read_return`` owns the 128-entry return
 buffer and decides which filled entry goes next. ``cnmp_rank_reduce`` owns
 the lanes, the accumulators and the per-slot state that the result unit
-reads. Their ports are those of the rank unit interfaces note.
+reads. Their ports are those of the rank unit interfaces.
 
 .. code-block:: text
 
@@ -20,93 +20,68 @@ Read return
 -----------
 
 Each subchannel has its own ``cnmp_rank_rr_ecc``. The eight beats of a cycle
-are registered, decoded by eight ``cnmp_hsiao_dec`` and registered again. The
-first half of a burst waits in a staging register, and when the second half
-is decoded the whole burst moves into a one-burst register with the entry
-index popped from a 24-deep FIFO of issued RDs. Read data comes back in RD
-order, so the FIFO head always names the burst. Bit 39 of a beat is dropped
-at the input register.
+are registered, decoded by eight ``cnmp_hsiao_dec`` and registered again.
+The first half of a burst waits in a staging register, and the whole burst
+then moves into a one-burst register with the entry index popped from a
+24-deep FIFO of issued RDs. Read data comes back in RD order, so the FIFO
+head names the burst. Bit 39 of a beat is dropped at the input.
 
 Both subchannel registers share the single write port of the return buffer
-(``cnmp_ram_1r1w``, 128 x 512). Subchannel 0 wins a tie. A subchannel
+(``cnmp_ram_1r1w``, 128 x 512), and subchannel 0 wins a tie. A subchannel
 completes at most one burst every two cycles, so the loser is written in the
-next cycle and its register is free before its next burst is assembled.
-Nothing stalls the DRAM side.
+next cycle and nothing stalls the DRAM side (design review R3).
 
-``cnmp_rank_rr_release`` keeps every entry's ``rb_meta_t`` and its flags in
+``cnmp_rank_rr_release`` keeps every entry's ``rb_meta_t`` and flags in
 flops:
 
 * ``busy`` from allocation to free, ``filled`` from the buffer write (at once
-  for a marker), ``picked`` once handed over.
+  for a marker), ``picked`` once handed over;
 * ``dropped`` when a DRAM scheduler discarded the queued burst of an aborted
   slot (``ds_rr_discard_*``). The entry counts as filled and leaves as a
-  marker with ``poison`` and, unless already poisoned, cause
-  ``CAUSE_ABORT``. A dropped parameter burst also releases its row's data
-  bursts, whose scale and bias are then stale, which does not matter in an
-  aborted slot.
-* ``ecc_poison`` when a beat was uncorrectable. The burst then leaves with
-  ``poison`` set and, unless the address generator had already poisoned it,
-  cause ``CAUSE_ECC``.
+  marker with ``poison`` and, unless already poisoned, cause ``CAUSE_ABORT``.
+  A dropped parameter burst also releases its row's data bursts;
+* ``ecc_poison`` when a beat was uncorrectable. The burst leaves with
+  ``poison`` and, unless already poisoned, cause ``CAUSE_ECC``;
 * ``param_ready`` for INT data bursts, set when the row's parameter burst is
-  written, or at allocation if it was written before.
+  written, or at allocation if it was written before;
 * ``det_head`` for the oldest unreleased entry of a deterministic slot.
 
-The free list is the inverse of ``busy``. Its lowest entry is encoded from the
-next-cycle state and registered as ``rr_ag_free_idx``. The write of a
-parameter burst captures scale and bias from bytes 56 to 63 of the burst,
-which are row bytes R-8 to R-1 because R is a multiple of 64. INT8 takes FP32
-scale and bias at bytes 56 and 60. INT4 converts the FP16 values at bytes 60
-and 62 with ``cnmp_fp16_to_fp32``. Scale and bias are stored per entry and
-attached to every burst of the row when it is handed over.
+The lowest free entry is encoded from the next-cycle state and registered as
+``rr_ag_free_idx``. A parameter burst's write captures scale and bias from
+bytes 56 to 63, which are row bytes R-8 to R-1. INT8 takes FP32 scale and
+bias at bytes 56 and 60, and INT4 converts the FP16 values at bytes 60 and 62
+with ``cnmp_fp16_to_fp32``. They are attached to every burst of the row when
+it is handed over.
 
 An entry is eligible when it is busy, filled and not picked, an INT data
 burst also has ``param_ready``, and a deterministic one also has
 ``det_head``. A 128-way ``cnmp_arb_rr`` picks one per cycle and reads the
-buffer in the same cycle. In the next cycle the data, the metadata and the
-parameters go into a three-deep output FIFO that drives ``rr_rd_*``. A pick
-is made only while the FIFO holds fewer than three bursts counting the one in
-flight, so the FIFO never refuses data and a stalled reduction costs nothing
-but the FIFO depth.
+buffer. The data, metadata and parameters go into a three-deep output FIFO
+that drives ``rr_rd_*``, and a pick is made only while the FIFO has room
+counting the burst in flight.
 
-Bookkeeping is done in the handover cycle:
+In the handover cycle a data burst or marker frees its own entry. Every burst
+of an INT row, the parameter burst included, counts one on the parameter
+entry, which is freed when the count reaches ``row_bursts``. The up to two
+frees a cycle are reported on ``rr_sched_rb_free`` one cycle later.
+Deterministic entries form a linked list per slot, and releasing the head
+passes ``det_head`` to its successor, so one deterministic slot releases at
+most one burst every two cycles without holding back other slots.
 
-* A data burst or marker frees its own entry.
-* Every burst of an INT row, the parameter burst included, counts one on the
-  parameter entry. When the count reaches ``row_bursts`` the parameter entry
-  is freed. With the own entry this gives up to two frees a cycle, reported on
-  ``rr_sched_rb_free`` one cycle later.
-* Deterministic entries form a linked list per slot (``next`` per entry, tail
-  per slot). Releasing the head passes ``det_head`` to its successor, so one
-  deterministic slot releases at most one burst every two cycles. Other slots
-  are not held back.
-
-Corrected beats are counted per burst at the buffer write and reported with
-the entry's tenant on ``rr_regs_ecc_corr_*``. A burst with an uncorrectable
-beat is reported once on ``rr_regs_ecc_uncorr_*``.
-
+Corrected beats are counted per burst and reported with the entry's tenant on
+``rr_regs_ecc_corr_*``. A burst with an uncorrectable beat is reported once
+on ``rr_regs_ecc_uncorr_*``.
 Reduction pipeline
 ------------------
 
 A burst is taken into ``cnmp_rank_rd_step`` and issued as one or more steps,
-one a cycle, from the cycle after it is taken in. Each step carries a
-``rd_step_t`` record down a shift register that moves with the FP units. A
-step is pushed into the write-back buffer 11 stages after its issue.
-
-The 32 lanes are instances of ``cnmp_rank_rd_lane``. Each lane registers its
-own copy of every step field that its arithmetic uses, one stage before the
-unit that uses it:
-
-* valid, integer element, scale and bias at issue, for the dequantizer;
-* format and half swap, for the unpack;
-* format and weight, for the multiplier;
-* the first-term bit and the forwarding bit, for the adder input.
-
-No step flop therefore drives more than the D inputs of 32 copies, and each
-copy drives only its own lane. The forwarding bit is the address compare of
-the step about to enter the add stage with the one about to be done, made
-once per half in ``cnmp_rank_reduce``. The lane module carries the
-``keep_hierarchy`` attribute. In a flattened netlist the 32 copies of a field
-share their D input and enable, and synthesis merges them back into one flop.
+one a cycle. Each step carries a ``rd_step_t`` record down a shift register
+that moves with the FP units and is pushed into the write-back buffer 11
+stages after its issue. Each of the 32 lanes (``cnmp_rank_rd_lane``, kept in
+the hierarchy with ``keep_hierarchy``) registers its own copy of every step
+field that its arithmetic uses, one stage before the unit that uses it, so
+no step flop drives more than 32 copies. Flattened, synthesis would merge
+the copies back into one flop.
 
 .. list-table::
    :header-rows: 1
@@ -133,154 +108,105 @@ share their D input and enable, and synthesis merges them back into one flop.
 
 FP16 and BF16 bursts take one step, FP32 one step on the 16 lanes of one
 half, INT8 two and INT4 four. A step whose elements all lie at or past
-``dim`` is not issued, except that a burst with no element at all (a marker,
-a poisoned burst, a parameter-only burst or a burst of an aborted slot) still
-takes one empty step so that it is counted in order with the others.
-Unweighted terms go through the multiplier by 1.0, which returns them
-unchanged and makes every NaN canonical before the first-term write.
+``dim`` is not issued, but a burst with no element (a marker, a poisoned
+burst, a parameter-only burst or a burst of an aborted slot) takes one empty
+step so that it is counted in order. The multiply by 1.0 makes every NaN
+canonical before the first-term write.
 
-Only two conditions stop the pipeline, and both stop all of it. Both are
-decided one cycle ahead from the steps that will then be at stages 6 and 11,
-so the enable of every pipeline register in the 32 lanes is one flop:
+Two conditions stop the whole pipeline, both decided one cycle ahead so that
+the enable is one flop:
 
-* A result read takes every bank in the cycle after its request, so a step
-  that needs its accumulator read in that cycle is held for one cycle.
-* A sum that finds the write-back buffer full with no entry of its own
-  address holds the pipeline until a bank drains one. ``cnmp_rank_acc`` makes
-  this test on the buffer's next state against the step that will be done.
+* a result read takes every bank in the cycle after its request, so a step
+  that needs its accumulator read then is held for one cycle;
+* a sum that finds the write-back buffer full with no entry of its own
+  address holds the pipeline until a bank drains one (tested in
+  ``cnmp_rank_acc`` on the buffer's next state).
 
-The checker asserts that the registered enable equals these conditions in its
-own cycle (``a_advance_exact``), so the pipeline stalls in exactly the cycles
-it did with a combinational enable.
-
+The checker asserts that the registered enable equals these conditions in
+its own cycle (``a_advance_exact``).
 Accumulators
 ------------
 
 Each copy is a bank of 256 x 1024 bits at address ``slot*8 + word``, word
-``w`` holding elements ``32w`` to ``32w+31``. We build each bank from two
-``cnmp_ram_1rw`` of 256 x 512 bits with a shared address, so a step writes
-only the halves it covers. This keeps an FP32 burst, which fills one half,
-from needing the other half, and makes the 16-element half the unit of every
-hazard check.
+``w`` holding elements ``32w`` to ``32w+31``, built from two ``cnmp_ram_1rw``
+of 256 x 512 bits with a shared address, so a step writes only the halves it
+covers. The 16-element half is the unit of every hazard check.
 
 A copy's sum starts from its first term. ``cnmp_rank_rd_slots`` keeps an
 ``init`` bit per slot, copy and half (2,048 flops), cleared on
-``slots_rd_open``. A step on a half whose bit is clear adds its term to -0.0,
-which returns the term exactly, and sets the bit at issue. A step whose
-halves are all first issues no accumulator read.
+``slots_rd_open``. A step on a half whose bit is clear adds its term to -0.0
+and sets the bit at issue. A step whose halves are all first issues no read.
 
-The init bits of a slot, its term ring tail and the count of the term's bursts
-issued form the slot's row (``slot_row_t``). The step unit reads the row of a
-burst's slot from the table in the cycle the burst is taken in, keeps it in
-its own register while the burst's steps issue and updates it there at each
-issue. The table gets the updated row one cycle after the issue. Two
-forwarding paths keep the row exact:
+The init bits, the term ring tail and the count of the term's bursts issued
+form the slot's row (``slot_row_t``). The step unit reads the row when a
+burst is taken in, keeps it in a register while the burst's steps issue and
+writes it back one cycle after each issue. A burst of the same slot takes the
+row from the register, and a burst whose slot was written back in the
+previous cycle takes that write. An open always finds the slot with no row
+write in flight (``a_row_write_not_open``).
 
-* A burst of the same slot as the burst in hand takes the row from the
-  register, with the update of the issue in that cycle.
-* A burst whose slot was written back in the previous cycle takes that write,
-  which reaches the table only at the end of the cycle.
+The write-back buffer has eight one-word entries with a half mask. A push to
+an address already in the buffer merges into its entry, so forwarding needs
+no age order. Per bank, a result read comes first, then the reduction's read,
+and the buffer drains into a bank that neither uses. Read data is patched
+half by half from the buffer entry and then from the newer stage 11 sum.
 
-Neither the table lookup nor its update therefore lies on the issue path. An
-open always finds the slot with no row write in flight, because it comes only
-once every burst of the slot has been done (``a_row_write_not_open``).
-
-The write-back buffer has eight entries of one word each with a half mask.
-A push to an address that is already in the buffer merges into that entry,
-so each address is in the buffer at most once and forwarding needs no age
-order. Per bank, a result read comes first, then the reduction's read, and
-the buffer drains into a bank that neither uses. Read data of either kind is
-patched, half by half, first from the buffer entry of its address and then
-from the sum in stage 11, which is newer.
-
-Hazards
--------
-
-The read of stage 6 sees sums that have reached stage 11 one cycle later.
-A step three stages behind another on the same half is covered by a bypass of
-the stage 11 sum into the adder input at stage 8. Two read-modify-writes of
-one half closer than that are kept apart in stage 0: a step that needs a
-read waits while a step with an overlapping half of the same slot, copy and
-word is in stage 1 or 2. Stalls freeze every stage, so these distances hold
-across a stall. A read whose data arrives during a stall is parked in a hold
-register, because a result read may overwrite the RAM output before the step
-moves on.
-
+The read of stage 6 sees sums that reach stage 11 one cycle later. A step
+three stages behind another on the same half takes the stage 11 sum into the
+adder input at stage 8. A step that needs a read waits in stage 0 while a
+step with an overlapping half of the same slot, copy and word is in stage 1
+or 2. Stalls freeze every stage, so these distances hold, and a read whose
+data arrives during a stall is parked in a hold register.
 Slot state and completion
 -------------------------
 
 Per slot the reduction keeps the allocations outstanding (+1 on
 ``ag_rd_slot_alloc``, -1 when the last step of a burst or marker is pushed in
-stage 11), an end mark flag set in the same way, the poison flag with its
-first cause, and ``touched`` per copy, which is set once any init bit of the
-copy is set. ``rd_res_complete`` is the end mark flag with no allocation
-outstanding, while the slot is active. Every sum of the slot is then in the
-write-back buffer or a bank, and every result read issued from the next
-cycle on sees it. The end mark flag and the term count are also dropped
-while the slot is inactive, because the open notice reaches the reduction one
-cycle after ``slots_state`` shows the new bag, and an old completion must not
-show for it in between. A deterministic slot freed by abort slot can still
-hold unpopped terms, and a status read in that cycle would otherwise offer
-them to the host as terms of the new bag.
+stage 11), an end mark flag, the poison flag with its first cause, and
+``touched`` per copy, set once any init bit of the copy is set.
+``rd_res_complete`` is the end mark flag with no allocation outstanding,
+while the slot is active, and every result read from the next cycle on sees
+every sum. The end mark flag and the term count are dropped while the slot is
+inactive, because the open notice reaches the reduction one cycle after
+``slots_state`` shows the new bag, and terms left by an aborted deterministic
+slot must not show for the new bag.
 
-The data of a poisoned burst is not added, and neither is any burst of a slot
-that is aborted or not active. They are still counted.
-
+The data of a poisoned burst, and of any burst of a slot that is aborted or
+not active, is not added, but the burst is still counted.
 Deterministic terms
 -------------------
 
 A deterministic slot uses its 4 KiB as a ring of 64 halves of 16 FP32. Ring
 position ``H`` (0 to 63) is copy ``H[5:4]``, word ``H[3:1]`` and half
-``H[0]`` of the slot, and term ``k`` element ``e`` lies at ``H = (base_k +
-e/16) mod 64``. Terms are packed, each ``dim/16`` halves long, so the ring
-holds ``floor(64 / (dim/16))`` terms (4 at dim 256, 64 at dim 16). The tenant
-scheduler admits a deterministic row only while its slot has a place free,
-counting places back on ``rd_sched_term_free``, so the reduction never waits
-for ring room. The checker keeps its own count of the halves held by started,
-unpopped terms and asserts that a starting term fits (``a_term_place_free``).
+``H[0]``, and term ``k`` element ``e`` lies at ``H = (base_k + e/16) mod 64``.
+Terms are packed, each ``dim/16`` halves long, so the ring holds
+``floor(64 / (dim/16))`` terms (4 at dim 256, 64 at dim 16). The scheduler
+admits a deterministic row only while its slot has a place free, counting
+places back on ``rd_sched_term_free``. The checker asserts that a starting
+term fits (``a_term_place_free``).
 
-Bursts of a term arrive in allocation order. The step unit writes them
-without an add at the slot's tail position and moves the tail by ``dim/16``
-after the last allocation of the row, found by counting ``row_bursts``
-allocations. A term that starts on an odd half has passes that straddle two
-words, and those are issued as two single-half steps with the lane halves
-swapped. A poisoned marker stands for a refused row and advances the ring
-like a term (its data is not written). An end-only marker has no term.
+Bursts of a term arrive in allocation order and are written without an add
+at the slot's tail, which moves by ``dim/16`` after the row's last
+allocation. A term that starts on an odd half has passes that straddle two
+words, issued as two single-half steps with the lane halves swapped. A
+poisoned marker stands for a refused row and advances the ring like a term,
+and an end-only marker has no term.
 
 ``rd_res_term_avail`` counts terms whose last step has been pushed, and
-``res_rd_term_pop`` removes the head. The result unit reads chunk ``c`` of the
-head term with an accumulator read of word ``H[3:1]`` at ``H = head + c``
-and takes copy ``H[5:4]``, half ``H[0]`` of the returned data. The head is
-given on an extra output.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Width
-     - From, to
-     - Meaning
-   * - ``rd_res_term_head``
-     - 32 x 6
-     - rd, res
-     - ring position of the head term of each slot, in 16-element halves
-   * - ``rd_sched_term_free_valid``, ``rd_sched_term_free_slot``
-     - 1, 5
-     - rd, sched
-     - a term of the slot was popped and its place is free, one cycle after
-       ``res_rd_term_pop_valid``
-
+``res_rd_term_pop`` removes the head. The result unit reads chunk ``c`` of
+the head term from word ``H[3:1]`` at ``H = head + c`` and takes copy
+``H[5:4]``, half ``H[0]``. The head position is given on
+``rd_res_term_head``.
 Verification
 ------------
 
-The reduction has its own testbench (``dv/unit/rank_reduce``). It drives
-bursts of every format into ``cnmp_rank_reduce`` with random valid gaps and
-allocations that run ahead of the data, acts as the result unit through the
-accumulator read port and the term pop, and compares every element bit for
-bit against a C model (binary32 SSE arithmetic, ``fmaf`` for dequantization,
-canonical NaN) that adds in acceptance order. It checks ``rd_res_complete``
-against the end mark and the allocation count, and the error, cause and
-touched flags.
+The reduction testbench (``dv/unit/rank_reduce``) drives bursts of every
+format into ``cnmp_rank_reduce`` with random gaps and allocations that run
+ahead of the data, acts as the result unit, and compares every element bit
+for bit against a C model (binary32 SSE arithmetic, ``fmaf`` for
+dequantization, canonical NaN) that adds in acceptance order. It checks
+``rd_res_complete`` against the end mark and the allocation count, and the
+error, cause and touched flags.
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +232,3 @@ touched flags.
        two aborted slots with about half of their bursts discarded
      - data, poison, parameters, deterministic order, discards, frees, ECC
        counts
-
-The rate test measures about 0.88 bursts per cycle. The loss is the result
-reads that meet a step with an accumulator read.
