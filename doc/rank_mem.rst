@@ -26,9 +26,8 @@ and ``cnmp_rank_ds_oldest`` (oldest-entry pick from an age matrix).
 Address generator
 -----------------
 
-The generator is a four-stage row pipeline in front of a burst splitter. Every
-stage advances when the next one is free, so the row stream is accepted at one
-row per cycle while the splitter keeps up.
+The generator is a four-stage row pipeline in front of a burst splitter, and
+each stage advances when the next one is free.
 
 * S1 registers the row request.
 * S2 registers the table descriptor, read from ``regs_tables`` by table id.
@@ -88,19 +87,14 @@ DRAM scheduler
 Read queue
 ~~~~~~~~~~
 
-The queue is 48 entries of flops. An entry holds bank (bank group and bank),
-row, column, return buffer index, slot and tenant (from ``slots_state``), a
-first mark (below), plus a valid bit and a hit bit that is set
-while the entry's row is open in its bank. The hit bit is kept up to date by
-the commands, so no comparator sits on the select path. An ACT sets it for
-every entry of that bank and row, PRE and PREA clear it, and a new entry
-compares against the bank state and the command issued in its own cycle.
-
-A new entry goes to the lowest free index. Two 48 x 48 flop matrices are
-rewritten in the row and column of the new entry: an age matrix (which other
-entries are older) and a same-bank matrix. We keep full matrices rather than
-the triangle because the row and column updates are then plain vector
-operations.
+The queue is 48 entries of flops. An entry holds bank group and bank, row,
+column, return buffer index, slot and tenant, a first mark, a valid bit and a
+hit bit that is set while the entry's row is open in its bank. The commands
+keep the hit bit current (an ACT sets it for every entry of that bank and
+row, PRE and PREA clear it), so no comparator sits on the select path. A new
+entry goes to the lowest free index, and the row and column of the new entry
+are rewritten in two 48 x 48 flop matrices, an age matrix and a same-bank
+matrix.
 
 Selection and issue
 ~~~~~~~~~~~~~~~~~~~
@@ -116,32 +110,27 @@ Selection takes two stages.
    command issued in the select cycle was not visible to the select. The RD
    goes first. The ACT or PRE issues when no RD does.
 
-Timing readiness is therefore computed as "legal next cycle if nothing issues
-now" for the select and "legal now" for the issue. With tCCD_S of 2 this
-lets an RD issue every other cycle, with ACT and PRE in the cycles between.
-
-PREA takes priority over everything while the window controller requests it.
+Timing readiness is "legal next cycle if nothing issues now" for the select
+and "legal now" for the issue, so with tCCD_S of 2 an RD can issue every
+other cycle with ACT and PRE between. PREA takes priority over everything
+while the window controller requests it.
 
 A burst whose tenant holds no other entry in the queue when it arrives is
-marked first. It is nearly always the first burst of a tenant that has just
-become active. Both picks take the oldest marked request if there is one, and
-the oldest request otherwise. The age matrix and the row-hit cap keep arrival
-order, so a marked burst still waits for the hits to the open row that arrived
-before it, but not for the older misses of its bank. Without the mark, a new
-tenant whose row falls on a bank holding 47 misses would wait 47 x 27 = 1,269
-cycles for them.
+marked first. Both picks take the oldest marked request if there is one, and
+the oldest request otherwise. A marked burst still waits for the earlier hits
+to the open row, but not for the older misses of its bank, which would
+otherwise cost a new tenant up to 47 x 27 = 1,269 cycles.
 
 Abort discard
 ~~~~~~~~~~~~~
 
 An entry whose slot is aborted in ``slots_state`` is dropped without an RD.
-The lowest such entry is picked from flops and registered, and it leaves in
-the next cycle in which no RD issues. The drop is reported on
-``ds_sched_rq_free`` like an RD and on ``ds_rr_discard_valid`` and
-``ds_rr_discard_idx``, so the return buffer entry is handed to the reduction
-as an abort marker. Discards also run while the window is closed, which lets
-an aborted slot drain without a window. A candidate that has just left, or
-lost its cycle to an RD, is masked for one cycle.
+The lowest such entry is picked and registered, and it leaves in the next
+cycle in which no RD issues. The drop is reported on ``ds_sched_rq_free``
+like an RD and on ``ds_rr_discard_valid`` and ``ds_rr_discard_idx``, so the
+return buffer entry goes to the reduction as an abort marker. Discards also
+run while the window is closed. A candidate that has just left, or lost its
+cycle to an RD, is masked for one cycle.
 
 Row-hit cap
 ~~~~~~~~~~~
@@ -187,11 +176,10 @@ Window controller
      - nothing issues, waiting for grant to drop
 
 Released falls in the cycle after grant is first sampled and rises ``t_rp``
-cycles after the PREA, which both subchannels issue in the same cycle. The ACT
-enable is gated with the raw ``ctl_rank_win_close`` input, because no ACT may
-issue in the cycle in which close is first sampled. This makes a short
-combinational path from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
-Unissued entries stay in the queues for the next window.
+cycles after the PREA, which both subchannels issue in the same cycle. The
+ACT enable is gated with the raw ``ctl_rank_win_close`` input, because no ACT
+may issue in the cycle in which close is first sampled, so a short
+combinational path runs from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
 
 Signals between the schedulers and the window controller:
 
@@ -237,48 +225,37 @@ Bound checkers (``rtl/rank/chk``, bound by ``cnmp_rank_mem_bind.sv``) assert:
   after the later PREA, and the last command within 48 cycles of close with the
   default timing set.
 
-Verification and results
-------------------------
+Verification
+------------
 
 The unit testbench (``dv/unit/rank_dram_sched``) drives both schedulers and
 the window controller with a request stream that reserves each row in both
 queues before it enters, as the tenant scheduler does. Its timing and window
 checker is written from the interface specification, section "DRAM command
-and data ports", and does not use the RTL counters. It also checks that every
-request issues exactly once at its own address and open row, and that no bank
-serves more than four hits while an older request to it waits for another row.
-
-``make test TESTS_FILTER=rank_dram_sched`` runs:
+and data ports", without the RTL counters. It also checks that every request
+issues once at its own address and open row, and that no bank serves more
+than four hits while an older request to it waits for another row. The
+address generator has no unit testbench and is covered by the rank tests.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Traffic
-     - Result
+     - Check
    * - ``rank_dram_sched_perf``
      - random 256-byte BF16 rows over 16 tables, window open for 200,000
        cycles, default timing
-     - data bus busy 93.9% (subchannel 0) and 94.5% (subchannel 1),
-       target 70%
+     - each data bus busy at least 70%
    * - ``rank_dram_sched_window``
      - random rows, windows of 30 to 3,000 cycles, default timing, one run
        with a reset under traffic
-     - 57, 66 and 34 windows, worst close to last command 17 cycles, target
-       48
+     - last command within 48 cycles of every close
    * - ``rank_dram_sched_hot``
      - rows of 1 to 16 bursts on 3 to 8 banks and 2 to 3 rows, default and
        random timing sets
      - every rule and the hit cap hold
    * - ``rank_dram_sched_abort``
      - random rows and windows, one slot of 32 aborted throughout
-     - every request of that slot leaves by discard or RD, exactly once,
-       and only that slot's requests are discarded
-
-One scheduler synthesized alone meets the clock, with its figures in
-*Centaury-NMP verification*, section Unit synthesis. Its worst path runs from
-``win_ds_act_allow`` through the ACT/PRE pick into its candidate register. It
-has not been laid out.
-
-The address generator has no unit testbench of its own. It is covered by the
-rank engine tests.
+     - every request of that slot leaves once, by discard or RD, and only
+       that slot's requests are discarded
