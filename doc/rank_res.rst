@@ -11,9 +11,7 @@ Result pipeline
 ---------------
 
 Every read request, status or chunk, takes the same pipeline, so responses
-leave in request order with a fixed latency of 13 cycles and no arbitration.
-The host keeps at most 8 reads in flight, and one request can enter per
-cycle, so one chunk response per cycle is sustained.
+leave in request order with a fixed latency of 13 cycles, one per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -35,19 +33,17 @@ cycle, so one chunk response per cycle is sustained.
      - response register loaded, visible in the next cycle
 
 The status payload is captured in the request cycle and held in an 8-entry
-snapshot queue until its response leaves. A packet written in the same cycle
-as the read is therefore not seen, as the packet port requires, and the
-payload does not travel down the pipeline. A packet written in the cycle
-before is still in the mailbox input register, so the slot table and the
-mailbox add the slot it opens and the FIFO entry it takes to the free and
-empty flags of the snapshot. ``slot_complete`` shows a
-default-mode slot from completion until its last chunk is read, and a
-deterministic slot while it has terms.
+snapshot queue until its response leaves, so a packet written in the same
+cycle is not seen. A packet written in the cycle before is still in the
+mailbox input register, so the slot table and the mailbox add the slot it
+opens and the FIFO entry it takes to the snapshot's free and empty flags.
+``slot_complete`` shows a default-mode slot from completion until its last
+chunk is read, and a deterministic slot while it has terms.
 
-The decision in s1 is the single point where per-slot state of the unit is
-read and written, so back-to-back reads of one slot need no bypass. A slot
-whose last chunk has been read is marked done until the slot table lowers
-``active``, so a repeated read in the next cycles gets an empty response.
+The decision in s1 is the single point where per-slot state is read and
+written, so back-to-back reads of one slot need no bypass. A slot whose last
+chunk has been read is marked done until the slot table lowers ``active``, so
+a repeated read gets an empty response.
 
 Chunk reads
 -----------
@@ -58,21 +54,17 @@ active, not aborted, complete and not yet freed, and the chunk is below
 ``rank_slot``. Reading chunk ``dim/16 - 1`` sends ``res_slots_free`` one cycle
 after the decision.
 
-The slot table holds no table or dim, so the unit records the table of each
-slot from the row stream (``mbx_ag_row`` as it is accepted by the address
-generator) and takes ``dim`` from that table descriptor. Every row of a bag,
-the end-only marker included, carries the bag's table, and a slot gets no row
-of a new bag before it has been freed.
+The unit records the table of each slot from the row stream (``mbx_ag_row``
+as the address generator accepts it) and takes ``dim`` from that table
+descriptor. Every row of a bag, the end-only marker included, carries the
+bag's table.
 
 A table that is not valid when the chunk is read, or whose ``dim`` is 0 (both
-hold after a rank reset), gives the slot no length. We take every chunk read
-of such a slot as in range and none as its last, and flag the response with
-the bag's first cause, or ``CAUSE_OWNER`` when no row was refused. The slot is
-therefore never freed by a read, and a deterministic term is never popped. It
-stays complete until the host sends abort slot, and is then freed without a
-read like any aborted slot. This needs no chunk count at the rank, and the
-host and the rank agree on when the slot is free whatever length the host
-gives the bag.
+hold after a rank reset), gives the slot no length. Every chunk read of such
+a slot is taken as in range and none as its last, and the response is flagged
+with the bag's first cause, or ``CAUSE_OWNER`` when no row was refused. The
+slot is never freed by a read and no term is popped, so it stays complete
+until abort slot frees it, whatever length the host gives the bag.
 
 Tags come from ``slots_state`` (tenant, merge slot, generation, mode),
 ``regs_cfg.rank_id``, the request (slot, chunk) and ``rd_res_error`` and
@@ -82,12 +74,11 @@ the fields that the response header table lists for it.
 Deterministic terms
 -------------------
 
-A deterministic slot holds its terms in a ring of 64 halves (16 FP32 each)
-over the four copies. The reduction gives the ring position of the head term
-in ``rd_res_term_head``, read as copy (bits 5:4), word (bits 3:1) and half
-(bit 0). Chunk ``c`` of the head term is at position ``head + c`` modulo 64, so
-a term of ``dim/16`` halves may wrap from copy 3 back to copy 0. The fold
-passes that half through with the other copies at -0.0.
+The reduction gives the ring position of the head term in
+``rd_res_term_head``, read as copy (bits 5:4), word (bits 3:1) and half
+(bit 0). Chunk ``c`` of the head term is at position ``head + c`` modulo 64,
+so a term may wrap from copy 3 back to copy 0. The fold passes that half
+through with the other copies at -0.0.
 
 A chunk read returns a term only while the slot is active, not aborted and
 has a term ready. Reading chunk ``dim/16 - 1`` pops the head term through
@@ -112,30 +103,10 @@ Frees without a read share the free port with chunk and term frees, which go
 first, and are picked by a priority encoder over the slots.
 
 The reduction applies a pop in the cycle it sees ``res_rd_term_pop_valid``,
-so its head and count lag the decision by two cycles. The decision stage
-adds the pop of the previous cycle back in, which lets a read of the next term
-follow the popping read in the very next cycle. The status snapshot subtracts
-the pops of the two latest decisions from ``term_avail`` in the same way. The
-bound checker asserts the lag.
-
-Signals beyond the unit interfaces
-----------------------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Width
-     - From, to
-     - Use
-   * - ``mbx_ag_row_valid``, ``mbx_ag_row``, ``ag_mbx_row_ready``
-     - 1, ``row_req_t``, 1
-     - mbx and ag, res
-     - table of each slot's bag, for its ``dim``
-   * - ``rd_res_term_head``
-     - 32 x 6
-     - rd, res
-     - ring position of the head term of each deterministic slot
+so its head and count lag the decision by two cycles. The decision stage adds
+the pop of the previous cycle back in, so a read of the next term can follow
+at once, and the status snapshot subtracts the pops of the two latest
+decisions from ``term_avail``. The bound checker asserts the lag.
 
 Fold
 ----
@@ -143,42 +114,31 @@ Fold
 Chunk ``c`` is half ``c mod 2`` of accumulator word ``c/2``. The fold
 (``cnmp_rank_res_fold``) adds the 16 lanes of that half as ``(c0 + c1) +
 (c2 + c3)`` with 48 instances of ``cnmp_fp32_add``. A copy that the bag did not
-touch enters as -0.0. Under round to nearest even ``x + (-0.0)`` equals ``x``
-for every ``x``, signed zeros and subnormals included, and every NaN held in
-an accumulator is already the canonical one, so this gives exactly the result
-of skipping the copy. A lone copy passes unchanged, and ``c0`` with ``c2``
-gives ``c0 + c2``. A slot completed with no copy touched uses +0.0 for every
-operand and reads as +0.0.
+touch enters as -0.0, which gives exactly the result of skipping it, because
+every NaN held in an accumulator is already canonical. A slot completed with
+no copy touched uses +0.0 for every operand and reads as +0.0.
 
 Staging
 -------
 
 Every accumulator read loads all four copies of the word into a staging
-register when its data returns. The unit keeps the slot and word of the
-latest read as the staging tag, and a chunk read that matches the tag takes
-its data from staging in s5 instead of reading the accumulators. Because the
-accumulator latency is fixed, staging in s5 always holds the word of the
-latest read issued before the hit, so the tag needs no per-read bookkeeping.
-The tag is dropped when its slot stops being readable or its last chunk is
-read. Reading chunks ``2w`` and ``2w+1`` in either order therefore costs one
-accumulator read. A term read leaves the tag invalid, so deterministic slots
-never hit in staging, because the reduction may still be writing the other
-half of the word.
+register, tagged with the slot and word. A chunk read that matches the tag
+takes its data from staging in s5, so chunks ``2w`` and ``2w+1`` cost one
+accumulator read. The tag is dropped when its slot stops being readable or
+its last chunk is read. A term read leaves the tag invalid, because the
+reduction may still be writing the other half of the word.
 
 Registers
 ---------
 
 ``cnmp_rank_regs`` decodes the register map of the interface specification
-from ``mbx_regs_*``. A write updates the addressed flops in the next cycle, and
-a write to a read-only or unmapped address is dropped. A read is finished in
+from ``mbx_regs_*``. A write updates the addressed flops in the next cycle,
+and a write to a read-only or unmapped address is dropped. A read finishes in
 the cycle after ``mbx_regs_rd_valid``, when ``regs_res_rd_seq`` increments and
-``regs_res_rd_addr`` and ``regs_res_rd_data`` take the register, so the status
-shows it well within the 8 cycles allowed. Addresses that are not a multiple
-of 4 are unmapped.
-
-The error counters are 32 bits and wrap. Each event input is registered once,
-and each of the four kinds has one adder shared by the 16 tenants, so a
-counter changes two cycles after its event.
+``regs_res_rd_addr`` and ``regs_res_rd_data`` take the register. Addresses
+that are not a multiple of 4 are unmapped. The error counters are 32 bits and
+wrap, and each kind has one adder shared by the 16 tenants, so a counter
+changes two cycles after its event.
 
 .. list-table::
    :header-rows: 1
