@@ -62,35 +62,31 @@ Rank engine
 -----------
 
 * The mailbox writes instruction packets into per-tenant FIFOs held in one
-  1R1W SRAM of 128 packets. Each tenant owns a programmed region, so one
-  tenant cannot take another's room. A packet's row cost is looked up when it
-  is written, which lets the scheduler see the cost of every tenant's head
-  row. Control packets act on arrival.
+  1R1W SRAM of 128 packets, each tenant in its own programmed region. A
+  packet's row cost is looked up when it is written, so the scheduler sees
+  the cost of every head row. Control packets act on arrival.
 * The tenant scheduler runs deficit round robin on bursts with a quantum of
-  ``weight * 2``. A tenant that becomes backlogged goes next in the round, and
-  a tenant is picked only if its head row fits now in both read queues and the
-  return buffer, with one entry held for every other backlogged tenant that
-  holds none. The stream into the queues therefore never waits.
-* The decoder expands the picked tenant's packet at one row per cycle. The
-  address generator checks ownership and bounds of every row, splits rows into
-  bursts at one per cycle through the programmed address map, allocates a
-  return buffer entry for each burst before it is queued, and marks the last
-  allocation of a bag. A refused row sends a poison marker instead of reads.
-* Each subchannel has a DRAM scheduler with a 48-entry queue, FR-FCFS
-  selection with a row-hit cap of four, and full tracking of the nine timing
-  parameters. A shared window controller stops activates on a close request,
-  waits for tRAS, issues PREA on both subchannels and then reports the window
-  released.
-* Read return corrects one bit and flags two in every 40-bit beat with Hsiao
-  (39,32) decoders, assembles whole bursts per subchannel and writes them
-  through the single write port of the 128-entry return buffer. Default-mode
-  bursts leave in any order. Deterministic bags leave in allocation order.
-* The reduction datapath has 32 FP32 lanes for unpack, dequantization, weight
-  multiply and add. Each bag has four accumulator copies (row ``j`` to copy
-  ``j mod 4``) in four single-port banks, so the adder latency is hidden. A
-  write-back buffer with forwarding covers read-after-write hazards.
-* The result unit answers status reads and chunk reads. A chunk read folds
-  the touched copies as ``(c0 + c1) + (c2 + c3)`` and reading the last chunk
+  ``weight * 2``. A newly backlogged tenant goes next, and a tenant is picked
+  only if its head row fits in both read queues and the return buffer, with
+  one entry held for every other backlogged tenant that holds none.
+* The decoder expands the picked packet at one row per cycle. The address
+  generator checks ownership and bounds, splits rows into bursts through the
+  programmed address map, allocates a return buffer entry for each burst
+  before it is queued, and marks the last allocation of a bag. A refused row
+  sends a poison marker instead of reads.
+* Each subchannel has a DRAM scheduler with a 48-entry queue, FR-FCFS with a
+  row-hit cap of four and all nine timing parameters. A shared window
+  controller stops activates on a close request, waits for tRAS, issues PREA
+  on both subchannels and reports the window released.
+* Read return corrects one bit and flags two in every 40-bit beat, assembles
+  whole bursts and writes them into the 128-entry return buffer. Default-mode
+  bursts leave in any order, deterministic ones in allocation order.
+* The reduction has 32 FP32 lanes for unpack, dequantization, weight multiply
+  and add. Each bag has four accumulator copies (row ``j`` to copy
+  ``j mod 4``) to hide the adder latency, and a write-back buffer with
+  forwarding covers read-after-write hazards.
+* The result unit answers status and chunk reads. A chunk read folds the
+  touched copies as ``(c0 + c1) + (c2 + c3)``, and reading the last chunk
   frees the slot.
 
 Host
@@ -98,24 +94,23 @@ Host
 
 * Descriptor fetch keeps the 16 ring states, picks tenants by weighted round
   robin, checks each descriptor and prefetches offsets, indices and weights
-  into a 32 KiB buffer split into per-tenant regions. Up to 32 AXI reads are
-  outstanding, each landing in space reserved when it was issued, so R is
-  never backpressured.
+  into a 32 KiB buffer of per-tenant regions. Up to 32 AXI reads are
+  outstanding, each landing in space reserved at issue.
 * The bag splitter takes bags of one tenant at a time, allocates a merge slot
   and generation at bag start, maps up to four indices per cycle through the
-  per-table interleave, allocates a rank slot at each destination on its first
-  index, and decides packet boundaries with one mailbox credit reserved per
+  per-table interleave, allocates a rank slot at each destination on its
+  first index, and decides packet boundaries with one mailbox credit per
   packet. One credit per tenant and rank is held back so a bag can always be
   ended.
-* Each of the 12 channel ports packs entries into instruction packets, keeps
-  one ordered stream per rank, polls rank status while it has work, returns
-  credits to the splitter and forwards completed partials or terms to the
-  merge. It runs a timeout per outstanding rank slot from its bag end.
-* The merge keeps 256 slots of 1 KiB in 16 single-port banks, takes up to four
-  chunks per cycle, drops any chunk whose tenant, generation, source or chunk
-  index does not match, adds in FP32 and writes each finished vector, through
-  the MEAN division where asked. Completion entries post in descriptor order
-  per tenant.
+* Each of the 12 channel ports packs entries into packets, keeps one ordered
+  stream per rank, polls rank status while it has work, returns credits and
+  forwards partials or terms to the merge, with a timeout per rank slot from
+  its bag end.
+* The merge keeps 256 slots in 16 single-port banks, takes up to four chunks
+  per cycle, drops any chunk whose tenant, generation, source or chunk index
+  does not match, adds in FP32 and writes each finished vector, through the
+  MEAN division where asked. Completion entries post in descriptor order per
+  tenant.
 
 Deterministic mode
 ------------------
@@ -129,14 +124,14 @@ splitter wrote. Parallelism comes from many bags in flight.
 Flow control
 ------------
 
-* No RAM is searched by a loop. Wide selects (the 48-entry FR-FCFS, the merge
-  input arbitration, 32-slot status) are flop-based and may take two stages.
+* Wide selects (the 48-entry FR-FCFS, the merge input arbitration, 32-slot
+  status) are flop-based and may take two stages.
 * The host never backpressures AXI R or channel responses, and the rank never
-  backpressures packet writes or DRAM data. Space for each such transfer is
-  reserved before it is requested.
-* Inside the rank the only backpressure runs from the reduction datapath to
-  the read side of the return buffer. Every burst holds its return entry
-  before it is queued, so the buffer always drains.
+  backpressures packet writes or DRAM data, because space for each transfer
+  is reserved before it is requested.
+* Inside the rank the only backpressure runs from the reduction to the read
+  side of the return buffer, which always drains because every burst holds
+  its entry before it is queued.
 
 Memories
 --------
@@ -187,6 +182,5 @@ valid bit lives in reset flops.
 Timing
 ------
 
-At 1,876 ps the slow corner allows about one 32-bit add or one 16x16 multiply
-per stage. An FP32 multiply takes three stages, an FP32 add three, and SRAM
-outputs are registered. Configuration fans out from local registered copies.
+An FP32 multiply takes three stages and an FP32 add three, SRAM outputs are
+registered, and configuration fans out from local registered copies.
