@@ -2,17 +2,15 @@ RAM wrappers, FIFOs and arbiters
 ================================
 
 Every block in both tops builds its storage, queues and arbitration from the modules below. They
-take plain parameters and import no package, so they can be reused and tested on their own. All of
-them run on ``clk`` and, where they hold control state, reset on the active-low asynchronous
-``rst_n``.
+take plain parameters and import no package, and those that hold control state reset on ``rst_n``.
 
 RAM wrappers
 ------------
 
-Every RAM in the design is an instance of ``cnmp_ram_1rw`` or ``cnmp_ram_1r1w``. Two files carry
-each module under the same name and ports. The behavioral model in ``rtl/common/ram_model/`` is
-used for simulation, lint and elaboration. The ASAP7 version in ``syn/asap7/ram/`` is used for
-synthesis. Contents are never reset, so valid state must be held in reset flops by the user.
+Every RAM in the design is an instance of ``cnmp_ram_1rw`` or ``cnmp_ram_1r1w``. The behavioral
+model in ``rtl/common/ram_model/`` is used for simulation, lint and elaboration, and the ASAP7
+version of the same name and ports in ``syn/asap7/ram/`` for synthesis. Contents are never reset,
+so valid state must be held in reset flops by the user.
 
 .. list-table:: ``cnmp_ram_1rw #(WIDTH, DEPTH)``
    :header-rows: 1
@@ -90,15 +88,13 @@ ASAP7 mapping
 
 An array of 4,096 bits or less stays in flops, because the flow refuses a larger memory
 (``SYNTH_MEMORY_MAX_BITS``, raised to 8,192 for the host so that the reciprocal tables of the MEAN
-division map to logic). A larger array is tiled onto macros by generate. We pick the macro that
-needs the fewest tiles and, among those, the one with the fewest unused bits. Width tiles share the
-address, and depth tiles are selected by the upper address bits. The row of the last read is
-registered and selects the read data the cycle after the read.
+division map to logic). A larger array is tiled onto the macro that needs the fewest tiles and,
+among those, has the fewest unused bits. Depth tiles are selected by the upper address bits, taken
+from a register the cycle after the read.
 
-The macro models drive undefined data after any cycle without a read, which is the conservative
-reading of the fakeram views. The wrapper therefore keeps the last read word in a ``WIDTH``-bit
-register and returns it while no new read has been made. Note that this register costs ``WIDTH``
-flops per RAM and adds a 2:1 mux after the macro output.
+The macro models drive undefined data after any cycle without a read, so the wrapper keeps the last
+read word in a ``WIDTH``-bit register and returns it until the next read. This costs ``WIDTH``
+flops per RAM and a 2:1 mux after the macro output.
 
 .. list-table:: Tiling of the sizes in the design, with the instance count in parentheses
    :header-rows: 1
@@ -138,8 +134,7 @@ flops per RAM and adds a 2:1 mux after the macro output.
 
 The register-file macros are written with the mask at all ones. ``syn/asap7/ram.f`` lists the
 wrapper sources, ``syn/asap7/ram_models.f`` the macro models, and ``syn/asap7/ram/macros.mk`` the
-macros with their LEF and Liberty files for the flow configuration. The synthesis front end replaces
-each model by the Liberty view of its macro.
+macros with their LEF and Liberty files.
 
 FIFOs
 -----
@@ -186,12 +181,9 @@ push waits one cycle.
 accepts any ``DEPTH`` from 1.
 
 ``cnmp_fifo_ram`` keeps its entries in a ``cnmp_ram_1r1w`` of ``DEPTH`` words (``DEPTH`` of 2 or
-more) and presents them from a two-entry output buffer. A push goes straight to the buffer when the
-RAM holds nothing older and the buffer has room. Otherwise it is written to the RAM, and a read is
-issued whenever the RAM holds an entry and the buffer can take the word one cycle later. A word
-landing from the RAM and a bypassed push can enter the buffer in the same cycle, the RAM word first.
-With these rules the output buffer is never empty while an entry is held, so the FIFO moves one
-entry per cycle in steady state.
+more) behind a two-entry output buffer. A push bypasses the RAM when it holds nothing older and the
+buffer has room, and a read is issued whenever the RAM holds an entry and the buffer can take the
+word one cycle later, so the FIFO moves one entry per cycle in steady state.
 
 Arbiters and priority encoder
 -----------------------------
@@ -239,9 +231,8 @@ used grants, as long as it keeps requesting. A turn ends when the weight is used
 drops its request, and the next turn goes to the first requester after the holder. A weight of zero
 is served as a weight of one.
 
-``cnmp_prio_enc #(N)`` returns the index of the lowest set bit of ``in_req`` with ``out_valid``. It
-is a balanced tree of ``$clog2(N)`` 2:1 levels, and both arbiters use two of them, one over the
-requests after the pointer and one over all requests.
+``cnmp_prio_enc #(N)`` returns the index of the lowest set bit of ``in_req`` with ``out_valid``, as
+a balanced tree of ``$clog2(N)`` 2:1 levels.
 
 Reset synchronizer
 ------------------
@@ -252,8 +243,8 @@ asynchronously with ``in_rst_n`` and released two clock edges after ``in_rst_n``
 Checkers
 --------
 
-``rtl/common/chk/cnmp_common_bind.sv`` binds the checkers below into every instance. They are
-listed in ``rtl/chk.f`` and are compiled into every simulation.
+``rtl/common/chk/cnmp_common_bind.sv`` binds the checkers below into every instance, and
+``rtl/chk.f`` compiles them into every simulation.
 
 .. list-table::
    :header-rows: 1
@@ -281,8 +272,8 @@ listed in ``rtl/chk.f`` and are compiled into every simulation.
 Tests
 -----
 
-The unit tests are in ``dv/unit/lib`` and run under ``make test`` with random initial state. The
-FIFO, arbiter and encoder tests run on seeds 1 and 7, and the RAM test on seed 1.
+The unit tests are in ``dv/unit/lib`` and run with random initial state, the FIFO, arbiter and
+encoder tests on seeds 1 and 7 and the RAM test on seed 1.
 
 .. list-table::
    :header-rows: 1
