@@ -2,10 +2,9 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it
-and were given only the requirements and the plan. They worked concrete cases
-through it and reported only faults they could show. The plan was fixed as
-below. The last column names the test or run that covers each row, or says
-that none exists yet.
+and had only the requirements and the plan. Each row is a fault they showed
+with its failing case, and the last column names the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -173,8 +172,7 @@ that none exists yet.
 Second review
 -------------
 
-A second review worked six further cases through the plan. The table keeps
-each case that held, with the change made and the test that covers it.
+A second review of the plan found six more faults.
 
 .. list-table::
    :header-rows: 1
@@ -253,14 +251,10 @@ each case that held, with the change made and the test that covers it.
 Merge forwarding and side-by-side deterministic bags
 ----------------------------------------------------
 
-The forward path for same-address chunks and the bag windows of the
+The same-address forward path of the merge and the bag windows of the
 deterministic order unit were reviewed from the requirements, the
-architecture and the merge notes before their RTL was tested. Two bags of one
-tenant finishing out of start order, a stop of an older bag while a younger
-one grants, a full trace, a forward across a slot's reuse, two chunks of one
-address in one cycle and a generation wrap at a merge quota of 1 were worked
-through without a fault. The table keeps every case that was reported, and
-row M8 was found when the unit was tested.
+architecture and the merge notes before their RTL was tested. Row M8 was
+found when the unit was tested.
 
 .. list-table::
    :header-rows: 1
@@ -373,10 +367,7 @@ Merge write buffer and lane pick
 
 The write buffer of the merge slot banks and the lane pick that skips taken
 banks were reviewed from the merge notes before their RTL was tested, and the
-pick again once it ran. Cases worked through without a fault were a sum held
-across a slot's reuse, a newer sum of the held word in a read cycle, and two
-chunks of one address offered in one cycle. The table keeps every case that
-was found.
+pick again once it ran.
 
 .. list-table::
    :header-rows: 1
