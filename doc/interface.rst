@@ -6,11 +6,9 @@ Centaury-NMP computes embedding-bag sums near memory. A host merge reducer
 every index to the rank that holds its row, and merges the partial sums that
 come back. A rank engine (``cnmp_rank_top``) in each DDR5 buffer chip gathers
 rows from its own DRAM over two subchannels, reduces them per bag and holds
-the partial until the host reads it.
-
-This note gives everything that is seen at the ports and registers of both
-variants. The shared package ``rtl/common/cnmp_pkg.sv`` holds every width,
-code and packed struct named here, and the two must agree.
+the partial until the host reads it. The package ``rtl/common/cnmp_pkg.sv``
+holds every width, code and packed struct named here, and the two must
+agree.
 
 Conventions
 -----------
@@ -21,8 +19,8 @@ Conventions
   rising edge.
 * Multi-byte fields in memory, in packets and in DRAM rows are little-endian.
   Byte ``k`` of a 64-byte payload is bits ``[8k+7:8k]``.
-* A "valid" output with no "ready" has no backpressure. The sender guarantees
-  room, as stated for each port.
+* A valid with no ready has no backpressure, and the sender guarantees room
+  as stated for each port.
 * Bit fields of structs are listed from bit 0 upward. Reserved fields are
   written as zero and ignored on read.
 
@@ -116,9 +114,8 @@ rely on that.
 A read request is ordered after every packet written in an earlier cycle and
 before a packet written in the same cycle. A status read therefore shows the
 slot of every earlier packet with ``first`` as taken, and counts every earlier
-instruction packet in its tenant's FIFO, even when the read follows the write
-by one cycle. The rows a packet carries take effect only as the rank reaches
-them, so a completion or a term shows once its rows have been reduced.
+instruction packet in its tenant's FIFO, even one cycle after the write. A
+completion or a term shows only once its rows have been reduced.
 
 Window handshake
 ~~~~~~~~~~~~~~~~
@@ -138,12 +135,11 @@ The controller owns the DRAM until it grants a window.
 #. The controller lowers grant and close once it sees released. Released
    stays high until the next grant.
 
-The rank's timers know nothing of the controller's own commands, and the
-controller's know nothing of the rank's. The controller therefore grants a
+Neither side's timers know the other's commands, so the controller grants a
 window only with every bank precharged and its own tRP, tRC, tRRD and tFAW
-intervals expired. After released it counts tRC and tFAW from the rank's
-last activates as if it had issued them itself (with the default timing set
-released already covers tRC, because tRC equals tRAS plus tRP).
+intervals expired. After released it counts tRC and tFAW from the rank's last
+activates as if it had issued them (with the default timing set released
+already covers tRC, because tRC equals tRAS plus tRP).
 
 A command is legal only in a cycle in which grant is high and released is
 low. Read data of an RD issued inside a window can return after the window
@@ -270,20 +266,20 @@ Host variant ports
      - level
      - any enabled bit of ``IRQ_STATUS`` set
 
-AXI4 master. Reads use INCR bursts of up to 64 beats that never cross a 4 KiB
-boundary, with ``arsize`` 6. Up to 32 reads are outstanding. R data returns in
-any order across IDs and in order within one ID, and ``m_axi_rready`` is high
+On the AXI4 master, reads use INCR bursts of up to 64 beats within a 4 KiB
+page, with ``arsize`` 6, and up to 32 are outstanding. R data returns in any
+order across IDs and in order within one ID, and ``m_axi_rready`` is high
 whenever reset is released. Writes (result vectors and completion entries)
-use INCR bursts with every strobe set. A completion entry is written
-only after the B responses of every vector it covers. ``rresp`` or ``bresp``
-other than OKAY is an error (see Errors).
+use INCR bursts with every strobe set. A completion entry is written only
+after the B responses of every vector it covers. ``rresp`` or ``bresp`` other
+than OKAY is an error (see Errors).
 
-Channel port. ``host_ctl_req`` holds a packet write (``write`` 1, header and
-payload) or a read request (``write`` 0, ``rd_req``) for the rank given by
-``rank``. The controller moves it to that rank's packet port in the cycle it
-is accepted, so requests to one rank keep their order. Responses of a rank
-come back in order, and the host never backpressures them. The host keeps at
-most 8 reads in flight per rank.
+``host_ctl_req`` holds a packet write (``write`` 1, header and payload) or a
+read request (``write`` 0, ``rd_req``) for the rank given by ``rank``. The
+controller moves it to that rank's packet port in the cycle it is accepted,
+so requests to one rank keep their order. Responses of a rank come back in
+order and are never backpressured. The host keeps at most 8 reads in flight
+per rank.
 
 Packets
 -------
@@ -460,11 +456,11 @@ Status payload (``status_t``)
 Credits, slots and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Each instruction packet takes one entry of its tenant's mailbox FIFO at the
-  rank. The host sends one only while it holds a credit for that tenant and
-  rank. ``credits[t]`` counts, modulo 256, every instruction packet of tenant
-  ``t`` that has left the FIFO or was dropped on arrival, so the host gets a
-  credit back for each one. Control packets take no credit and act on arrival.
+* Each instruction packet takes one entry of its tenant's mailbox FIFO, and
+  the host sends one only while it holds a credit for that tenant and rank.
+  ``credits[t]`` counts, modulo 256, every instruction packet of tenant ``t``
+  that has left the FIFO or was dropped on arrival. Control packets take no
+  credit and act on arrival.
 * The host assigns rank slots. A packet with ``first`` opens its slot for a
   bag. The slot must be free and the tenant must hold fewer open slots than
   its ``slot_quota``, otherwise the packet is dropped and the tenant's
@@ -489,9 +485,9 @@ Credits, slots and ordering
   row order, and ``term_seq`` numbers them from 0. ``slot_complete`` is set
   while ``term_avail`` is nonzero.
 * A deterministic slot stays taken until its ``last`` packet has been handled
-  and every term has been popped, in whichever order the two happen. It is
-  free from then on, so a status issued after the bag's last packet that
-  shows the slot free tells the host it may give the slot to a new bag.
+  and every term has been popped, in either order. A status issued after the
+  bag's last packet that shows the slot free lets the host give it to a new
+  bag.
 * A row refused by the bounds or owner check, or with an uncorrectable error
   in any of its bursts, still takes a place and gives a term, so the terms
   after it keep their numbers. Its data is not defined. The poisoned term and
@@ -537,9 +533,9 @@ Credits, slots and ordering
   and registers and error counters keep their values. The new tag is visible
   to a status read issued 8 or more cycles after the reset rank packet.
 * Packets discarded by abort slot, abort tenant or reset rank count in
-  ``credits`` and are not protocol errors.
-  The host assigns epochs by incrementing and skipping 0, so a rank that has
-  been reset shows an epoch other than the one the host assigned.
+  ``credits`` and are not protocol errors. The host assigns epochs by
+  incrementing and skipping 0, so a reset rank shows an epoch other than the
+  one the host assigned.
 * Register write sets ``reg_addr`` to ``reg_data``. Register read makes
   ``reg_rd_addr`` and ``reg_rd_data`` of later status reads show the register
   and increments ``reg_rd_seq``. The result is visible to a status read issued
@@ -548,9 +544,9 @@ Credits, slots and ordering
 Link start
 ~~~~~~~~~~
 
-The status field ``epoch`` holds the link tag. The host chooses a nonzero tag
-and writes it with reset rank, and a rank reset clears it to 0, so a rank
-reset is always seen, whatever tags were used before.
+The status field ``epoch`` holds the link tag. The host writes a nonzero tag
+with reset rank, and a rank reset clears it to 0, so a rank reset is always
+seen.
 
 While the tag is 0 the rank drops every instruction packet and ignores abort
 slot and abort tenant. A dropped instruction counts in ``credits`` and in its
@@ -569,12 +565,11 @@ A rank in reset answers no read. Reads that the rank has not answered when
 its ``rst_n`` falls, and reads issued while it is in reset or in the 4 cycles
 after, get no response from the controller. A rank reset also clears every
 rank register (``RANK_ID``, tenant configuration, table descriptors, timing
-and address map), and the host does not restore them. Software writes them
-again through indirect access after the link is up. Bags that reach the
-rank before that fail the owner check at every row and are aborted with
-cause 2, or with the link start cause, and their slots are freed by abort
-slot as stated for a table that is not valid. Other bags, of other tenants
-or at other ranks, are not affected.
+and address map), and software writes them again through indirect access
+after the link is up. Bags that reach the rank before that fail the owner
+check at every row and are aborted with cause 2, or with the link start
+cause, and their slots are freed by abort slot as for a table that is not
+valid. Bags of other tenants or at other ranks are not affected.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -810,11 +805,9 @@ Completion entry (``cpl_t``, 64 bytes)
      - 1 on the first pass of the completion ring, flipping on each wrap
 
 Every bag of a descriptor that is not written is counted as aborted, whether
-or not it was dispatched. This includes the bags that a refusal, an AXI read
-error or a teardown kept from being dispatched, so ``bags_written +
-bags_aborted`` equals ``bags`` for every descriptor that was read. The same
-bags, counted once each, move ``BAGS_ABORTED`` and the error log (see Error
-log). A descriptor whose own ring line returns an AXI read error completes
+or not it was dispatched, so ``bags_written + bags_aborted`` equals ``bags``
+for every descriptor that was read. The same bags, counted once each, move
+``BAGS_ABORTED`` and the error log. A descriptor whose own ring line returns an AXI read error completes
 with status 3, first cause 5, and ``bags_written`` and ``bags_aborted`` 0.
 Its ``tag`` is undefined, because the descriptor was never read.
 A completion entry whose write gets an error response is not written again.
@@ -998,10 +991,9 @@ A refused descriptor keeps status 2 and one stopped by an AXI read error
 status 3. A descriptor not yet fetched gets no completion entry.
 
 Teardown done is set once every such completion entry has posted, every bag
-of the tenant has been aborted or written and every unit holds no work of the
-tenant, and no sooner than 3 cycles after the request. A completion ring
-that is full therefore holds teardown done back until software consumes
-entries.
+of the tenant has been aborted or written and no unit holds work of the
+tenant, and no sooner than 3 cycles after the request, so a full completion
+ring holds it back until software consumes entries.
 ``STALE_DROPS`` counts for every tenant together and wraps. It counts only
 chunks dropped by the merge's tag check, not responses that a channel port
 discards under an abort fence. ``SQ_HEAD``,
@@ -1039,9 +1031,9 @@ A packet dropped by a rank (cause 11) is counted only in its
 
 A logged error adds 1 to ``ERR_COUNT``, sets bit ``cause`` of
 ``ERR_CAUSES`` and bit ``16 + t`` of ``IRQ_STATUS``, and replaces
-``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` with its own record. The three
-change together, so software that reads ``ERR_COUNT`` before and after them
-and sees it unchanged has read one record. A field that the error does not
+``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` together with its own record, so
+software that sees ``ERR_COUNT`` unchanged before and after reading them has
+read one record. A field that the error does not
 give reads 0, and its valid bit in ``ERR_INFO`` is clear. The bags of one
 descriptor that were never dispatched are logged together in one cycle. They
 add their number to ``ERR_COUNT`` and set their cause bit and the interrupt
