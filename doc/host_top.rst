@@ -3,8 +3,9 @@ Host top
 
 ``cnmp_host_top`` holds the host units and the nets between them, and no other
 logic. The reset input is released through ``cnmp_rst_sync`` before it reaches
-any unit. Every port is listed below, and the packed types are those of
-``cnmp_pkg``.
+any unit. Every port is listed below, with the packed types of ``cnmp_pkg``.
+A bus channel is one row, whose widths name each signal by its suffix
+(``m_axi_aw*`` with ``id 6`` is ``m_axi_awid``, 6 bits).
 
 The parameter ``NUM_CHANNELS`` (default 12) sets the number of channel ports
 that are built. The channel port arrays have ``NUM_CHANNELS`` entries, and the
@@ -30,278 +31,50 @@ Ports
      - in
      - 1
      - asynchronous reset, active low
-   * - ``m_axi_awid``
-     - out
-     - 6
+   * - ``m_axi_aw*``
+     - out, ``ready`` in
+     - id 6, addr 64, len 8, size 3, burst 2, valid 1, ready 1
      - AXI4 master write address
-   * - ``m_axi_awaddr``
-     - out
-     - 64
-     -
-   * - ``m_axi_awlen``
-     - out
-     - 8
-     -
-   * - ``m_axi_awsize``
-     - out
-     - 3
-     -
-   * - ``m_axi_awburst``
-     - out
-     - 2
-     -
-   * - ``m_axi_awvalid``
-     - out
-     - 1
-     -
-   * - ``m_axi_awready``
-     - in
-     - 1
-     -
-   * - ``m_axi_wdata``
-     - out
-     - 512
+   * - ``m_axi_w*``
+     - out, ``ready`` in
+     - data 512, strb 64, last 1, valid 1, ready 1
      - AXI4 master write data
-   * - ``m_axi_wstrb``
-     - out
-     - 64
-     -
-   * - ``m_axi_wlast``
-     - out
-     - 1
-     -
-   * - ``m_axi_wvalid``
-     - out
-     - 1
-     -
-   * - ``m_axi_wready``
-     - in
-     - 1
-     -
-   * - ``m_axi_bid``
-     - in
-     - 6
+   * - ``m_axi_b*``
+     - in, ``ready`` out
+     - id 6, resp 2, valid 1, ready 1
      - AXI4 master write response
-   * - ``m_axi_bresp``
-     - in
-     - 2
-     -
-   * - ``m_axi_bvalid``
-     - in
-     - 1
-     -
-   * - ``m_axi_bready``
-     - out
-     - 1
-     -
-   * - ``m_axi_arid``
-     - out
-     - 6
+   * - ``m_axi_ar*``
+     - out, ``ready`` in
+     - id 6, addr 64, len 8, size 3, burst 2, valid 1, ready 1
      - AXI4 master read address
-   * - ``m_axi_araddr``
-     - out
-     - 64
-     -
-   * - ``m_axi_arlen``
-     - out
-     - 8
-     -
-   * - ``m_axi_arsize``
-     - out
-     - 3
-     -
-   * - ``m_axi_arburst``
-     - out
-     - 2
-     -
-   * - ``m_axi_arvalid``
-     - out
-     - 1
-     -
-   * - ``m_axi_arready``
-     - in
-     - 1
-     -
-   * - ``m_axi_rid``
-     - in
-     - 6
+   * - ``m_axi_r*``
+     - in, ``ready`` out
+     - id 6, data 512, resp 2, last 1, valid 1, ready 1
      - AXI4 master read data
-   * - ``m_axi_rdata``
-     - in
-     - 512
-     -
-   * - ``m_axi_rresp``
-     - in
-     - 2
-     -
-   * - ``m_axi_rlast``
-     - in
-     - 1
-     -
-   * - ``m_axi_rvalid``
-     - in
-     - 1
-     -
-   * - ``m_axi_rready``
-     - out
-     - 1
-     -
-   * - ``s_axi_db_awid``
-     - in
-     - 4
+   * - ``s_axi_db_aw*``
+     - in, ``ready`` out
+     - id 4, addr 16, len 8, size 3, burst 2, valid 1, ready 1
      - AXI4 doorbell slave write address
-   * - ``s_axi_db_awaddr``
-     - in
-     - 16
-     -
-   * - ``s_axi_db_awlen``
-     - in
-     - 8
-     -
-   * - ``s_axi_db_awsize``
-     - in
-     - 3
-     -
-   * - ``s_axi_db_awburst``
-     - in
-     - 2
-     -
-   * - ``s_axi_db_awvalid``
-     - in
-     - 1
-     -
-   * - ``s_axi_db_awready``
-     - out
-     - 1
-     -
-   * - ``s_axi_db_wdata``
-     - in
-     - 32
+   * - ``s_axi_db_w*``
+     - in, ``ready`` out
+     - data 32, strb 4, last 1, valid 1, ready 1
      - AXI4 doorbell slave write data
-   * - ``s_axi_db_wstrb``
-     - in
-     - 4
-     -
-   * - ``s_axi_db_wlast``
-     - in
-     - 1
-     -
-   * - ``s_axi_db_wvalid``
-     - in
-     - 1
-     -
-   * - ``s_axi_db_wready``
-     - out
-     - 1
-     -
-   * - ``s_axi_db_bid``
-     - out
-     - 4
+   * - ``s_axi_db_b*``
+     - out, ``ready`` in
+     - id 4, resp 2, valid 1, ready 1
      - AXI4 doorbell slave write response
-   * - ``s_axi_db_bresp``
-     - out
-     - 2
-     -
-   * - ``s_axi_db_bvalid``
-     - out
-     - 1
-     -
-   * - ``s_axi_db_bready``
-     - in
-     - 1
-     -
-   * - ``s_axi_db_arid``
-     - in
-     - 4
+   * - ``s_axi_db_ar*``
+     - in, ``ready`` out
+     - id 4, addr 16, len 8, size 3, burst 2, valid 1, ready 1
      - AXI4 doorbell slave read address
-   * - ``s_axi_db_araddr``
-     - in
-     - 16
-     -
-   * - ``s_axi_db_arlen``
-     - in
-     - 8
-     -
-   * - ``s_axi_db_arsize``
-     - in
-     - 3
-     -
-   * - ``s_axi_db_arburst``
-     - in
-     - 2
-     -
-   * - ``s_axi_db_arvalid``
-     - in
-     - 1
-     -
-   * - ``s_axi_db_arready``
-     - out
-     - 1
-     -
-   * - ``s_axi_db_rid``
-     - out
-     - 4
+   * - ``s_axi_db_r*``
+     - out, ``ready`` in
+     - id 4, data 32, resp 2, last 1, valid 1, ready 1
      - AXI4 doorbell slave read data
-   * - ``s_axi_db_rdata``
-     - out
-     - 32
-     -
-   * - ``s_axi_db_rresp``
-     - out
-     - 2
-     -
-   * - ``s_axi_db_rlast``
-     - out
-     - 1
-     -
-   * - ``s_axi_db_rvalid``
-     - out
-     - 1
-     -
-   * - ``s_axi_db_rready``
-     - in
-     - 1
-     -
-   * - ``s_apb_psel``
-     - in
-     - 1
+   * - ``s_apb_p*``
+     - in, ``rdata``, ``ready``, ``slverr`` out
+     - sel 1, enable 1, write 1, addr 16, wdata 32, strb 4, prot 3, rdata 32, ready 1, slverr 1
      - APB4 register slave
-   * - ``s_apb_penable``
-     - in
-     - 1
-     -
-   * - ``s_apb_pwrite``
-     - in
-     - 1
-     -
-   * - ``s_apb_paddr``
-     - in
-     - 16
-     -
-   * - ``s_apb_pwdata``
-     - in
-     - 32
-     -
-   * - ``s_apb_pstrb``
-     - in
-     - 4
-     -
-   * - ``s_apb_pprot``
-     - in
-     - 3
-     -
-   * - ``s_apb_prdata``
-     - out
-     - 32
-     -
-   * - ``s_apb_pready``
-     - out
-     - 1
-     -
-   * - ``s_apb_pslverr``
-     - out
-     - 1
-     -
    * - ``host_ctl_req_valid``
      - out
      - ``NUM_CHANNELS``

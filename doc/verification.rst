@@ -688,9 +688,9 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
    * - ``rank_sched_credits``
      - Read queue and return buffer free counts equal their size less the
        entries picked and not given back, and every pick is of a backlogged
-       tenant while the mailbox has room.
+       tenant.
      - 16 tenants, any weights, rows of 1 to 16 bursts and markers, any
-       return pattern within what is held
+       return pattern
      - complete, depth 2
      - ``a_rq_capacity``, ``a_rq_not_negative``, ``a_rb_capacity``,
        ``a_rb_not_negative``, ``a_pick_backlogged``
@@ -713,16 +713,15 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
        room only when it is full, no FIFO passes its depth, no slot quota is
        exceeded, and a tracked packet reaches the head intact after exactly
        the packets ahead of it.
-     - 2 tenants in disjoint regions of 1 to 3 entries, slot quota up to 2,
-       rank slots 0 to 3, table 0, up to 2 entries per packet, RAM words of
-       8 bits
+     - 2 tenants in regions of 1 to 3 entries, slot quota up to 2, rank
+       slots 0 to 3, up to 2 entries per packet, 8-bit RAM words
      - bounded, depth 6
      - ``a_push_in_region``, ``a_refuse_own_full``, ``a_pop_in_order``,
        ``a_queued_count``, ``a_count_range``, ``a_quota``
    * - ``rank_mailbox_entries``
      - The order properties, and the registered head entry and entry after
-       the head equal the flop entries they stand for. The deeper bound lets
-       a FIFO of three entries pop its third, which first happens at step 7.
+       the head equal the entries they stand for. Depth 8 lets a FIFO of
+       three entries pop its third (step 7).
      - as above
      - bounded, depth 8
      - ``a_head_entry``, ``a_next_entry``
@@ -730,16 +729,15 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - The decoder's registered head flags (slot aborted, term fits, marker
        on offer) and ``mbx_sched_ready`` equal a lookup of the slot table and
        term rings in every cycle.
-     - as above, slots freed only when closed with no packet queued, term
-       places given back in any pattern
+     - as above, term places given back in any pattern
      - bounded, depth 8
      - ``a_marker_flags``, ``a_aborted_flags``, ``a_ready_flags``
    * - ``rank_rr_release_order``
      - The bursts of each deterministic slot go to the reduction in
        allocation order, each once, and a poisoned, uncorrectable or
        discarded burst leaves in its own place with the poison flag.
-     - 4 return buffer entries, 4 rank slots (2 deterministic), 3-bit
-       allocation numbers, no INT rows, fills and discards in any order
+     - 4 buffer entries, 4 rank slots (2 deterministic), 3-bit allocation
+       numbers, no INT rows
      - bounded, depth 10
      - ``a_release_in_order``, ``a_release_poison_in_place``
    * - ``rank_dram_sched_rules``
@@ -747,9 +745,9 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
        timing parameter met, RD only to the open row, every bank closed while
        released, and at most four reads pass an older miss of their bank
        between two row changes.
-     - one subchannel with the window controller, a read queue of 8 entries
-       with at most 6 queued, 2 bank groups of 2 banks, 2 rows, 4 rank slots,
-       timing values of 1 to 5 (tFAW up to 10), hit cap 4
+     - one subchannel with the window controller, 8 queue entries (6
+       queued), 2 bank groups of 2 banks, 2 rows, timing values 1 to 5 (tFAW
+       up to 10), hit cap 4
      - bounded, depth 14
      - ``a_in_window``, ``a_act_allowed``, ``a_trcd`` to ``a_tfaw``,
        ``a_closed_outside_window``, ``a_row_hit_cap``
@@ -757,8 +755,7 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - An offered slot is free and carries its generation, a bag goes to the
        writer or the abort unit once, and a chunk is added only to a held
        slot of its own tenant with the current generation.
-     - 2 slots, 1-bit generation, 2 tenants, 4 destinations, 4 lanes, free
-       chunk headers and reports, neighbours as their ports specify
+     - 2 slots, 1-bit generation, 2 tenants, 4 destinations, 4 lanes
      - complete, depth 4
      - ``a_offer_slot_free``, ``a_start_slot_free``, ``a_free_owned``,
        ``a_chunk_owner``
@@ -766,9 +763,8 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - The credits taken from a status never pass what the rank has counted,
        which never passes the packets sent, and every return is of at least
        one credit.
-     - one rank's poll unit, a rank counter that counts at most the packets
-       received, one mailbox of packets outstanding, a link start drain of 4
-       cycles
+     - one rank's poll unit, one mailbox of packets outstanding, a link
+       start drain of 4 cycles
      - complete, depth 3
      - ``a_credit_within_sent``, ``a_credit_positive``
 
