@@ -123,16 +123,12 @@ index order over every rank and a slot can wait long with terms ready.
 Link start
 ----------
 
-The port chooses the link tag, counting from 1 and skipping 0, and writes it
-with reset rank. After its own reset it discards responses until none has
-arrived for 64 cycles. Each populated rank (``CHANNEL_MASK`` and, for rank 1,
-the second rank mask) then gets reset rank with the next tag and is polled
-until a status issued after it shows that tag, every slot free and every FIFO
-empty. That status gives the credit baseline, and link up rises. A later
-status with another tag sends reset rank again with the next tag.
-Instructions, aborts and chunk reads are sent only while the link is up.
-
-A status with another tag drops link up and restarts link start:
+The port runs link start as the interface specification describes it, with
+tags counting from 1 and skipping 0. After its own reset it discards
+responses until none has arrived for 64 cycles, and then starts every
+populated rank (``CHANNEL_MASK`` and, for rank 1, the second rank mask).
+Instructions, aborts and chunk reads are sent only while the link is up. A
+status with another tag drops link up and restarts link start:
 
 * every slot in use is fenced, and each one whose bag the merge has not
   aborted is reported on ``cp_mg_timeout`` with ``CAUSE_LINK``;

@@ -291,9 +291,7 @@ Requirements on neighbours
   which the splitter queues with the bag end. A chunk that arrives first is
   dropped.
 * A tenant has at most two descriptors between ``sp_mg_desc`` and their
-  completion. The merge reports every posted entry on ``mg_df_cpl_valid`` and
-  ``mg_df_cpl_tenant`` in the cycle its B arrives, and the descriptor fetch
-  and the splitter hold a third descriptor until then.
+  completion, as the host unit interfaces require.
 * ``mg_regs_tenant_idle`` covers slots in use, write traffic and descriptor
   records, so a teardown is done only once every completion has posted.
 * Every trace entry of a deterministic bag reaches ``sp_mg_trace`` after its

@@ -214,43 +214,30 @@ sends no packet and frees its merge slot.
 Protocol rules
 --------------
 
-These rules were decided while writing the models, and the interface
-specification carries them:
+These rules were decided while writing the models. The interface
+specification carries those seen at the rank ports, and the channel port and
+merge notes the host's own:
 
-- Reads and packet writes to one rank are carried in issue order, and a read
-  never passes an earlier packet.
-- A rank slot is taken when its first instruction is written to the mailbox.
-  A first instruction for a taken slot, or any other instruction for a slot
-  not taken or held by another bag, is a protocol error.
-- Abort slot of a slot not taken is ignored and is not an error. For a taken
-  slot it marks the slot aborting, later instructions of the slot are
-  discarded, and the slot is freed once its last instruction has been decoded
-  or discarded and its rows in flight have drained.
+- Reads and packet writes to one rank are carried in issue order.
+- A rank slot is taken when its first instruction is written to the mailbox,
+  and abort slot of a slot not taken is ignored and is not an error.
 - Every packet that leaves a mailbox, decoded or discarded, returns a credit.
-- A chunk read of a slot with nothing to read returns an empty response.
-- A fenced rank slot counts against the tenant's rank quota until a status
-  whose read was issued after the fence shows it free.
+- A fenced rank slot counts against the rank quota until a status whose read
+  was issued after the fence shows it free.
 - A bag aborted before its first index ends at once and sends no packet.
-- The generation of a merge slot is incremented once per bag, when the slot
-  is freed. An abort, like a chunk, is matched on tenant and generation, and
-  one that reaches a completed or reallocated slot is dropped.
+- A merge slot's generation moves on once per bag, when the slot is freed,
+  and an abort is matched on tenant and generation like a chunk.
 - A port's abort acknowledgment reaches the merge behind every chunk it has
   forwarded.
 - The merge pipeline forwards from stage 3 to stage 2 and from the stage 3
-  write to the stage 1 read, with at most one chunk per slot entering per
-  cycle.
-- During teardown a port sends one abort tenant after the tenant's last
-  queued packet, fences every slot of the tenant and acknowledges at once.
-  A link start during a teardown stands in for that rank's abort tenant.
-- A rank at epoch 0 drops instruction, abort slot and abort tenant packets,
-  answers status reads and returns empty chunks until a reset rank arrives.
-- Reset rank clears every slot and mailbox and adopts the packet's epoch. The
-  credit counters are not cleared, so the host takes its baseline from the
-  first status that shows the new epoch with every slot free and every FIFO
-  empty.
-- On link start the host aborts every bag with a source at that rank and
-  treats the source as ended and read. That rank gets no abort slot, and its
-  slots stay fenced until the clean status.
+  write to the stage 1 read.
+- A teardown sends one abort tenant after the tenant's last queued packet,
+  and a link start during a teardown stands in for it.
+- A rank at epoch 0 drops instruction and abort packets until reset rank,
+  and the host takes its credit baseline from the first clean status with the
+  new epoch.
+- On link start the host aborts every bag with a source at that rank, sends
+  that rank no abort slot, and keeps its slots fenced until the clean status.
 
 Tests from counterexamples
 --------------------------

@@ -59,12 +59,11 @@ as the address generator accepts it) and takes ``dim`` from that table
 descriptor. Every row of a bag, the end-only marker included, carries the
 bag's table.
 
-A table that is not valid when the chunk is read, or whose ``dim`` is 0 (both
-hold after a rank reset), gives the slot no length. Every chunk read of such
-a slot is taken as in range and none as its last, and the response is flagged
-with the bag's first cause, or ``CAUSE_OWNER`` when no row was refused. The
-slot is never freed by a read and no term is popped, so it stays complete
-until abort slot frees it, whatever length the host gives the bag.
+A table that is not valid when the chunk is read, or whose ``dim`` is 0,
+gives the slot no length. Every chunk read of such a slot is taken as in
+range and none as its last, and the response is flagged with the bag's first
+cause, or ``CAUSE_OWNER`` when no row was refused, so the slot stays complete
+until abort slot frees it.
 
 Tags come from ``slots_state`` (tenant, merge slot, generation, mode),
 ``regs_cfg.rank_id``, the request (slot, chunk) and ``rd_res_error`` and
