@@ -467,20 +467,16 @@ It asserts:
 Limits
 ------
 
-* A deterministic bag has one term in flight, so a single bag runs at one
-  term per grant, read and add round trip. Only a tenant with several
-  deterministic bags open gains from the windows.
-* A ready term can wait up to seven cycles for its offer behind parked
-  contexts of its tenant that a busy rank keeps waking.
 * Updates of one chunk address are at least three cycles apart, the adder's
   latency.
 * The lane priority rotates, so two chunks of one address that arrive in one
   cycle are added in either order, as default mode allows.
-* ``host_merge_rate`` takes 3.93 chunks per cycle against 4. A lane loses a
-  cycle when each of its three ports holds a chunk whose bank an earlier lane
-  took, whose bank is held back or claimed by the writer, or whose address is
-  in s1 or s2. A second entry per bank would remove most hold-backs at 8 Kbit
-  of flops more.
-* The port buffers take 24 entries of ``host_chunk_t``, about 15.5 Kbit of
-  flops, and add a cycle between a port's handshake and s1, which every term
-  of a deterministic bag pays once.
+* A deterministic bag has one term in flight, so a single bag runs at one
+  term per grant, read and add round trip.
+* A lane loses a cycle when each of its three ports holds a chunk whose bank
+  an earlier lane took, whose bank is held back or claimed by the writer, or
+  whose address is in s1 or s2. A second entry per bank would remove most
+  hold-backs at 8 Kbit of flops more.
+* The port buffers (24 entries of ``host_chunk_t``, about 15.5 Kbit of
+  flops) add a cycle between a port's handshake and s1, which every term of a
+  deterministic bag pays once.

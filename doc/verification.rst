@@ -806,10 +806,10 @@ The small configurations leave out the following:
   1,500-cycle target with 15 tenants stays with the tests. Its bound allows
   two turns of others, because a tenant chosen as next in the cycle before
   the newcomer was marked new takes its turn first.
-* The mailbox proofs cover two tenants and four rank slots. The refill of the entry after the head holds only while
-  a tenant's region lies within the 128 entries, and the rule that a queued
-  packet's slot is never opened or freed in the cycle of its flags is argued,
-  not asserted.
+* The mailbox proofs cover two tenants and four rank slots. The refill of
+  the entry after the head holds only while a tenant's region lies within
+  the 128 entries, and the rule that a queued packet's slot is never opened
+  or freed in the cycle of its flags is argued, not asserted.
 * The release proof has no INT rows and no default-mode release, and its
   depth reaches an entry reuse but not a wrap of the 3-bit allocation
   numbers.
@@ -1072,8 +1072,8 @@ Units laid out
 ~~~~~~~~~~~~~~
 
 Each row is one run of ``make pnr-<unit>``. Cells exclude fillers, taps and
-decaps. None of these units holds a macro. ``cnmp_rank_slots`` has changed since its
-run, and the other six are unchanged.
+decaps. None of these units holds a macro. ``cnmp_rank_slots`` has changed
+since its run, and the other six are unchanged.
 
 ========================== ======= ===== ========= ========= =========== ========= === ======
 Target                     Commit  Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC Result
