@@ -122,14 +122,9 @@ inside the mailbox unit's own files. Toward the rest of the rank:
      - mbx, res
      - status fields
 
-The mailbox, decoder, scheduler and slot table also exchange signals among
-themselves (the scheduler's candidates and pick, the slot table's quota check
-and aborts). They are listed in the design note of those units. The window
-controller and the two DRAM schedulers likewise share an open level, an
-activate enable, a PREA request and the schedulers' PREA readiness.
-
-The result unit records the table of each slot from the row stream
-(``mbx_ag_row``) and takes the slot's ``dim`` from ``regs_tables``.
+The signals among the mailbox, decoder, scheduler and slot table are listed
+in the note on those units, and those between the window controller and the
+DRAM schedulers in the memory path note.
 
 The scheduler reserves, when it picks a row, ``rq_cost`` entries in both read
 queues and ``rb_cost`` return buffer entries (``row_bursts`` and
@@ -193,10 +188,6 @@ A marker allocation (``marker`` set) has no DRAM read and is filled at once.
 The end mark is on the last allocation of the bag's last row, which for an
 INT row is not its highest burst because the parameter burst goes first. INT
 data bursts carry ``param_idx``, the entry of their row's parameter burst.
-
-The window controller (``cnmp_rank_window``) is shared by both DRAM
-schedulers and takes ``ctl_rank_win_grant`` and ``ctl_rank_win_close`` and
-drives ``rank_ctl_win_released``.
 
 Read return to reduction
 ------------------------
