@@ -76,8 +76,9 @@ Each feature below runs in the tests named with it, on the present tree.
 ## Measured results
 
 Each figure is one run of its make target on a fixed seed. The test figures
-come from the last complete `.ci/run`, and the synthesis, layout and gate
-figures from runs on copies of the present tree.
+come from the last complete `.ci/run`. The synthesis, layout and gate figures
+come from runs on copies of the tree whose RTL of the unit measured has not
+changed since, except where the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
