@@ -60,7 +60,8 @@ Each feature below runs in the tests named with it, on the present tree.
   channel, against the reference model: the example call of the
   requirements (`sys_example`), every op and format in both modes
   (`sys_formats`), the default-mode error bound (`sys_accuracy`),
-  deterministic mode bit-exact (`sys_det_` tests), registers (`sys_reg_`),
+  deterministic mode bit-exact (the `sys_det_` tests of this build),
+  registers (`sys_reg_`),
   error isolation (`sys_err_`), resets, window closes mid-row, teardown and
   quotas (`sys_rst_`, `sys_window_mid_row`, `sys_teardown`,
   `sys_rank_quota`).
