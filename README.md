@@ -61,10 +61,9 @@ Each feature below runs in the tests named with it, on the present tree.
   requirements (`sys_example`), every op and format in both modes
   (`sys_formats`), the default-mode error bound (`sys_accuracy`),
   deterministic mode bit-exact (the `sys_det_` tests of this build),
-  registers (`sys_reg_`),
-  error isolation (`sys_err_`), resets, window closes mid-row, teardown and
-  quotas (`sys_rst_`, `sys_window_mid_row`, `sys_teardown`,
-  `sys_rank_quota`).
+  registers (`sys_reg_`), error isolation (`sys_err_`), resets, window
+  closes mid-row, teardown and quotas (`sys_rst_`, `sys_window_mid_row`,
+  `sys_teardown`, `sys_rank_quota`).
 - The rank netlist from `make synth` leaves reset with every control output
   known, started from X in Icarus (`make test-gate_rank_reset`, outside CI).
 - Checks on the checks: planted bugs (`make planted`), 30 mutants
