@@ -266,8 +266,8 @@ In deterministic mode each port reports, per rank slot, how many terms status
 shows available, and the merge grants the next term of the destination its
 order trace names. These signals are ``cp_mg_terms`` (24 x 32 x 7, terms
 available per destination and slot, already less every grant up to the
-previous cycle) and ``mg_cp_term_grant_valid``, ``mg_cp_term_grant_dest``,
-``mg_cp_term_grant_slot``. The merge grants at most one term per cycle, only
+previous cycle) and ``mg_cp_term_grant_valid``, ``mg_cp_term_grant_dest``
+(5 bits) and ``mg_cp_term_grant_slot`` (5 bits). The merge grants at most one term per cycle, only
 while its count is nonzero, and at most one term of a bag is granted and not
 yet received. The port answers a grant with the term's chunks 0 to
 ``dim/16 - 1`` in order, with ``term`` set.
