@@ -2,13 +2,12 @@ Host descriptor fetch and registers
 ===================================
 
 The descriptor fetch (``cnmp_host_desc_fetch``) reads each tenant's
-descriptors from its submission ring, prefetches the offset, index and weight
-arrays into a 32 KiB buffer and presents one head item per tenant to the
-splitter. The registers (``cnmp_host_regs``) hold the APB map, the tenant
-configuration and error logs, and decode the doorbell slave. Their ports are
-the ``regs`` and ``df`` signals of the host unit interfaces, plus ``s_apb``,
-``s_axi_db`` and ``irq`` for the registers and the ``m_axi`` read channels for
-the fetch.
+descriptors, prefetches the offset, index and weight arrays into a 32 KiB
+buffer and presents one head item per tenant to the splitter. The registers
+(``cnmp_host_regs``) hold the APB map, the tenant configuration and the error
+logs, and decode the doorbell slave. Their ports are the ``regs`` and ``df``
+signals of the host unit interfaces, plus ``s_apb``, ``s_axi_db`` and ``irq``
+for the registers and the ``m_axi`` read channels for the fetch.
 
 Descriptor fetch
 ----------------
@@ -19,40 +18,35 @@ Descriptor fetch
    * - Module
      - Work
    * - ``cnmp_host_df_rings``
-     - ring heads, descriptor read requests, descriptor check, two descriptor
-       slots per tenant, ``SQ_HEAD``
+     - ring heads, descriptor reads and check, two descriptor slots per
+       tenant, ``SQ_HEAD``
    * - ``cnmp_host_df_axi``
-     - weighted tenant arbitration for AR, 32 read IDs, read contexts, the R
-       path into the buffer, in-order fill per stream
+     - weighted AR arbitration, 32 read IDs, R path into the buffer
    * - ``cnmp_host_df_pf``
-     - offset, index and weight streams of each tenant: ring geometry,
-       reservations, fill and consume counts, drains and restarts
+     - offset, index and weight streams, reservations, drains and restarts
    * - ``cnmp_host_df_items``
-     - item builder pipeline and the per-tenant head item queues
-   * - ``cnmp_host_df_pkg``
-     - sizes and records shared by these units
+     - item builder and the per-tenant head item queues
 
 Reads
 ~~~~~
 
 Every tenant offers at most one registered read request per cycle. It is a
 descriptor read when the tenant is enabled, its ring is not empty and fewer
-than two of its descriptors await their posted completion
-(``mg_df_cpl_valid``), otherwise the first of its offset, weight and index
-streams that has data left and ring space. A weighted round robin over
-tenants (``TCFG`` weight) picks one request per cycle among tenants below
-their ``AXI_RD_CAP``, with the lowest free ID of 32. A tenant is skipped in
-the cycle after its issue, because its registered request is then stale.
-Bursts are INCR of up to 64 beats within a 4 KiB page. A stream waits until 8
-lines (at most half its ring) are free, to avoid one-beat reads. A tenant
-whose ``AXI_RD_CAP`` is 0 (the reset value) issues no read.
+than two of its descriptors await completion (``mg_df_cpl_valid``),
+otherwise the first of its offset, weight and index streams that has data
+left and ring space. A weighted round robin (``TCFG`` weight) picks one
+request per cycle among tenants below their ``AXI_RD_CAP`` and gives it the
+lowest free ID of 32. A tenant is skipped in the cycle after its issue,
+because its registered request is then stale. A stream waits until 8 lines
+(at most half its ring) are free, to avoid one-beat reads. A tenant whose
+``AXI_RD_CAP`` is 0, the reset value, issues no read.
 
-Each read context holds the tenant, stream, ring and the row of its next
-beat, so an R beat is written straight into its reserved row and
-``m_axi_rready`` is tied high. Reads of one stream are linked in issue order,
-and a beat of the oldest read makes its line readable at once. An R beat with
-``rresp`` other than OKAY marks its stream, and no line at or past it in
-stream order ever becomes readable.
+Each read context holds the buffer row of its next beat, so an R beat is
+written straight into space reserved at issue and ``m_axi_rready`` is tied
+high. Reads of one stream are linked in issue order, and a beat of the oldest
+read makes its line readable at once. An R beat with ``rresp`` other than OKAY
+marks its stream, and no line at or past it in stream order becomes
+readable.
 
 Prefetch buffer
 ~~~~~~~~~~~~~~~
@@ -83,33 +77,22 @@ region gives indices only half its lines.
 The offset stream of a descriptor covers ``bags + 1`` entries. The index and
 weight streams start at the first offset and read up to the larger of the
 last offset that has arrived in order and the end of the current bag. A bag
-that does not start where the previous good bag ended (after a flagged bag)
-restarts both streams at its first offset. A restart, and the start of a
-descriptor, wait until no read of the tenant is outstanding, because the
-rings of bank 1 are laid out again for each descriptor.
+that does not start where the previous good bag ended restarts both streams
+at its first offset. A restart and the start of a descriptor wait until no
+read of the tenant is outstanding, because the rings of bank 1 are laid out
+again for each descriptor.
 
 Items
 ~~~~~
 
 The item builder serves one tenant per cycle by round robin over tenants that
-have an item to build and room in their queue.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - g0
-     - pick the tenant, read the index and the offset or weight bank, update
-       the tenant state for ``ITEM_DESC``, ``ITEM_IDX`` and ``ITEM_END``
-   * - g1
-     - select the words of the read lines, compute the bag length and its
-       flags, push the item, restart the streams where needed
-
-An ``ITEM_IDX`` takes up to four pairs and stops at the end of the bag and of
-the current index and weight lines. An ``ITEM_BAG`` blocks its tenant for one
-cycle, because its length is known only in g1. Each tenant has a three-entry
-head queue in flops, so a new head is present in the cycle after a pop.
+have an item to build and room in their queue. In g0 it reads the index bank
+and the offset or weight bank, and in g1 it selects the words, computes the
+bag length and its flags and pushes the item. An ``ITEM_IDX`` takes up to four
+pairs and stops at the end of the bag and of the current lines. An
+``ITEM_BAG`` blocks its tenant for one cycle, because its length is known only
+in g1. Each tenant has a three-entry head queue in flops, so a new head is
+present in the cycle after a pop.
 
 Descriptors and errors
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -147,8 +130,8 @@ ring position.
    * - teardown
      - an open bag gets ``ITEM_IDX`` with error and ``CAUSE_TEARDOWN``, the
        descriptor gets ``ITEM_END`` without error, and a descriptor read but
-       not yet announced gets ``ITEM_DESC`` and ``ITEM_END`` at once, so that
-       every fetched descriptor reaches the merge and posts its completion
+       not announced gets ``ITEM_DESC`` and ``ITEM_END`` at once, so every
+       fetched descriptor posts a completion
      - none
 
 An AXI error is reported only when the builder needs the failed line, so an
@@ -160,41 +143,22 @@ item and no read outstanding.
 Registers
 ---------
 
-The addresses and field positions come from ``cnmp_host_regs_pkg``, which
-also lists the rank registers for the header test. The error logs, bag
-counters and ``IRQ_STATUS`` sit in ``cnmp_host_regs_log``. A read is decoded
-in the APB setup cycle and registered, so ``pready`` is always high and every
-transfer takes two cycles. A write merges the strobed bytes into the value
-read in its setup cycle. ``pslverr`` is never set, and unmapped addresses
-read 0 and ignore writes.
+The addresses and fields come from ``cnmp_host_regs_pkg``, which also lists
+the rank registers for the header test. The error logs, bag counters and
+``IRQ_STATUS`` sit in ``cnmp_host_regs_log``. A read is decoded in the APB
+setup cycle and registered, so ``pready`` is always high and every transfer
+takes two cycles. A write merges the strobed bytes into the value read in its
+setup cycle, and ``pslverr`` is never set.
 
-.. list-table::
-   :header-rows: 1
+The rules of the interface specification apply as written. Two of them map
+onto unit signals:
 
-   * - Behaviour
-     - Rule
-   * - ``TCFG`` teardown
-     - a write of 1 sets the request, a write of 0 clears it only once
-       ``TSTATUS`` shows it done
-   * - ``TSTATUS`` done
-     - set 3 cycles or more after the request, in a cycle where every idle
-       bit of the tenant is set
-   * - ``RANK_REG_CTRL`` go
-     - taken only while not busy, pulses ``regs_cp_rreg_valid`` the next
-       cycle, and busy holds until ``cp_regs_rreg_done`` of channel
-       ``dest/2``, which for a read also loads ``RANK_REG_RDATA``
-   * - error log
-     - a ``df`` and an ``mg`` error in one cycle both count, and the record
-       keeps the ``mg`` one
-   * - ``ERR_DESC``
-     - the ``df`` error gives the ring position, and the ``mg`` error gives
-       the descriptor slot, whose position is kept from ``sp_regs_desc_*``
-       when the splitter starts the descriptor
-   * - ``irq``
-     - registered OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
-   * - ``STATUS`` link up
-     - every channel in ``CHANNEL_MASK`` has rank 0 up, and rank 1 where its
-       second-rank bit is set
+* a ``RANK_REG_CTRL`` go is taken only while not busy and pulses
+  ``regs_cp_rreg_valid`` in the next cycle, and busy holds until
+  ``cp_regs_rreg_done`` of channel ``dest/2``, which for a read also loads
+  ``RANK_REG_RDATA``;
+* ``ERR_DESC`` takes the ring position from a ``df`` error, and for an ``mg``
+  error the position kept from ``sp_regs_desc_*`` for its descriptor slot.
 
 The doorbell slave takes one write burst and one read burst at a time, with
 beat addresses following the burst type. A beat at offset 0 of page ``t``
@@ -204,68 +168,59 @@ response is OKAY. Reads return the tail at offset 0 and 0 elsewhere.
 Checks and tests
 ----------------
 
-``cnmp_host_desc_fetch_chk`` asserts at most 32 reads outstanding, the
-per-tenant count within ``AXI_RD_CAP`` and equal in sum to the IDs in use,
-no R beat for an ID without a reserved read, ``rlast`` on the counted last
-beat, every buffer write inside its read's ring, AR stable while stalled,
-INCR bursts of 64-byte beats inside a 4 KiB page, ``m_axi_rready`` high, pops
-only of valid heads, heads stable until popped, and 1 to 4 pairs per clean
-``ITEM_IDX``. ``cnmp_host_regs_chk`` asserts the APB and doorbell handshakes,
-OKAY responses, ``irq``, the interrupt bit of every error and completion,
-the single-cycle rank access request, issued only from idle, and busy held
-until done.
+``cnmp_host_desc_fetch_chk`` asserts at most 32 reads outstanding, each
+tenant within ``AXI_RD_CAP`` and the sum equal to the IDs in use, no R beat
+without a reserved read, ``rlast`` on the counted last beat, every buffer
+write inside its read's ring, AR stable while stalled, INCR bursts inside a
+4 KiB page, ``m_axi_rready`` high, pops only of valid and stable heads, and 1
+to 4 pairs per clean ``ITEM_IDX``. ``cnmp_host_regs_chk`` asserts the APB and
+doorbell handshakes, OKAY responses, ``irq``, the interrupt bit of every error
+and completion, and the rank access request, issued only from idle with busy
+held until done.
 
-The testbench in ``dv/unit/host_desc_fetch`` drives the fetch from a
-splitter model that pops random tenants and an AXI memory with random AR
+The testbench in ``dv/unit/host_desc_fetch`` drives the fetch from a splitter
+model that pops random tenants and an AXI memory with random AR
 backpressure, latency and R beats interleaved across IDs. A failing beat
 returns inverted data, so data taken from it is caught. A merge model posts
-each completion up to 40 cycles after the descriptor's last item, and the
-testbench fails if a tenant announces a third descriptor before a
-completion. Item boundaries are free, so indices and weights are compared as
-one sequence per bag. Every test runs on seeds 1 and 7.
+each completion up to 40 cycles after the descriptor's last item, and a third
+descriptor announced before a completion fails the test. Indices and weights
+are compared as one sequence per bag, because item boundaries are free.
+Every test runs on seeds 1 and 7.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Content
+     - Stimulus
    * - ``host_desc_fetch_basic``
      - 2 tenants, 12 descriptors of short bags
    * - ``host_desc_fetch_random``
      - 16 tenants with random weights, caps, rings and regions, long bags,
        misaligned arrays, 60% AR ready, 70% R valid, 50% pops
    * - ``host_desc_fetch_errors``
-     - every refusal rule, decreasing offsets, bags past 65,535, AXI errors
-       on descriptors, offsets and indices
+     - every refusal rule, decreasing offsets, bags past 65,535, AXI errors on
+       descriptors, offsets and indices
    * - ``host_desc_fetch_offsets_error``
-     - six descriptors of 40 bags one at a time, each with the second of the
-       three lines of its offsets read failing, and every index read checked
-       against the end of the indices that the first line covers
-   * - ``host_desc_fetch_teardown``
-     - teardown of one tenant of four in the middle of 3,000-index bags
-   * - ``host_desc_fetch_reset``
-     - reset under traffic, then new traffic
+     - six descriptors of 40 bags, the second of three offset lines failing,
+       every index read checked against the end that the first line covers
+   * - ``host_desc_fetch_teardown``, ``host_desc_fetch_reset``
+     - teardown of one tenant of four inside 3,000-index bags, and reset under
+       traffic
    * - ``host_desc_fetch_rate``
-     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle,
-       at least 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
+     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle.
+       At least 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
        misaligned against the indices
    * - ``host_regs_directed``
-     - reset values, unmapped reads, field masks and strobes, read-only
-       registers, error log, interrupts, counters, link up, teardown, rank
-       access, doorbell bursts and strobes with backpressure
-   * - ``host_regs_errlog``
-     - two errors of one tenant and of two tenants in one cycle, a clear
-       against a set, then random errors from both sources, descriptor
-       starts, completions and counters against a log model, with random
-       reads and clears
-   * - ``host_regs_irq``
-     - masking, clear against set, then random events, masks with strobes
-       and clears, ``irq`` compared with the model on every cycle
+     - reset values, unmapped reads, masks and strobes, read-only registers,
+       log, interrupts, counters, link up, teardown, rank access, doorbell
+       bursts with backpressure
+   * - ``host_regs_errlog``, ``host_regs_irq``
+     - errors of one and two tenants in one cycle, clear against set, then
+       random events, masks and clears against a log model, with ``irq``
+       compared on every cycle
    * - ``host_regs_rank_access``
-     - 88 accesses to every destination with answers after 1 to 40 cycles,
-       writes and a done of another channel while busy, data of absent ranks
+     - 88 accesses to every destination answered after 1 to 40 cycles, writes
+       and a done of another channel while busy, absent ranks
    * - ``host_regs_header``
-     - every macro and enumerator of ``include/cnmp_regs.h``, compiled
-       through DPI-C, against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg``
-       codes and layouts, and every symbol of the header checked
-
+     - every macro and enumerator of ``include/cnmp_regs.h``, through DPI-C,
+       against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg`` codes and layouts
