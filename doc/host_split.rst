@@ -37,17 +37,13 @@ commit stage holds low while it waits.
      - ``cnmp_host_sp_pack``
      - packet state, channel queue pushes, merge records
 
-The commit stage ``cnmp_host_sp_pack`` holds the bag, packet and bag end
-state. ``cnmp_host_sp_lanes`` carries the packet state from lane to lane and
-builds the row entries, ``cnmp_host_sp_marks`` builds the end and close
-markers, and ``cnmp_host_sp_desc`` builds the descriptor records. The local
-row ``(index >> k) * count + ordinal`` is built from the nine bits of
-``count`` as two shifted sums over s2 and s3, and the output address
-``out_ptr + 4*bag*dim`` as ``(bag * dim/16) << 6``.
-
+In s4, ``cnmp_host_sp_lanes`` builds the row entries, ``cnmp_host_sp_marks``
+the end and close markers and ``cnmp_host_sp_desc`` the descriptor records.
+The local row ``(index >> k) * count + ordinal`` is formed from the nine bits
+of ``count`` as two shifted sums over s2 and s3, so no multiplier is needed.
 Twelve channel queues (``cnmp_host_sp_queue``, eight entries each) take up to
-four pushes per cycle and give one entry per cycle to their channel port.
-An entry enters a queue only after its packet's credit has been taken.
+four pushes per cycle and give one entry per cycle to their port. An entry
+enters a queue only after its packet's credit has been taken.
 
 Tenant selection
 ----------------
@@ -69,21 +65,22 @@ A head item is ready when the resources it may need are free:
   always ready. A tenant's next ``ITEM_BAG`` waits until its descriptor has
   committed, because the table mask is written there.
 
-The weighted arbiter (``cnmp_arb_wrr``) counts bags, advancing only on an item
-that ends one. A tenant in the middle of a bag keeps the splitter while its
-next item is ready. When it stalls, the arbiter moves on, and the first item
-of another tenant at s4 closes every open packet first (design review R7).
-When no tenant is ready, s0 sends a close token for the stalled tenant, so its
-open packets are sent and their credits can return, and an abort token for a
-tenant under teardown with a bag open. The close token goes out at once when
-the next item waits for credits or trace space, and after seven cycles when
-the item has not arrived. The checks cover every destination of the region,
-so a tenant with a wide table is held back by its most loaded rank.
+The weighted arbiter (``cnmp_arb_wrr``) counts bags and advances only on an
+item that ends one. A tenant in the middle of a bag keeps the splitter while
+its next item is ready. When it stalls, the arbiter moves on, and the first
+item of another tenant at s4 closes every open packet first (design review
+R7). When no tenant is ready, s0 sends a close token for the stalled tenant,
+so its open packets are sent and their credits can return, or an abort token
+for a tenant under teardown with a bag open. The close token goes out at once
+when the next item waits for credits or trace space, and after seven cycles
+when the item has not arrived. Note that the checks cover every destination
+of the region, so a tenant with a wide table is held back by its most loaded
+rank.
 
 Packets
 -------
 
-Packet state is kept only for the tenant that last pushed rows, since every
+Packet state is kept only for the tenant that last pushed rows, because every
 other tenant's packets were closed when it lost the splitter. A row entry
 opens a packet (``pkt_first``, one credit) when none is open at its rank, and
 the packet closes after 8 weighted or 16 plain entries. ``bag_first`` is set on
@@ -94,7 +91,8 @@ At the last index, a row that is the bag's last at its rank carries
 ``ENTRY_CLOSE`` with ``bag_last`` on each other open packet and an
 ``ENTRY_END`` (one credit) on each touched rank without one, and sends
 ``sp_mg_bag_end`` with the touched ranks as sources. The bag end takes a cycle
-of its own, and so does a close on a tenant switch.
+of its own, and so does a close on a tenant switch, so every bag costs one
+cycle more than its index items.
 
 Errors
 ------
@@ -132,7 +130,7 @@ An aborted bag is ended at once. Every touched rank gets its last packet with
 
 ``mg_sp_stop`` (tenant and merge slot) ends a deterministic bag that the merge
 has aborted. The commit stage marks the tenant's open bag if it holds that
-merge slot, and ignores a stop for any other slot. Selection then passes the
+merge slot and ignores a stop for any other slot. Selection then passes the
 bag's next item without credits or trace space, or sends an abort token, and
 the commit ends the bag there with abort-marked ends (``CAUSE_ABORT``). A
 3-bit bag count per tenant, carried with every item, tells selection whether
@@ -140,41 +138,36 @@ its current bag is the marked one.
 
 No row is pushed for a rank whose link is down. An entry already queued for
 such a rank goes to the channel port, which discards it and reports the bag
-it opens. The open bags that had taken a slot there end aborted with
+it opens. Open bags that had taken a slot there end aborted with
 ``CAUSE_LINK`` without a last packet to that rank. Credits and the slot pool
 of a rank are reset when its link comes up, and returns for a rank whose link
 is down are dropped. ``MBX_CREDITS`` must be at least 2, because one credit
 per rank is held back.
 
-Descriptor records
-------------------
-
-``desc_slot`` toggles per tenant at every descriptor, refused ones included.
-``sp_mg_desc`` at ``ITEM_END`` counts every ``ITEM_BAG`` of the descriptor.
+``desc_slot`` toggles per tenant at every descriptor, refused ones included,
+and ``sp_mg_desc`` at ``ITEM_END`` counts every ``ITEM_BAG`` of the
+descriptor.
 
 Order trace
 -----------
 
-Every row of a deterministic bag is also written to the tenant's order trace
-in the merge, in index order, on ``sp_mg_trace`` (up to four lanes per cycle,
-packed from lane 0, one tenant per cycle), with the destination and the
-bag's rank slot there. Only rows that are pushed are traced. The trace-full
-flag stops the tenant at selection, and the close token then sends its open
-packets, so the ranks can return the terms that free the trace.
-
-The bag end is not merged into the cycle of the last index, so every bag
-costs the splitter one cycle more than its index items.
+Every pushed row of a deterministic bag is also written to the tenant's order
+trace in the merge on ``sp_mg_trace``, in index order, with its destination
+and the bag's rank slot there (up to four lanes per cycle, packed from lane 0,
+one tenant per cycle). The trace-full flag stops the tenant at selection, and
+the close token then sends its open packets, so the ranks can return the
+terms that free the trace.
 
 Checks and tests
 ----------------
 
-``cnmp_host_splitter_chk`` asserts that every packet and end-only packet takes
-a credit and that a credit is taken only for one, that no credit count
-exceeds ``MBX_CREDITS`` or goes below zero, that no channel queue overflows,
-that nothing is pushed to a rank whose link is down, that rank slot picks find
-a reserved free slot, that neither quota is exceeded, that every bag
-started is ended exactly once, that no tenant has more than two descriptors
-in progress, and that trace lanes are packed.
+``cnmp_host_splitter_chk`` asserts that a credit is taken exactly for every
+packet and end-only packet, that no credit count exceeds ``MBX_CREDITS`` or
+goes below zero, that no channel queue overflows, that nothing is pushed to a
+rank whose link is down, that rank slot picks find a reserved free slot, that
+neither quota is exceeded, that every bag started is ended once, that no
+tenant has more than two descriptors in progress, and that trace lanes are
+packed.
 
 The unit testbench in ``dv/unit/host_splitter`` models descriptor fetch,
 the channel ports and the merge, and predicts every local row, weight,
@@ -215,13 +208,8 @@ posts a completion once every bag of the descriptor is released and checks
 the order trace entry by entry against the bag's indices.
 
 ``host_splitter_rate`` prints the cycles in which the tenant had items left
-and popped none, by cause. It falls short of the design point of four
-indices per cycle for three reasons:
-
-* the test's table puts 8 of its 32 pattern entries on channel 0, which then
-  takes one entry per cycle at the design point, all that its port takes,
-  and its queue fills with the close markers of bag ends;
-* the tenant's rank quota of 4, with slot frees up to 60 cycles after a bag's
-  last packet, holds short bags back at their start;
-* each bag takes a commit cycle for its ``ITEM_BAG`` and one for its end,
-  about 3% at the test's bag length.
+and popped none, by cause. It falls short of four indices per cycle mostly
+because the test's table puts 8 of its 32 pattern entries on channel 0, whose
+port then takes only one entry per cycle, and because a rank quota of 4 with
+slot frees up to 60 cycles after a bag's last packet holds short bags back.
+The bag start and end cycles cost about 3% at the test's bag length.
