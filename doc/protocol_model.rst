@@ -1,38 +1,33 @@
 Protocol model
 ==============
 
-The host to rank protocol (credits, rank slot reuse, generations, abort and
-its fence, teardown, link start and deterministic term order) is checked in
-Murphi with Rumur. The message model covers the host, the channel and one
-rank as state machines that exchange packets, and the merge pipeline model
-covers the merge slot read-modify-write cycle by cycle. In both, a message
-that a state does not expect is an assertion failure. ``make model`` runs
-them through ``dv/protocol/Makefile``, each with a limit of 300 s.
+We check the host to rank protocol (credits, rank slot reuse, generations,
+abort and its fence, teardown, link start and deterministic term order) in
+Murphi with Rumur. The message model has the host, the channel and one rank
+as state machines that exchange packets, and the merge pipeline model steps
+the merge slot read-modify-write cycle by cycle. In both, a message that a
+state does not expect is an assertion failure. ``make model`` runs them
+through ``dv/protocol/Makefile`` outside CI, each with a limit of 300 s.
 
 Message model
 -------------
 
-``dv/protocol/cnmp_link.m`` abstracts the splitter, channel port and merge
-into one host. A bag start takes a free merge slot within the merge quota.
-The first index for a rank takes a rank slot within the rank quota and opens
-a packet under a credit, keeping one credit back. Bag end closes the open
-packet with the last flag or sends an end-only packet on the held-back
-credit, and a failing bag is ended the same way with abort-marked packets.
-The merge grants a completed source after a status shows it complete. A
-timeout can fire at any time after the bag end. On abort, every port with an
-unread source sends abort slot, fences the rank slot and acknowledges, and
-the merge frees the slot and moves its generation on after the last
-acknowledgment.
+``dv/protocol/cnmp_link.m`` folds the splitter, channel port and merge into
+one host. A bag start takes a merge slot within the merge quota. The first
+index for a rank takes a rank slot within the rank quota and opens a packet
+under a credit, keeping one credit back. Bag end closes the open packet or
+sends an end-only packet on the held-back credit, and a failing bag ends the
+same way with abort-marked packets. A timeout can fire at any time after the
+bag end. On abort, every port with an unread source sends abort slot, fences
+the rank slot and acknowledges, and the merge frees the slot and moves its
+generation on after the last acknowledgment.
 
-The rank has a per-tenant mailbox FIFO at the reserved depth, a decoder that
-pops any non-empty FIFO in order, rows reduced in any order after decode, and
-cumulative credit counters returned in status. A slot is complete once its
-last instruction has been decoded and its rows reduced, and reading its last
-chunk frees it. The request channel of each rank is one ordered stream, and
-responses return in order after any delay.
-
-A ghost bit in every copy of a bag's tag is cleared when the bag frees its
-merge slot. The model asserts:
+The rank has a mailbox FIFO per tenant at the reserved depth, a decoder that
+pops any non-empty FIFO in order, rows reduced in any order, and cumulative
+credit counters in status. The request channel of each rank is one ordered
+stream, and responses return in order after any delay. A ghost bit in every
+copy of a bag's tag is cleared when the bag frees its merge slot. The model
+asserts:
 
 - a merge slot accepts a chunk only while the bag that made it still holds
   the slot, which covers stale chunks and generation wrap;
@@ -65,36 +60,27 @@ merge slot. The model asserts:
    * - Request channel, response channel
      - 2 entries, 1 entry
 
-The Makefile sets the file's two tenants and two merge slots to one each with
-``TENANTS`` and ``MERGE_SLOTS``, because no larger run finished inside 300 s.
-A mailbox depth of 2 is the smallest that works, because a packet is opened
-only while one credit can be held back. ``cnmp_link_teardown`` has teardown
-and no resets, and ``cnmp_link_reset`` has rank reset and host reset at any
-time, with link start, and no teardown.
+The Makefile sets the file's two tenants and two merge slots to one each
+(``TENANTS``, ``MERGE_SLOTS``), because no larger run finished inside 300 s. A
+mailbox depth of 2 is the smallest that works, because a packet opens only
+while one credit can be held back. ``cnmp_link_teardown`` has teardown and no
+resets, and ``cnmp_link_reset`` has rank and host resets at any time, with
+link start, and no teardown. The message model leaves out:
 
-The message model leaves out:
-
-- a second rank, so deterministic bags and the order trace across ranks are
-  left to the pipeline model and the tests;
+- a second rank, a second tenant, and a second rank slot and merge slot, so
+  no two bags are live at the rank at once and the order trace across ranks
+  is left to the pipeline model and the tests;
 - bags of more than one index, and empty bags;
 - deterministic bags and poisoned rows in the Makefile runs (both are in the
-  file behind constants, and the timeout path covers the abort that a flagged
-  chunk would cause);
-- tables that are not valid at the rank, where the port sends abort slot for
-  a flagged chunk on its own, which is the model's abort path started by the
-  port but has not been written into the model;
-- register packets, quota refusal at the rank, window ownership and the
-  scheduler;
+  file behind constants);
+- the abort slot that a port sends on its own for a flagged chunk of a table
+  that is not valid;
+- register packets, quota refusal at the rank, windows and the scheduler;
 - more than one outstanding read per rank;
 - teardown and resets in the same run;
-- a second tenant, so no teardown of one tenant while another runs (C3 is
-  still reached, because the same tenant's next bag takes the slot after the
-  fence is released);
-- a second rank slot and merge slot, so two bags are never live at the rank
-  at once;
-- generation values 2 and 3 (wrap is still reached, because a stale chunk
-  after two frees carries the current generation and is caught by the ghost
-  bit).
+- generation values 2 and 3 (a wrap is still reached, because a stale chunk
+  after two frees carries the current generation and the ghost bit catches
+  it).
 
 The ``credit counter out of range`` assertion cannot fire with modulus 3 and
 depth 2. A credit returned twice shows up instead as a bag that cannot send,
@@ -113,19 +99,16 @@ data from stage 3 when stage 3 holds the same slot, or the same slot and
 chunk, and stage 1 takes the value that stage 3 writes in the same cycle. No
 other bypass or stall is modeled.
 
-Every cycle a chunk, an abort (tagged like a chunk), a free, an allocation or
-a bubble enters stage 1. Chunks of a source arrive in chunk order, and
-deterministic terms in index order with any other operation between them.
-Completion is found at stage 2 on the last expected chunk, and the slot is
-freed at stage 3 with its generation moved on. A free follows an accepted
-abort, and no chunk of the freed bag follows it, because the ports fence
-before they acknowledge.
-
-Every chunk verdict at stage 2 is compared with a sequential reference, and
-the slot state is compared whenever the pipeline is empty. At completion every
-word must hold each expected partial once and, for a deterministic bag, the
-terms in index order. A freed slot's words are set to a value that fails that
-check, so a missing write of a first partial cannot pass.
+Every cycle a chunk, an abort, a free, an allocation or a bubble enters
+stage 1. Chunks of a source arrive in chunk order and deterministic terms in
+index order. Completion is found at stage 2 on the last expected chunk, and
+the slot is freed at stage 3 with its generation moved on. No chunk of a
+freed bag follows its free, because the ports fence before they acknowledge.
+Every chunk verdict is compared with a sequential reference, and the slot
+state whenever the pipeline is empty. At completion every word must hold each
+expected partial once, and a deterministic bag its terms in index order. A
+freed slot's words are set to a value that fails that check, so a missing
+first write cannot pass.
 
 .. list-table:: Merge pipeline model sizes
    :header-rows: 1
@@ -144,8 +127,8 @@ check, so a missing write of a first partial cannot pass.
 The pipeline model leaves out a second slot, because a run with two did not
 finish inside 300 s, so a bypass that compares only the chunk index and not
 the slot is not caught. It also leaves out several lanes, bank conflicts, the
-MEAN division, the final vector write and FP32 values (a sum is the count of
-each source's adds).
+MEAN division, the vector write and FP32 values (a sum counts each source's
+adds).
 
 Results
 -------
@@ -211,53 +194,24 @@ and no index could be sent once the bag was failing, so the bag and the
 teardown never ended. A bag aborted before its first index now ends at once,
 sends no packet and frees its merge slot.
 
-Protocol rules
---------------
-
-These rules were decided while writing the models. The interface
-specification carries those seen at the rank ports, and the channel port and
-merge notes the host's own:
-
-- Reads and packet writes to one rank are carried in issue order.
-- A rank slot is taken when its first instruction is written to the mailbox,
-  and abort slot of a slot not taken is ignored and is not an error.
-- Every packet that leaves a mailbox, decoded or discarded, returns a credit.
-- A fenced rank slot counts against the rank quota until a status whose read
-  was issued after the fence shows it free.
-- A bag aborted before its first index ends at once and sends no packet.
-- A merge slot's generation moves on once per bag, when the slot is freed,
-  and an abort is matched on tenant and generation like a chunk.
-- A port's abort acknowledgment reaches the merge behind every chunk it has
-  forwarded.
-- The merge pipeline forwards from stage 3 to stage 2 and from the stage 3
-  write to the stage 1 read.
-- A teardown sends one abort tenant after the tenant's last queued packet,
-  and a link start during a teardown stands in for it.
-- A rank at epoch 0 drops instruction and abort packets until reset rank,
-  and the host takes its credit baseline from the first clean status with the
-  new epoch.
-- On link start the host aborts every bag with a source at that rank, sends
-  that rank no abort slot, and keeps its slots fenced until the clean status.
-
 Tests from counterexamples
 --------------------------
 
-* C1: one rank with its window held closed, one single-index bag whose
-  timeout expires while its instruction is in the mailbox, then 20 bags
-  through the same rank slot. The first bag is aborted as a timeout, its slot
-  is reported free only after its instruction has been discarded, the later
-  bags complete, and the protocol error counter stays at zero.
-* C2: host reset with status and chunk reads outstanding and instructions
-  queued. No response issued before the reset is used, the credit baseline
-  equals the counters of the first clean status, and new descriptors
-  complete with no overflow or protocol error.
-* C3: a short poll interval, tenant 0's bag aborted by an AXI read error right
-  after its first index, and tenant 1 backlogged on the same rank. The slot
-  is reused only after a status issued after the abort shows it free, and no
-  protocol error is logged.
-* C4 and C5: in the merge unit testbench, first chunks one and two cycles
-  after allocation, two chunks of one word one and two cycles apart, chunks
-  one and two cycles behind an abort, an abort behind a completing chunk, and
-  a late chunk of the old generation after a free and an allocation. Every
-  chunk of the live bag is added once, the others are dropped and counted,
-  and the vector equals the sum of its partials.
+* C1: one rank with its window held closed, a single-index bag whose timeout
+  expires while its instruction is in the mailbox, then 20 bags through the
+  same rank slot. The slot is reported free only after the instruction has
+  been discarded, and no protocol error is counted.
+* C2: host reset with status and chunk reads outstanding. No response issued
+  before the reset is used, and the credit baseline equals the counters of
+  the first clean status.
+* C3: a short poll interval, tenant 0's bag aborted right after its first
+  index, tenant 1 backlogged on the same rank. The slot is reused only after
+  a status issued after the abort shows it free.
+* C4 and C5: in the merge testbench, first chunks one and two cycles after
+  allocation, chunks of one word one and two cycles apart, chunks behind an
+  abort, and a late chunk of the old generation after a reuse. Every live
+  chunk is added once and the others are dropped and counted.
+
+The rules that the models decided are in the interface specification where
+they show at the rank ports, and in the channel port and merge notes where
+they are the host's own.
