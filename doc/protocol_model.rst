@@ -212,6 +212,29 @@ Tests from counterexamples
   abort, and a late chunk of the old generation after a reuse. Every live
   chunk is added once and the others are dropped and counted.
 
-The rules that the models decided are in the interface specification where
-they show at the rank ports, and in the channel port and merge notes where
-they are the host's own.
+Protocol rules
+--------------
+
+These rules were decided while writing the models. Those seen at the rank
+ports are also in the interface specification.
+
+- Reads and packet writes to one rank are carried in issue order.
+- A rank slot is taken when its first instruction is written to the mailbox,
+  and abort slot of a slot not taken is ignored and is not an error.
+- Every packet that leaves a mailbox, decoded or discarded, returns a credit.
+- A fenced rank slot counts against the rank quota until a status whose read
+  was issued after the fence shows it free.
+- A bag aborted before its first index ends at once and sends no packet.
+- A merge slot's generation moves on once per bag, when the slot is freed,
+  and an abort is matched on tenant and generation like a chunk.
+- A port's abort acknowledgment reaches the merge behind every chunk it has
+  forwarded.
+- The merge pipeline forwards from stage 3 to stage 2 and from the stage 3
+  write to the stage 1 read.
+- A teardown sends one abort tenant after the tenant's last queued packet,
+  and a link start during a teardown stands in for it.
+- A rank at epoch 0 drops instruction and abort packets until reset rank,
+  and the host takes its credit baseline from the first clean status with the
+  new epoch.
+- On link start the host aborts every bag with a source at that rank, sends
+  that rank no abort slot, and keeps its slots fenced until the clean status.
