@@ -1,14 +1,17 @@
 Centaury-NMP verification
 =========================
 
-We verify the block from the interface specification at its top-level ports.
+We verify the block at its top-level ports from the interface specification.
 One transaction-level reference model predicts every result, and every test
-compares the design against it or against an independent implementation. A
-test is self-checking, runs on a fixed seed with assertions on, and prints
-``TEST PASSED`` only after every check has run. Bound checker modules assert
-the invariants of the requirements in every test: each index is read once and
-added once, no command is issued outside a window or against a timing
-parameter, no read leaves the tenant's table and no quota is exceeded.
+compares the design against it or against an independent implementation.
+Every test is self-checking, runs on a fixed seed with assertions on, and
+prints ``TEST PASSED`` only after every check has run. Bound checker modules
+assert the invariants in every test:
+
+* every index is read once and added once;
+* no command is issued outside a window or against a timing parameter;
+* no read leaves the tenant's table;
+* no quota is exceeded.
 
 Testbenches
 -----------
@@ -36,24 +39,19 @@ Testbenches
      - FP units and Hsiao code against softfloatpy vectors, RAMs, FIFOs and
        arbiters against reference models, and the reference model itself
 
-The rank and system testbenches feed every packet and register access to the
-model as it is issued and check every response, vector and completion entry
-with the model's check functions.
-
 Reference model
 ---------------
 
-The model is one package, ``cnmp_model_pkg`` (``dv/model/cnmp_model_pkg.sv``),
-written from the interface specification. It applies every packet, register
-write and descriptor in arrival order and predicts what the ports must show.
+The model is one package, ``cnmp_model_pkg`` in ``dv/model``, written from
+the interface specification. The rank and system testbenches feed it every
+packet, register access and descriptor as it is issued, and check every
+response, vector and completion entry with its check functions.
 ``cnmp_rank_model`` models one rank over a sparse DRAM image, and
-``cnmp_system_model`` models the host with one rank model per destination
-(``ranks[2*channel + rank]``) over a sparse AXI image. Unwritten bytes read as
-zero. FP32 arithmetic goes through DPI-C to C ``float``
-(``dv/model/cnmp_model_dpi.c``, built with ``-O2 -ffp-contract=off``),
-because Verilator promotes ``shortreal`` to ``double``. Every NaN result is
-0x7FC00000. ``chain_terms`` gives the index-order chain and ``fold_terms``
-four copies folded as ``(c0 + c1) + (c2 + c3)``.
+``cnmp_system_model`` the host with one rank model per destination over a
+sparse AXI image. Unwritten bytes read as zero. FP32 arithmetic goes through
+DPI-C to C ``float`` (built with ``-O2 -ffp-contract=off``), because Verilator
+promotes ``shortreal`` to ``double``. ``chain_terms`` gives the index-order
+chain and ``fold_terms`` four copies folded as ``(c0 + c1) + (c2 + c3)``.
 
 A check function returns an empty string on a match and otherwise names the
 stimulus, the expected value and the value seen. A default-mode chunk passes
@@ -61,19 +59,6 @@ when every element lies within ``(n+1)*2^-24*sum(|w*x|) + (n+1)*2^-150`` of
 the float64 sum of its slot's terms (``n`` the row count), or equals
 ``fold_terms`` bit for bit. Infinities, NaN, deterministic terms and header
 fields are compared exactly, with the freedoms below.
-
-The testbenches use these members:
-
-* rank model: ``write_packet`` (one packet in arrival order),
-  ``set_burst_ecc`` (errors on every read of a burst), ``reg_write`` and
-  ``reg_read``, ``chunk_expect`` (one legal response), ``check_response``
-  (checks a response and applies the read) and ``check_status``;
-* system model: ``apb_write``, ``apb_read``, ``doorbell``, ``fetch`` (predicts
-  every descriptor from ``SQ_HEAD`` to ``SQ_TAIL``), ``map_index`` (the
-  interleave), ``note_bag_abort`` and ``note_axi_read_error`` (aborts the
-  testbench causes), ``check_outputs`` (every vector of a descriptor in an
-  image prefilled with a value that aborted bags must still hold) and
-  ``check_completion``.
 
 Model readings
 ~~~~~~~~~~~~~~
@@ -108,10 +93,9 @@ and accepts nothing wider.
   arrives, and at least one.
 * ``term_avail`` at rest is the smaller of the terms left and the term
   capacity of a slot, ``1024/dim``.
-* The default-mode bound adds ``(n+1)*2^-150`` for rounding in the subnormal
-  range, and a result of infinity or NaN is accepted when ``sum(|w*x|)``
-  reaches the FP32 maximum. For MEAN the sum and the bound are divided by the
-  bag length.
+* The default-mode bound adds ``(n+1)*2^-150`` for subnormal rounding, and
+  infinity or NaN is accepted when ``sum(|w*x|)`` reaches the FP32 maximum.
+  For MEAN the sum and the bound are divided by the bag length.
 * A refused descriptor reports ``first_cause`` 10 (malformed), also when the
   table owner is wrong, and counts every bag in ``bags_aborted``.
   ``wgt_ptr`` alignment is checked for WSUM only.
@@ -128,9 +112,8 @@ Golden vectors
 ``dv/scripts/gen_golden.py`` writes fixed cases into
 ``dv/tests/cases/golden/`` with NumPy, ml-dtypes and softfloatpy, and checks
 that every index-order chain lies inside the default-mode bound.
-``model_golden_fresh`` reruns it into ``build/`` and fails unless the output
-equals the committed files. A vector is written one 16-element chunk per line,
-element ``16c+k`` at bits ``[32k+31:32k]``.
+``model_golden_fresh`` reruns it and fails unless the output equals the
+committed files.
 
 .. list-table::
    :header-rows: 1
@@ -167,10 +150,9 @@ rank model's protocol rules against values typed from the specification.
 Test plan
 ---------
 
-The tables name the tests as ``make test-<name>`` runs them. The tests of the
-other unit testbenches are listed in the unit notes. A test on the
-known-issues list stays in the suite (``KNOWN_FAIL`` in the ``tests.mk`` of
-its testbench).
+The tables name the tests as ``make test-<name>`` runs them. The other unit
+testbenches are listed in their unit notes. A known issue is marked
+``KNOWN_FAIL`` in the ``tests.mk`` of its testbench.
 
 Rank level
 ~~~~~~~~~~
@@ -242,11 +224,10 @@ System level
 ~~~~~~~~~~~~
 
 The CI build has one channel with both ranks. The all-channel build has 12
-channels, and its tests (``sys_all_channels``, ``sys_teardown_all``,
-``sys_det_rate_all``, ``sys_det_formats_all``, ``sys_det_teardown_all``) run
-by name only. Every system test starts from random initial state and ends on
-one of two cycle watchdogs, which name the step, the missing completion
-entries and the reads in flight:
+channels, and its tests (the ``_all`` tests and ``sys_all_channels``) run by
+name only. Every system test starts from random initial state and has two
+cycle watchdogs, which name the step, the missing completion entries and the
+reads in flight:
 
 * the test watchdog, a budget set by each test and lowered with
   ``+watchdog=N``;
@@ -255,18 +236,16 @@ entries and the reads in flight:
 
 The budgets of ``sys_example`` (600,000 cycles) and ``sys_accuracy``
 (800,000) exceed their 300 s limit, so a slow run that does not stall stops
-on the wall clock first. The model bounds its own loops, because a loop that
-never lets time advance stops no watchdog. Every default-mode vector is also
-checked against the bound alone, and the worst error is reported per format
+on the wall clock first. Every default-mode vector is also checked against
+the bound alone, and the worst error is reported per format
 (``sys_worst_error_over_bound_<format>``).
 
-The host, with its AXI memory, and each rank can be reset alone. On a rank
+The host with its AXI memory, and each rank, can be reset alone. On a rank
 reset the controller model closes the rank's banks, ends its window and drops
 the reads not yet answered. The reset, teardown and quota tests run a port
-monitor that checks link start (no instruction until a status shows the new
-tag with every slot free and every FIFO empty), counts packets against
-credits, and follows every rank slot until its last read or, after an abort,
-until a status shows it free.
+monitor that checks link start, counts packets against credits, and follows
+every rank slot until its last read or, after an abort, until a status shows
+it free.
 
 .. list-table::
    :header-rows: 1
@@ -381,12 +360,11 @@ the end and reports ``STALE_DROPS``.
 Merge unit testbench
 ~~~~~~~~~~~~~~~~~~~~
 
-``tb_host_merge`` runs ``cnmp_host_merge`` alone with the common checkers,
-``cnmp_host_merge_chk``, ``cnmp_host_mg_det_chk`` and ``cnmp_host_mg_cpl_chk``
-bound in. It was written from the interface specification, the host unit
-interfaces and the merge note, without the merge's RTL bodies. Models stand in
-for the splitter, the 12 ports (chunks in ascending order per source, terms
-on ``cp_mg_terms``, abort acknowledgments after a random delay), an AXI write
+``tb_host_merge`` runs ``cnmp_host_merge`` alone with its checkers bound in.
+It was written from the interface specification, the host unit interfaces and
+the merge note, without the merge's RTL bodies. Models stand in for the
+splitter, the 12 ports (chunks in ascending order per source, terms on
+``cp_mg_terms``, abort acknowledgments after a random delay), an AXI write
 slave with backpressure and SLVERR, and software.
 
 A default vector is held to the bound and compared bit for bit where every
@@ -437,8 +415,8 @@ chunk, and whether a repeated last chunk of a deterministic term is accepted
 (only earlier chunks are repeated). For a source handed over within 64
 cycles of an aborting event either outcome is accepted.
 
-Corner cases and design review rows
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Corner cases
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -457,73 +435,36 @@ Corner cases and design review rows
      - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``, ``host_merge_stale``
    * - Tenant torn down with bags in flight on every channel
      - ``sys_teardown`` (both ranks of one channel), ``sys_teardown_all``
-   * - R1
-     - golden R1 cases, ``rank_det_random_5``, ``sys_det_r1``,
-       ``sys_all_channels``
-   * - R2
-     - ``rank_one_row_bags``, ``rank_one_row_full_queue``, ``sys_err_r2``
-   * - R3, R6
-     - ``rank_full_rate``, ``rank_bus_busy``
-   * - R4
-     - ``rank_first_burst``
-   * - R5
-     - ``sys_all_channels``
-   * - R7
-     - ``sys_mid_bag_switch``
-   * - R8
-     - ``sys_err_axi_read``, ``sys_teardown``
-   * - R9
-     - ``sys_err_gen_wrap``, ``sys_err_stale_reuse``, protocol model
-   * - R10
-     - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``, ``rank_reset``,
-       ``rank_invalid_table``, protocol model
+
+The tests that cover each design review row are named in the design review.
 
 Targets
 -------
 
-.. list-table::
-   :header-rows: 1
+Each target of the requirements is measured by the rank test named with it in
+the README, and again at unit level:
 
-   * - Target
-     - Measured by
-   * - Each subchannel's data bus busy at least 70% of 200,000 cycles on
-       random indices over 16 tables of 256-byte BF16 rows with a window open
-     - ``rank_bus_busy``, and ``rank_dram_sched_perf`` at unit level
-   * - Burst share within 3 points of weight share in every 65,536-cycle
-       window, four backlogged tenants at 1:2:4:8
-     - ``rank_fairness`` (two back-to-back windows), ``rank_fairness_sliding``
-       (every window on a 1,024-cycle step over four windows' length), and
-       ``rank_sched_fair`` at unit level
-   * - First burst of a new tenant within 1,500 cycles with 15 others
-       backlogged, for BF16, INT4, the new tenant's rows on one bank, every
-       tenant's rows on one bank, and 1 KiB rows for the others with the new
-       tenant's rows past its quantum
-     - ``rank_first_burst``, ``rank_first_burst_int4``,
-       ``rank_first_burst_one_bank``, ``rank_first_burst_all_one_bank``,
-       ``rank_first_burst_large_rows``, and ``rank_sched_first_pick``,
-       ``rank_sched_first_pick_int4``, ``rank_sched_first_pick_slow`` and
-       ``rank_sched_first_pick_refill`` at unit level
-   * - Last command within 48 cycles of a close request with the default
-       timing set, every bank closed
-     - ``rank_window_close``, ``rank_window``, and ``rank_dram_sched_window``
-       at unit level
-   * - Deterministic results bit-exact against index-order FP32, default
-       results within ``(n+1)*2^-24*sum(|w*x|)`` of the float64 sum
-     - ``model_golden`` for the model, and ``rank_formats``,
-       ``rank_det_random_5``, ``sys_det_r1`` and ``sys_accuracy`` for the
-       design
+* data bus busy by ``rank_dram_sched_perf``;
+* burst share by ``rank_fairness`` (two back-to-back windows) and
+  ``rank_sched_fair``, besides ``rank_fairness_sliding`` (every window on a
+  1,024-cycle step over four windows' length);
+* first burst, for BF16, INT4, the new tenant's rows on one bank, every
+  tenant's rows on one bank and 1 KiB rows for the others, by
+  ``rank_sched_first_pick`` and its ``_int4``, ``_slow`` and ``_refill``
+  variants;
+* window close by ``rank_window`` and ``rank_dram_sched_window``;
+* results by ``model_golden`` for the model, and by ``rank_formats``,
+  ``rank_det_random_5``, ``sys_det_r1`` and ``sys_accuracy`` for the design.
 
 Cover points
 ------------
 
 The cover points are cover properties and covergroups in two bound modules,
-``cnmp_rank_cover`` (in ``cnmp_rank_top``) and ``cnmp_host_cover`` (in
-``cnmp_host_top``). A covergroup bin is named by its group, coverpoint and
-bin, and a cover property by its label. ``make coverage`` takes the list of
-points from these two modules, so a point is added or renamed there and in
-the table below together. Verilator merges the points of generate copies, so
-a point asked for per tenant or per beat is written out once for each. A
-point that no passed test hits fails its check, unless it stands in
+``cnmp_rank_cover`` and ``cnmp_host_cover``. ``make coverage`` takes the list
+of points from these modules, so a point is added or renamed there and in the
+table below together. Verilator merges the points of generate copies, so a
+point asked for per tenant or per beat is written out once for each. A point
+that no passed test hits fails, unless it stands in
 ``dv/coverage/cover_known.tsv`` with its reason.
 
 .. list-table::
@@ -608,9 +549,6 @@ point that no passed test hits fails its check, unless it stands in
        ``subnormal``, ``inf``, ``nan`` and ``overflow`` and the formats
        ``fp32``, ``fp16``, ``bf16``, ``int8`` and ``int4`` (30 points)
 
-One plan entry has no cover point: an uncorrectable error in a parameter
-burst.
-
 Some points need a rule to be observable in one cycle:
 
 * A timing parameter binds a command when the command issues exactly that
@@ -652,24 +590,21 @@ Some points need a rule to be observable in one cycle:
   data of ``sys_teardown_all`` when that test has passed in the same build
   folder.
 
-The merge unit testbench binds ``cnmp_host_cover`` into the merge with the
-other units' ports held idle. Its hits do not count for the host top, because
-an idle port could make a point count a tie-off, and ``make coverage`` prints
-them beside the point as not counted.
+Hits of ``cnmp_host_cover`` in the merge unit testbench do not count for the
+host top, because an idle port could make a point count a tie-off.
 
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on one harness per unit in ``dv/formal/``. A
 harness constrains the unit's inputs with assumptions, keeps the ghost state
-its properties need and asserts them as immediate assertions. Each property
-stands again as concurrent SVA in a bound checker run by every Verilator test
-of the unit. The merge slot, release order, DRAM scheduler and credit
-harnesses read a copy of ``cnmp_pkg`` with smaller sizes, and each stops
-elaboration when the sizes are not the ones it was written for. A small size
-must leave a spare value in its index field, because the RTL compares indices
-against casts such as ``DEST_W'(NUM_DEST)``, so the merge harness uses 4
-destinations in a 3-bit source field.
+its properties need and asserts them. Each property stands again as
+concurrent SVA in a bound checker that every Verilator test of the unit runs.
+The merge slot, release order, DRAM scheduler and credit harnesses read a copy
+of ``cnmp_pkg`` with smaller sizes and stop elaboration on any other sizes. A
+small size must leave a spare value in its index field, because the RTL
+compares indices against casts such as ``DEST_W'(NUM_DEST)``, so the merge
+harness uses 4 destinations in a 3-bit source field.
 
 A ``prove`` task is complete by k-induction, a ``bmc`` task holds up to its
 depth from reset, and a ``cover`` task fails unless every cover statement is
@@ -768,11 +703,11 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - complete, depth 3
      - ``a_credit_within_sent``, ``a_credit_positive``
 
-The merge proof closes at depth 4 with 14 helper invariants that tie the
-slot table to the ghost state. They name harness state and have no SVA copy.
-A generation update that no longer advances on a free fails the induction
-step at ``a_gen_uses``, so they are not vacuous. Each harness with a small
-configuration also has a cover task.
+The merge proof closes at depth 4 with 14 helper invariants that tie the slot
+table to the ghost state. They name harness state and have no SVA copy. A
+generation update that no longer advances on a free fails the induction step
+at ``a_gen_uses``, which shows that they are not vacuous. Each harness with a
+small configuration also has a cover task.
 
 .. list-table::
    :header-rows: 1
@@ -795,7 +730,7 @@ configuration also has a cover task.
 
 Every event of the release and DRAM covers falls inside the depth of its
 bounded proof. Neither abc pdr nor k-induction with helper invariants
-converged on these two harnesses. The mailbox harness has one more cover
+converged on the bounded harnesses. The mailbox harness has one more cover
 task, ``flags_reach``, outside ``make formal``. A refill fetched from the
 wrong entry fails the entry task at step 7 and ``a_next_entry`` in
 ``rank_random_2``, but not the order proof at depth 6.
@@ -825,19 +760,17 @@ The small configurations leave out the following:
 Coverage
 --------
 
-``make coverage`` runs no simulation. It merges the data files that the
-passed tests wrote (known issues that passed included) from builds with
-``--coverage-line --coverage-user``, and prints the line and branch figures
-of both tops (floor 90%), the missed lines and branches
-(``BUILD_DIR/coverage/<top>.missed``) and every cover point, one check each.
-``dv/coverage/coverage.vlt`` turns line points off in the checkers, cover
-modules and testbenches.
+``make coverage`` runs no simulation. It merges the data files that the passed
+tests wrote from builds with ``--coverage-line --coverage-user``, and prints
+the line and branch figures of both tops (floor 90%), the missed lines and
+branches (``BUILD_DIR/coverage/<top>.missed``) and every cover point, one
+check each. ``dv/coverage/coverage.vlt`` turns line points off in the
+checkers, cover modules and testbenches.
 
 A coverage point is a source position (file, line, column, kind and arm), and
 its hits are summed over every instance in every testbench. A top owns the
-points inside its instances (the rank engine in the rank, channel port and
-system testbenches, the host in the system testbench), in files under
-``rtl/`` outside ``rtl/*/chk/``, so the common library counts in both tops.
+points inside its instances, in files under ``rtl/`` outside ``rtl/*/chk/``,
+so the common library counts in both tops.
 
 * A line is a source line that a line or branch point spans, as in the ``DA``
   records of ``coverage.info``, and it is hit when any of its points is.
@@ -853,22 +786,20 @@ system testbenches, the host in the system testbench), in files under
   group points by line, so the branch figure is not taken from them.
 
 Expression and toggle coverage are off. Every exclusion is a row of
-``dv/coverage/exclusions.tsv`` with its reason, and an exclusion that matches
-no point fails both figures of both tops. The only rows are the two
-behavioral RAM models of ``rtl/common/ram_model/``, which are not in the
-netlist. Covergroup bins are read from the data file, because
-``get_coverage()`` returns 0 in Verilator 5.052.
+``dv/coverage/exclusions.tsv`` with its reason, and one that matches no point
+fails both figures of both tops. The only rows are the two behavioral RAM
+models, which are not in the netlist. Covergroup bins are read from the data
+file, because ``get_coverage()`` returns 0 in Verilator 5.052.
 
 Planted bugs
 ------------
 
 Planted one-line bugs show that the bound checkers, model checks and target
 monitors fire. ``dv/planted/planted_bugs.tsv`` holds one row per bug (file,
-old and new text, the check that must fire, test, commit of the last run,
-result and message). ``make planted`` applies each row to a ``git archive``
-copy in ``build/planted/<id>/`` and runs its test, outside CI. A bug is caught
-only when its test fails on a checker assertion, a model check, a monitor
-figure or the cycle watchdog.
+old and new text, the check that must fire, test, last result).
+``make planted`` applies each row to a ``git archive`` copy and runs its test,
+outside CI. A bug is caught only when its test fails on a checker assertion,
+a model check, a monitor figure or the cycle watchdog.
 
 * ``ds_window`` is not caught. By reasoning the edit changes no command,
   because an ACT also needs ``win_ds_act_allow``, an RD or PRE needs an open
@@ -891,11 +822,10 @@ Mutants
 A mutant is a one-line RTL change, applied to its own copy of the design and
 run against one test. ``dv/mutants/mutants.tsv`` has one row per mutant (unit,
 class, file and line, old and new text, test, waiver reason and last result).
-``dv/mutants/run_mutant.sh`` extracts the committed tree into
-``BUILD_DIR/mutants/copies/<id>/``, replaces the old text once on the line
-nearest the recorded one, and runs ``make test-<test>`` in the copy at
-``-O0``. An edit that moves a mutated line must update the row's line and
-file.
+``dv/mutants/run_mutant.sh`` extracts the committed tree into a copy, replaces
+the old text once on the line nearest the recorded one, and runs
+``make test-<test>`` in the copy. An edit that moves a mutated line must
+update the row.
 
 A mutant passes when it is killed (its test fails on a checker assertion, a
 model or testbench check or the cycle watchdog), proved equivalent (its row
