@@ -126,13 +126,11 @@ The signals among the mailbox, decoder, scheduler and slot table are listed
 in the note on those units, and those between the window controller and the
 DRAM schedulers in the memory path note.
 
-The scheduler reserves, when it picks a row, ``rq_cost`` entries in both read
-queues and ``rb_cost`` return buffer entries (``row_bursts`` and
-``row_bursts`` for a row, 0 and 1 for an end-only marker). The address
-generator gives back what the row did not use through ``ag_sched_ret``: the
-entries of the subchannel each burst did not go to, and for a refused row
-every read queue entry and all but one return buffer entry. A burst therefore
-never finds its read queue or the return buffer full.
+When it picks a row, the scheduler reserves ``rq_cost`` entries in both read
+queues and ``rb_cost`` return buffer entries (``row_bursts`` each for a row, 0
+and 1 for an end-only marker). The address generator gives back what the row
+did not use through ``ag_sched_ret``, so a burst never finds its read queue or
+the return buffer full.
 
 Address generator to memory path
 --------------------------------
@@ -177,17 +175,13 @@ Address generator to memory path
      - ds, top
      - DRAM command ports
 
-A burst carries its slot into the read queue (``rq_req_t.rank_slot``). While
-the slot is aborted, the DRAM scheduler drops its queued bursts in cycles
-without an RD and reports each on ``ds_sched_rq_free`` and
-``ds_rr_discard_*``. The read return then hands the entry over as a marker
-poisoned with ``CAUSE_ABORT``, so the reduction counts it and the entry is
-freed. No other unit may drop a burst once its entry is allocated.
-
-A marker allocation (``marker`` set) has no DRAM read and is filled at once.
-The end mark is on the last allocation of the bag's last row, which for an
-INT row is not its highest burst because the parameter burst goes first. INT
-data bursts carry ``param_idx``, the entry of their row's parameter burst.
+While a slot is aborted, the DRAM scheduler drops its queued bursts and
+reports each on ``ds_sched_rq_free`` and ``ds_rr_discard_*``, and the read
+return hands the entry over as a marker poisoned with ``CAUSE_ABORT``. No
+other unit may drop a burst once its entry is allocated. A marker allocation
+has no DRAM read and is filled at once. The end mark is on the last
+allocation of the bag's last row, which for an INT row is not its highest
+burst, because the parameter burst goes first.
 
 Read return to reduction
 ------------------------
@@ -205,10 +199,8 @@ Read return to reduction
      - one filled burst, marker or poisoned burst, with INT scale and bias
        already as FP32
 
-Read return frees an entry when it is handed over, except a parameter burst,
-whose entry is freed once every burst of its row has been handed over. In
-default mode filled entries are released in any order. Deterministic bags are
-released per slot in allocation order.
+Default-mode entries are released in any order, and deterministic ones per
+slot in allocation order.
 
 Reduction and result
 --------------------
@@ -259,25 +251,16 @@ Reduction and result
      - rd, sched
      - one term place of the slot is free again, in the cycle after the pop
 
-A deterministic slot holds ``floor(64 / (dim/16))`` terms for the ``dim`` of
-its table (64 at dim 16, 4 at dim 256). The decoder counts the 16-FP32 halves
-of each slot that admitted rows hold. A deterministic row that is not
-end-only, refused rows included, takes ``dim/16`` halves (one for a table of
-dim 0) when it is picked, and each ``rd_sched_term_free`` pulse gives back the
-slot's term size. End-only and abort markers take none. The reduction does not
-wait for a place, and its checker asserts that a term never finds its place
-taken.
+The decoder counts the term places of each deterministic slot. A
+deterministic row that is not end-only, refused rows included, takes
+``dim/16`` halves (one for a table of dim 0) when it is picked, and each
+``rd_sched_term_free`` pulse gives back the slot's term size. End-only and
+abort markers take none.
 
 Every aborted slot ends with one abort end marker from the decoder
 (``row_req_t.abort_end``) once nothing of the bag is left queued, even when
-the bag's own end mark has already left. The address generator reports the
-marker's allocation on ``ag_res_abort_end_*``. The reduction completes the
-slot like any other, and the result unit then frees it with
-``res_slots_free_valid`` without waiting for a chunk read, because the host
-never reads an aborted slot. A deterministic slot that is complete with no
-term left (an end-only last packet after every term was popped) is freed the
-same way.
-
-Accumulator reads from the result unit take priority over the reduction's own
-read-modify-write, and they see every add of a complete slot, including adds
-still in the write-back buffer.
+the bag's own end mark has already left. The result unit frees the slot once
+the marker is reduced, without a chunk read, because the host never reads an
+aborted slot. Accumulator reads from the result unit take priority over the
+reduction's read-modify-write and see every add of a complete slot, including
+adds still in the write-back buffer.
