@@ -27,16 +27,11 @@ Address generator
 -----------------
 
 The generator is a four-stage row pipeline in front of a burst splitter, and
-each stage advances when the next one is free.
-
-* S1 registers the row request.
-* S2 registers the table descriptor, read from ``regs_tables`` by table id.
-* S3 checks owner, validity and bounds, and computes ``local_row *
-  row_bursts``.
-* S4 adds the base, giving the first and the last burst address of the row.
-* The splitter emits one allocation per cycle while ``rr_ag_free_valid`` is
-  high. The burst address is incremented, not recomputed, and mapped with the
-  registered ``col_bits``.
+each stage advances when the next one is free. S1 registers the row, S2 the
+table descriptor, S3 checks owner, validity and bounds and computes
+``local_row * row_bursts``, and S4 adds the base. The splitter then emits one
+allocation per cycle while ``rr_ag_free_valid`` is high, incrementing the
+burst address and mapping it with the registered ``col_bits``.
 
 Every allocation drives ``ag_rr_alloc_valid`` and ``ag_rd_slot_alloc_valid``
 in the same cycle. A data burst reaches its read queue one cycle later, so its
@@ -90,11 +85,9 @@ Read queue
 The queue is 48 entries of flops. An entry holds bank group and bank, row,
 column, return buffer index, slot and tenant, a first mark, a valid bit and a
 hit bit that is set while the entry's row is open in its bank. The commands
-keep the hit bit current (an ACT sets it for every entry of that bank and
-row, PRE and PREA clear it), so no comparator sits on the select path. A new
-entry goes to the lowest free index, and the row and column of the new entry
-are rewritten in two 48 x 48 flop matrices, an age matrix and a same-bank
-matrix.
+keep the hit bit current, so no comparator sits on the select path. A new
+entry goes to the lowest free index and is written into two 48 x 48 flop
+matrices, an age matrix and a same-bank matrix.
 
 Selection and issue
 ~~~~~~~~~~~~~~~~~~~
@@ -112,8 +105,7 @@ Selection takes two stages.
 
 Timing readiness is "legal next cycle if nothing issues now" for the select
 and "legal now" for the issue, so with tCCD_S of 2 an RD can issue every
-other cycle with ACT and PRE between. PREA takes priority over everything
-while the window controller requests it.
+other cycle. PREA goes first while the window controller requests it.
 
 A burst whose tenant holds no other entry in the queue when it arrives is
 marked first. Both picks take the oldest marked request if there is one, and
@@ -126,11 +118,8 @@ Abort discard
 
 An entry whose slot is aborted in ``slots_state`` is dropped without an RD.
 The lowest such entry is picked and registered, and it leaves in the next
-cycle in which no RD issues. The drop is reported on ``ds_sched_rq_free``
-like an RD and on ``ds_rr_discard_valid`` and ``ds_rr_discard_idx``, so the
-return buffer entry goes to the reduction as an abort marker. Discards also
-run while the window is closed. A candidate that has just left, or lost its
-cycle to an RD, is masked for one cycle.
+cycle in which no RD issues, reported on ``ds_sched_rq_free`` and
+``ds_rr_discard_*``. Discards also run while the window is closed.
 
 Row-hit cap
 ~~~~~~~~~~~
@@ -143,12 +132,11 @@ older request is opened next. ACT, PRE and PREA clear the count.
 Timing counters
 ~~~~~~~~~~~~~~~
 
-``cnmp_rank_ds_bank_timer`` holds, per bank, down-counters for tRCD, tRAS and
-the next ACT (tRC after ACT, tRP after PRE or PREA, whichever ends later), per
-bank group tCCD_L and tRRD_L, and per subchannel tCCD_S, tRRD_S and four tFAW
-counters, one per ACT of the last four. A counter is loaded with ``t - 1`` and
-reaches zero exactly ``t`` cycles after the command. The timing set is taken
-from a registered copy of ``regs_cfg.timing`` (reset value ``DEFAULT_TIMING``).
+``cnmp_rank_ds_bank_timer`` holds down-counters per bank for tRCD, tRAS and
+the next ACT (the later of tRC and tRP), per bank group for tCCD_L and
+tRRD_L, and per subchannel for tCCD_S, tRRD_S and the last four ACTs for tFAW.
+A counter is loaded with ``t - 1`` and reaches zero ``t`` cycles after the
+command. The timing set comes from a registered copy of ``regs_cfg.timing``.
 
 Window controller
 -----------------
@@ -208,7 +196,7 @@ Signals between the schedulers and the window controller:
 Checkers
 --------
 
-Bound checkers (``rtl/rank/chk``, bound by ``cnmp_rank_mem_bind.sv``) assert:
+Bound checkers in ``rtl/rank/chk`` assert:
 
 * address generator: row stream stable while valid and not ready, every data
   burst allocated before it is queued and queued once, at most one queue
@@ -230,12 +218,11 @@ Verification
 
 The unit testbench (``dv/unit/rank_dram_sched``) drives both schedulers and
 the window controller with a request stream that reserves each row in both
-queues before it enters, as the tenant scheduler does. Its timing and window
-checker is written from the interface specification, section "DRAM command
-and data ports", without the RTL counters. It also checks that every request
-issues once at its own address and open row, and that no bank serves more
-than four hits while an older request to it waits for another row. The
-address generator has no unit testbench and is covered by the rank tests.
+queues first, as the tenant scheduler does. Its timing and window checker is
+written from the interface specification without the RTL counters. It also
+checks that every request issues once at its own address and open row, and
+the row-hit cap. The address generator has no unit testbench and is covered
+by the rank tests.
 
 .. list-table::
    :header-rows: 1
