@@ -900,11 +900,9 @@ with OpenSTA at 1,876 ps at the slow corner, with input and output delays of
 
 The tops are synthesized hierarchically (``SYNTH_HIERARCHICAL = 1``, keeping
 every module above 1,000 NAND2 equivalents), because a flat top is one ABC
-call that does not finish in 40 minutes on the reduction datapath alone. The
-slang front end runs with instance caching
-(``--disable-instance-caching=false``), so the 32 lanes are mapped once and
-the 12 channel ports, which take their channel number on an input, once. ABC
-uses its speed script.
+call that does not finish in 40 minutes on the reduction datapath alone.
+Instance caching in the slang front end maps the 32 lanes once, and the 12
+channel ports, which take their channel number on an input, once.
 
 .. list-table::
    :header-rows: 1
@@ -934,46 +932,38 @@ uses its speed script.
 Every failing endpoint of the rank is in the mailbox and its decoder, and
 1,552 of the 1,568 start at the mailbox's FIFO counts. The worst paths run
 from a count through the decoder's candidates into the scheduler's pick and
-back into the decoder's copy, marker and slot registers in one cycle (41 to
-42 levels). Alone, the mailbox sees the scheduler's pick only after an input
-delay, so this loop is timed only in the whole top.
-
-Unit synthesis
-~~~~~~~~~~~~~~
+back into the decoder's registers in one cycle (41 to 42 levels). Alone, the
+mailbox sees the pick only after an input delay, so this loop is timed only
+in the whole top.
 
 ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run named modules alone from
 the configuration and constraints of their top, for example
 ``make synth-rank_acc SYNTH_RANK_UNITS=cnmp_rank_acc``. The port delays stand
-in for the neighbouring units, so a path that crosses units is timed exactly
-only in a whole-top run. Each row is a single run, at a commit after which the
-unit's RTL has not changed. The channel port, ``cnmp_rank_acc``,
-``cnmp_rank_unpack``, ``cnmp_rank_rd_slots``, ``cnmp_rank_rd_step``, the DRAM
-scheduler, ``cnmp_rank_sched`` and ``cnmp_rank_slots`` have changed since
-their last unit run and have not been synthesized alone on the present tree.
+in for the neighbouring units, so a path that crosses units is timed only in
+a whole-top run. Each row below is one run at a commit after which the unit's
+RTL has not changed.
 
-=========================================== ======= ======= ========== ====================== ==========
-Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros                 Setup slack
-=========================================== ======= ======= ========== ====================== ==========
-``cnmp_host_regs``                          667e08c 110,303 14,517     none                   +133 ps
-``cnmp_host_mg_in``                         74a2fa3 81,871  12,517     none                   +6.9 ps
-``cnmp_host_mg_det``                        6944362 161,268 19,677     none                   +445.6 ps
-``cnmp_rank_mailbox``                       3e09d6d 73,665  8,818      10                     +26.3 ps
-``cnmp_rank_read_return``                   1d1be93 136,653 20,232     8                      +281 ps
-``cnmp_rank_regs``                          1d1be93 50,361  6,522      none                   +798 ps
-``cnmp_rank_addr_gen``                      7335e6d 15,714  1,547      none                   +757 ps
-``cnmp_rank_window``                        7335e6d 113     19         none                   +1,082 ps
-``cnmp_fp_dequant`` (per lane)              667e08c 5,104   606        none                   +379 ps
-``cnmp_fp32_mul`` (per lane)                667e08c 5,607   672        none                   +367 ps
-``cnmp_fp32_add`` (lane, fold and merge)    667e08c 2,596   309        none                   +598 ps
-=========================================== ======= ======= ========== ====================== ==========
+=========================================== ======= ======= ========== ====== ==========
+Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros Setup slack
+=========================================== ======= ======= ========== ====== ==========
+``cnmp_host_regs``                          667e08c 110,303 14,517     0      +133 ps
+``cnmp_host_mg_in``                         74a2fa3 81,871  12,517     0      +6.9 ps
+``cnmp_host_mg_det``                        6944362 161,268 19,677     0      +445.6 ps
+``cnmp_rank_mailbox``                       3e09d6d 73,665  8,818      10     +26.3 ps
+``cnmp_rank_read_return``                   1d1be93 136,653 20,232     8      +281 ps
+``cnmp_rank_regs``                          1d1be93 50,361  6,522      0      +798 ps
+``cnmp_rank_addr_gen``                      7335e6d 15,714  1,547      0      +757 ps
+``cnmp_rank_window``                        7335e6d 113     19         0      +1,082 ps
+``cnmp_fp_dequant`` (per lane)              667e08c 5,104   606        0      +379 ps
+``cnmp_fp32_mul`` (per lane)                667e08c 5,607   672        0      +367 ps
+``cnmp_fp32_add`` (lane, fold and merge)    667e08c 2,596   309        0      +598 ps
+=========================================== ======= ======= ========== ====== ==========
 
-The worst paths of the host registers (28 to 31 levels) run from the merge's
-unsent-bag inputs into the error log. The worst path of the merge order unit
-runs from ``slots_det_cancel`` through the grant pick to a context's
-``out_dest`` (24 levels). ``cnmp_host_mg_abort`` (401 cells) and
-``cnmp_host_sp_queue`` (8,386) have been synthesized alone at the settings of
-``make pnr``. The descriptor fetch, the splitter and the merge have not been
-synthesized whole as units.
+The channel port, the DRAM scheduler, ``cnmp_rank_acc``, ``cnmp_rank_unpack``,
+``cnmp_rank_rd_slots``, ``cnmp_rank_rd_step``, ``cnmp_rank_sched`` and
+``cnmp_rank_slots`` have changed since their last unit run and have not been
+synthesized alone on the present tree, and the descriptor fetch, the splitter
+and the merge have not been synthesized whole as units.
 
 Layout
 ------
@@ -983,7 +973,7 @@ Layout
 configuration and constraints of their top, because neither top fits the
 flow's run time and memory whole.
 
-* A unit is synthesized flat for layout (``SYNTH_HIERARCHICAL=0``).
+* A unit is synthesized flat for layout.
 * The floorplan is sized at 40% core utilization with a placement density of
   0.60, and macros get a halo of 2 µm. ``cnmp_rank_rd_step`` is set to 25%,
   because at 40% its 2,455 pins do not fit the 2,016 pin sites.
@@ -991,19 +981,13 @@ flow's run time and memory whole.
   estimated parasitics and sign-off uses extracted ones.
 * After detailed route, ``syn/pnr_check.tcl`` reports the worst setup and
   hold slack at the WC and BC corners on OpenRCX parasitics, the unrouted
-  signal nets and the router's DRC count, and repeats the constraint check
-  of synthesis.
+  nets, the router's DRC count and the constraint check.
 
 A unit passes with every net routed, no DRC violation, a clean constraint
 check and no negative slack at either corner. A missing summary or a line of
-an unknown form fails the unit.
-
-Units laid out
-~~~~~~~~~~~~~~
-
-Each row is one run of ``make pnr-<unit>``. Cells exclude fillers, taps and
-decaps. None of these units holds a macro. ``cnmp_rank_slots`` has changed
-since its run, and the other six are unchanged.
+an unknown form fails the unit. Each row below is one run of
+``make pnr-<unit>``, with cells excluding fillers, taps and decaps.
+``cnmp_rank_slots`` has changed since its run.
 
 ========================== ======= ===== ========= ========= =========== ========= === ======
 Target                     Commit  Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC Result
@@ -1020,15 +1004,10 @@ Target                     Commit  Cells Setup WC  Hold WC   Setup BC    Hold BC
 The other units of the lists have not been laid out. ``cnmp_rank_addr_gen``
 and ``cnmp_host_sp_sel`` have more port bits than such a die has pin sites.
 
-Units not laid out
-~~~~~~~~~~~~~~~~~~
-
 The units below are larger than the flow can route in a session on this
 machine, and none takes its sizes as parameters, so none can be laid out at a
-reduced size. Only ``make synth`` times them, and the reduction datapath, the
-result unit and the whole splitter, descriptor fetch and merge, which contain
-them, are left to ``make synth`` too. Cell counts are from the unit runs
-above, or from the last run of a unit that has changed since.
+reduced size. Only ``make synth`` times them and the units that contain them.
+The adder lane of ``cnmp_host_mg_add`` is laid out as ``cnmp_fp32_add``.
 
 =============================================== ============= ==================================================
 Unit                                            Cells         Reason
@@ -1045,8 +1024,6 @@ Unit                                            Cells         Reason
 ``cnmp_host_mg_slots``, ``cnmp_host_mg_writer`` not counted   slot table, write FIFO and 16 reciprocal tables
 =============================================== ============= ==================================================
 
-The adder lane of ``cnmp_host_mg_add`` is laid out as ``cnmp_fp32_add``.
-
 Gate-level checks
 -----------------
 
@@ -1056,13 +1033,13 @@ outside CI with a limit of ``GATE_TIMEOUT`` (7,200 s). The RAM macros use the
 models in ``syn/asap7/ram/models/``.
 
 * ``gate_rank_reset`` and ``gate_host_reset`` run the netlist in Icarus from
-  X. ``rst_n`` is held low for 16 cycles with every input idle (valids low,
-  readies high, data zero), and in each of the 200 cycles after release
-  every control output below must be 0 or 1. Every combinational cell is read
-  as assignments that ``dv/gate/cnmp_gate_inline.py`` builds from the
-  platform's model of that cell, because the models as they are need about
-  14 GB for the rank. The 169 cells were compared against their inlined form
-  over every 0, 1, X and Z input.
+  X. ``rst_n`` is held low for 16 cycles with every input idle, and in each of
+  the 200 cycles after release every control output below must be 0 or 1.
+  Every combinational cell is read as assignments that
+  ``dv/gate/cnmp_gate_inline.py`` builds from the platform's model of that
+  cell, because the models as they are need about 14 GB for the rank. The 169
+  cells were compared against their inlined form over every 0, 1, X and Z
+  input.
 * ``gate_rank_smoke`` runs ``rank_smoke`` in Verilator on the rank netlist,
   with only the checkers on the top's ports.
 * ``gate_sys_smoke`` runs ``sys_smoke`` on the host netlist, with
@@ -1083,13 +1060,9 @@ models in ``syn/asap7/ram/models/``.
        ``s_axi_db_rvalid``, ``s_apb_pready``, ``host_ctl_req_valid`` and
        ``irq``
 
-The RAM macro models read X from a word never written, and the RAM wrappers
-do not reset their read-hold register, so the checks show that no control
-output depends on RAM contents before they are written. For Verilator, flops
-come from ``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in
-Icarus over 20,000 random steps) and ``dv/gate/cnmp_gate_share.py`` merges
-repeated modules, because a whole netlist does not fit one Verilator model.
-
-``gate_rank_reset`` passes on the rank netlist of the present tree
-(3.8 minutes, 7.9 GB peak). ``gate_rank_smoke`` has not passed, and no host
-netlist exists for the other two.
+The RAM macro models read X from a word never written, and the wrappers do
+not reset their read-hold register, so the checks show that no control output
+depends on RAM contents before they are written. For Verilator, flops come
+from ``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus
+over 20,000 random steps), and ``dv/gate/cnmp_gate_share.py`` merges repeated
+modules, because a whole netlist does not fit one Verilator model.
