@@ -1,14 +1,10 @@
 Centaury-NMP interface specification
 ====================================
 
-Centaury-NMP computes embedding-bag sums near memory. A host merge reducer
-(``cnmp_host_top``) takes one descriptor per batch from a tenant's ring, sends
-every index to the rank that holds its row, and merges the partial sums that
-come back. A rank engine (``cnmp_rank_top``) in each DDR5 buffer chip gathers
-rows from its own DRAM over two subchannels, reduces them per bag and holds
-the partial until the host reads it. The package ``rtl/common/cnmp_pkg.sv``
-holds every width, code and packed struct named here, and the two must
-agree.
+This note specifies what is seen at the ports and registers of the two
+variants, the host merge reducer (``cnmp_host_top``) and the rank engine
+(``cnmp_rank_top``). The package ``rtl/common/cnmp_pkg.sv`` holds every width,
+code and packed struct named here, and the two must agree.
 
 Conventions
 -----------
@@ -241,34 +237,103 @@ subchannels is split burst by burst.
 Host variant ports
 ------------------
 
+The parameter ``NUM_CHANNELS`` (default 12) sets the number of channel ports
+that are built. The splitter and merge inputs of channels that are not built
+are tied off, and ``CHANNEL_MASK`` must not name a channel at or past
+``NUM_CHANNELS``. A bus channel is one row, whose widths name each signal by
+its suffix (``m_axi_aw*`` with ``id 6`` is ``m_axi_awid``, 6 bits).
+
 .. list-table::
    :header-rows: 1
 
-   * - Port group
-     - Protocol
+   * - Port
+     - Dir
+     - Width
      - Meaning
-   * - ``m_axi_*``
-     - AXI4 master, 512-bit data, 64-bit address, 6-bit ID
-     - descriptors, indices, offsets, weights, result vectors, completions
-   * - ``s_axi_db_*``
-     - AXI4 slave, 32-bit data, 16-bit address
-     - doorbells, one 4 KiB page per tenant
-   * - ``s_apb_*``
-     - APB4, 32-bit data, 16-bit address
-     - registers
-   * - ``host_ctl_req_valid[c]``, ``ctl_host_req_ready[c]``, ``host_ctl_req[c]``
-     - valid/ready, ``chan_req_t``
-     - packet write or read request to rank ``rank`` of channel ``c``
-   * - ``ctl_host_rsp_valid[c]``, ``ctl_host_rsp[c]``
-     - valid only, ``chan_rsp_t``
-     - response of rank ``rank`` of channel ``c``
+   * - ``clk``
+     - in
+     - 1
+     - 533 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``m_axi_aw*``
+     - out, ``ready`` in
+     - id 6, addr 64, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 master write address
+   * - ``m_axi_w*``
+     - out, ``ready`` in
+     - data 512, strb 64, last 1, valid 1, ready 1
+     - AXI4 master write data
+   * - ``m_axi_b*``
+     - in, ``ready`` out
+     - id 6, resp 2, valid 1, ready 1
+     - AXI4 master write response
+   * - ``m_axi_ar*``
+     - out, ``ready`` in
+     - id 6, addr 64, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 master read address
+   * - ``m_axi_r*``
+     - in, ``ready`` out
+     - id 6, data 512, resp 2, last 1, valid 1, ready 1
+     - AXI4 master read data
+   * - ``s_axi_db_aw*``
+     - in, ``ready`` out
+     - id 4, addr 16, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 doorbell slave write address
+   * - ``s_axi_db_w*``
+     - in, ``ready`` out
+     - data 32, strb 4, last 1, valid 1, ready 1
+     - AXI4 doorbell slave write data
+   * - ``s_axi_db_b*``
+     - out, ``ready`` in
+     - id 4, resp 2, valid 1, ready 1
+     - AXI4 doorbell slave write response
+   * - ``s_axi_db_ar*``
+     - in, ``ready`` out
+     - id 4, addr 16, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 doorbell slave read address
+   * - ``s_axi_db_r*``
+     - out, ``ready`` in
+     - id 4, data 32, resp 2, last 1, valid 1, ready 1
+     - AXI4 doorbell slave read data
+   * - ``s_apb_p*``
+     - in, ``rdata``, ``ready``, ``slverr`` out
+     - sel 1, enable 1, write 1, addr 16, wdata 32, strb 4, prot 3, rdata 32, ready 1, slverr 1
+     - APB4 register slave
+   * - ``host_ctl_req_valid``
+     - out
+     - ``NUM_CHANNELS``
+     - request of channel ``c`` in bit ``c``
+   * - ``ctl_host_req_ready``
+     - in
+     - ``NUM_CHANNELS``
+     - the controller takes the request of channel ``c``
+   * - ``host_ctl_req``
+     - out
+     - ``NUM_CHANNELS`` x ``chan_req_t`` (653)
+     - packet write or read request, entry ``c`` for channel ``c``
+   * - ``ctl_host_rsp_valid``
+     - in
+     - ``NUM_CHANNELS``
+     - response of channel ``c``, never backpressured
+   * - ``ctl_host_rsp``
+     - in
+     - ``NUM_CHANNELS`` x ``chan_rsp_t`` (641)
+     - response header and payload, entry ``c`` for channel ``c``
    * - ``irq``
-     - level
+     - out
+     - 1
      - any enabled bit of ``IRQ_STATUS`` set
 
+The channel arrays are packed with channel 0 in the lowest bits, so
+``host_ctl_req[c]`` is a whole ``chan_req_t``. The AXI4 channels carry no
+lock, cache, protection, QoS, region or user signals.
+
 On the AXI4 master, reads use INCR bursts of up to 64 beats within a 4 KiB
-page, with ``arsize`` 6, and up to 32 are outstanding. R data returns in any
-order across IDs and in order within one ID, and ``m_axi_rready`` is high
+page, with ``arsize`` 6, and up to 32 are outstanding. R data may return in
+any order across IDs and in order within one ID, and ``m_axi_rready`` is high
 whenever reset is released. Writes (result vectors and completion entries)
 use INCR bursts with every strobe set. A completion entry is written only
 after the B responses of every vector it covers. ``rresp`` or ``bresp`` other
