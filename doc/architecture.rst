@@ -58,59 +58,27 @@ Sizes
    * - Accumulators
      - 128 KiB (32 slots, 4 copies, 256 FP32)
 
-Rank engine
------------
+Units
+-----
 
-* The mailbox writes instruction packets into per-tenant FIFOs held in one
-  1R1W SRAM of 128 packets, each tenant in its own programmed region. A
-  packet's row cost is looked up when it is written, so the scheduler sees
-  the cost of every head row. Control packets act on arrival.
-* The tenant scheduler runs deficit round robin on bursts with a quantum of
-  ``weight * 2``. A newly backlogged tenant goes next, and a tenant is picked
-  only if its head row fits in both read queues and the return buffer, with
-  one entry held for every other backlogged tenant that holds none.
-* The decoder expands the picked packet at one row per cycle. The address
-  generator checks ownership and bounds, splits rows into bursts through the
-  programmed address map, allocates a return buffer entry for each burst
-  before it is queued, and marks the last allocation of a bag. A refused row
-  sends a poison marker instead of reads.
-* Each subchannel has a DRAM scheduler with a 48-entry queue, FR-FCFS with a
-  row-hit cap of four and all nine timing parameters. A shared window
-  controller stops activates on a close request, waits for tRAS, issues PREA
-  on both subchannels and reports the window released.
-* Read return corrects one bit and flags two in every 40-bit beat, assembles
-  whole bursts and writes them into the 128-entry return buffer. Default-mode
-  bursts leave in any order, deterministic ones in allocation order.
-* The reduction has 32 FP32 lanes for unpack, dequantization, weight multiply
-  and add. Each bag has four accumulator copies (row ``j`` to copy
-  ``j mod 4``) to hide the adder latency, and a write-back buffer with
-  forwarding covers read-after-write hazards.
-* The result unit answers status and chunk reads. A chunk read folds the
-  touched copies as ``(c0 + c1) + (c2 + c3)``, and reading the last chunk
-  frees the slot.
+The rank engine takes instruction packets into per-tenant mailbox FIFOs in
+one shared SRAM and schedules tenants by deficit round robin on bursts. A
+tenant is picked only when its head row fits in both read queues and the
+return buffer, so nothing downstream is refused. The address generator checks
+bounds and ownership and splits rows into bursts, and one FR-FCFS DRAM
+scheduler per subchannel issues them inside the granted window. Read return
+corrects ECC and buffers whole bursts, the 32-lane reduction adds each row
+into one of four accumulator copies of its bag (row ``j`` to copy
+``j mod 4``), and the result unit folds the copies when the host reads a
+chunk.
 
-Host
-----
-
-* Descriptor fetch keeps the 16 ring states, picks tenants by weighted round
-  robin, checks each descriptor and prefetches offsets, indices and weights
-  into a 32 KiB buffer of per-tenant regions. Up to 32 AXI reads are
-  outstanding, each landing in space reserved at issue.
-* The bag splitter takes bags of one tenant at a time, allocates a merge slot
-  and generation at bag start, maps up to four indices per cycle through the
-  per-table interleave, allocates a rank slot at each destination on its
-  first index, and decides packet boundaries with one mailbox credit per
-  packet. One credit per tenant and rank is held back so a bag can always be
-  ended.
-* Each of the 12 channel ports packs entries into packets, keeps one ordered
-  stream per rank, polls rank status while it has work, returns credits and
-  forwards partials or terms to the merge, with a timeout per rank slot from
-  its bag end.
-* The merge keeps 256 slots in 16 single-port banks, takes up to four chunks
-  per cycle, drops any chunk whose tenant, generation, source or chunk index
-  does not match, adds in FP32 and writes each finished vector, through the
-  MEAN division where asked. Completion entries post in descriptor order per
-  tenant.
+The host fetches descriptors and prefetches their arrays for 16 rings. The
+splitter maps up to four indices per cycle to their ranks, reserves a merge
+slot and a rank slot at every destination before dispatch, and decides every
+packet boundary under mailbox credits. Each of the 12 channel ports packs
+packets, polls rank status and reads partials, and the merge adds up to four
+chunks per cycle into 256 slots and writes the finished vectors and the
+completion entries.
 
 Deterministic mode
 ------------------
@@ -124,14 +92,14 @@ splitter wrote. Parallelism comes from many bags in flight.
 Flow control
 ------------
 
-* Wide selects (the 48-entry FR-FCFS, the merge input arbitration, 32-slot
-  status) are flop-based and may take two stages.
 * The host never backpressures AXI R or channel responses, and the rank never
   backpressures packet writes or DRAM data, because space for each transfer
   is reserved before it is requested.
 * Inside the rank the only backpressure runs from the reduction to the read
   side of the return buffer, which always drains because every burst holds
   its entry before it is queued.
+* Wide selects (the 48-entry FR-FCFS, the merge input pick, 32-slot status)
+  are flop-based and may take two stages.
 
 Memories
 --------
@@ -173,14 +141,7 @@ Memories
      - 128 x 640 bits
      - 1R1W
 
-Every RAM sits behind ``cnmp_ram_1rw`` or ``cnmp_ram_1r1w``. Simulation uses
-the behavioral models in ``rtl/common/ram_model``, and synthesis uses the
-variant in ``syn/asap7/ram``, which tiles arrays over 4,096 bits onto the
-ASAP7 fakeram7 and fakeregfile macros. RAM contents are not reset, so every
-valid bit lives in reset flops.
-
-Timing
-------
-
-An FP32 multiply takes three stages and an FP32 add three, SRAM outputs are
-registered, and configuration fans out from local registered copies.
+Every RAM sits behind ``cnmp_ram_1rw`` or ``cnmp_ram_1r1w``, and RAM contents
+are not reset, so every valid bit lives in reset flops. An FP32 multiply
+takes three stages and an FP32 add three, SRAM outputs are registered, and
+configuration fans out from local registered copies.
