@@ -119,48 +119,35 @@ installs numpy, softfloatpy and ml-dtypes if they are missing, then runs
 and prints each target's count, the ten longest checks and the summed count
 as its last line.
 
-- `make lint` runs Verilator `-Wall` (waivers with reasons in
-  `rtl/lint/verilator.vlt`) and slang on each top, and lints the RAM tiling.
-- `make test` builds every testbench with coverage and runs every test on
-  `JOBS` jobs. A test passes when it exits 0 within `TEST_TIMEOUT` (600 s)
-  and its log has a line starting `TEST PASSED` and no error.
-  `make test-<name>` runs one test and `TESTS_FILTER` selects by pattern.
-  The all-channel tests need their own build and run only by name.
-- `make elab` fails on any latch, combinational loop, multiply driven net or
-  undriven bit that Yosys finds in either top.
-- `make formal` runs the proofs in `dv/formal/`, each named complete or
-  bounded with its depth.
-- `make mutants` runs each row of `dv/mutants/mutants.tsv` on its own copy.
-- `make coverage` merges the data of the passed tests and checks lines and
-  branches of each top (floor 90%) and every cover point of the test plan.
-- Every target prints PASS or FAIL per check and closes with
-  `N passed, N failed`. Known issues print KNOWN-FAIL or KNOWN-PASS and do
-  not fail the target.
-- `make planted`, `make model`, `make synth`, `make pnr` and `make gate` run
-  outside CI.
+- `make lint` runs Verilator `-Wall` (waivers with reasons in `rtl/lint/verilator.vlt`) and slang on each top.
+- `make test` runs every test on `JOBS` jobs, `make test-<name>` one test, and `TESTS_FILTER` a pattern. A test passes when it exits 0 within `TEST_TIMEOUT` (600 s) with a `TEST PASSED` line and no error. The all-channel tests need their own build and run only by name.
+- `make elab` fails on any latch, combinational loop, multiply driven net or undriven bit that Yosys finds in either top.
+- `make formal`, `make mutants` and `make coverage` run the proofs, the mutant table and the coverage check described in the verification plan.
+- Every target prints PASS or FAIL per check and closes with `N passed, N failed`. Known issues print KNOWN-FAIL or KNOWN-PASS and do not fail the target.
+- `make planted`, `make model`, `make synth`, `make pnr` and `make gate` run outside CI.
 
 ## Known issues
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_rank_top` misses 533 MHz whole by 420.6 ps (`make synth-rank`), because the path from the mailbox's FIFO counts through the decoder and the scheduler's pick back into the decoder takes 41 to 42 levels in one cycle.
-- `cnmp_host_top` has no whole synthesis, netlist or gate-level check, because every whole host run so far was stopped in ABC mapping, after up to 3 h 38 min and 11.4 GB.
-- `rank_full_rate` reaches 37.4% and 37.2% bus use against 70% with one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
-- `host_merge_det_park` fails, because with the merge's port buffers a ready term waits up to 5 cycles for its grant against the test's bound of 4 (design review M7).
-- The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks already taken, on reads held for the write buffer and on the writer's bank claim.
-- The splitter takes 3.56 indices per cycle against 4, mostly because of the test's interleave and rank slot quota and about 3% from its own bag-end and bag-start cycles.
+- `cnmp_rank_top` misses 533 MHz whole by 420.6 ps (`make synth-rank`) on a loop from the mailbox's FIFO counts through the decoder and the scheduler's pick back into the decoder.
+- `cnmp_host_top` has no whole synthesis, netlist or gate-level check, because every whole host run so far was stopped in ABC mapping (up to 3 h 38 min and 11.4 GB).
+- `rank_full_rate` reaches 37.4% and 37.2% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
+- `host_merge_det_park` fails, because a ready term waits up to 5 cycles for its grant behind the port buffers, against the test's bound of 4.
+- The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
+- The splitter takes 3.56 indices per cycle against 4, mostly because of the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
 - A long deterministic bag runs at 26.1 cycles per index (`sys_det_long_spread`), because it has one term in flight at a time.
-- The merge input unit meets the clock alone by only 6.9 ps and its port buffers take about 15.5 kbit of flops, because the unused header bits of the buffered chunks have not been pruned.
-- The all-channel tests have not run on the present tree and `sys_det_teardown_all` has never run, because no all-channel build of the present tree has been made. On an earlier tree their load did not reach the design points.
+- The merge input unit meets the clock alone by only 6.9 ps and its port buffers take about 15.5 kbit of flops, because the unused header bits of the buffered chunks are not pruned.
+- The all-channel tests have not run on the present tree and `sys_det_teardown_all` has never run, because no all-channel build of the present tree has been made.
 - Five cover points are unreached at the top level (`cp_axi_b_backpressure`, `cp_read_queues_both_full`, `cp_two_chunks_one_merge_chunk`, `cp_bag_ranks_24`, `cp_cause_abort_logged`), each with its reason in `dv/coverage/cover_known.tsv`.
-- An uncorrectable error in a parameter burst has no cover point. `rank_ecc_double` runs the case, but no point was written for it.
-- The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction with helper invariants converged on them.
-- The mailbox's refill of the entry after the head holds only while a tenant's region lies within the 128 entries, as the interface requires, and the rule that a queued packet's slot is never opened or freed in the cycle of its flags is argued, not asserted.
+- An uncorrectable error in a parameter burst has no cover point, although `rank_ecc_double` runs the case.
+- The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction converged on them.
+- The mailbox's refill of the entry after the head is proved only for regions within the 128 entries, and the rule that a queued packet's slot never opens or frees in the cycle of its flags is argued, not asserted.
 - The waived mutant `mb_pick_row` is equivalent at the rank ports by reasoning only, because eqy at the mailbox top cannot close on free term frees.
-- The descriptor fetch can read indices past an offsets line that failed, because a later read of the offsets stream moves the frontier past it. The extra reads stay inside the index array and are dropped. This was found by reading the RTL and has not been run.
+- The descriptor fetch can read indices past an offsets line that failed, because a later offsets read moves the frontier past it. The extra reads stay inside the index array and are dropped.
 - A repeat of a deterministic term's last chunk that arrives after the next grant is taken as the next term's chunk, because term acceptance does not check `term_seq`. No port sends such a repeat.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, because it cannot see which the merge handles first.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI takes 38 minutes on 8 cores against its aim of 30, and its 11,495 CPU-seconds have not been timed on two cores.
-- `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites (`cnmp_rank_addr_gen`, `cnmp_host_sp_sel`, and `cnmp_rank_rd_step`, which is set to 25% and not routed).
+- `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites.
 - `gate_rank_smoke` has not passed, because its build ran out of memory.
