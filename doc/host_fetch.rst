@@ -160,7 +160,7 @@ onto unit signals:
 * ``ERR_DESC`` takes the ring position from a ``df`` error, and for an ``mg``
   error the position kept from ``sp_regs_desc_*`` for its descriptor slot.
 
-The doorbell slave takes one write burst and one read burst at a time, with
+The doorbell slave (``cnmp_host_regs_db``) takes one write burst and one read burst at a time, with
 beat addresses following the burst type. A beat at offset 0 of page ``t``
 writes the strobed bytes of the tail, other beats are dropped, and every
 response is OKAY. Reads return the tail at offset 0 and 0 elsewhere.

@@ -39,6 +39,8 @@ commit stage holds low while it waits.
 
 In s4, ``cnmp_host_sp_lanes`` builds the row entries, ``cnmp_host_sp_marks``
 the end and close markers and ``cnmp_host_sp_desc`` the descriptor records.
+``cnmp_host_sp_slots`` holds the rank slot pools, the slot quotas, the mailbox
+credits and the merge quotas.
 The local row ``(index >> k) * count + ordinal`` is formed from the nine bits
 of ``count`` as two shifted sums over s2 and s3, so no multiplier is needed.
 Twelve channel queues (``cnmp_host_sp_queue``, eight entries each) take up to
