@@ -55,53 +55,33 @@ chain and ``fold_terms`` four copies folded as ``(c0 + c1) + (c2 + c3)``.
 
 A check function returns an empty string on a match and otherwise names the
 stimulus, the expected value and the value seen. A default-mode chunk passes
-when every element lies within ``(n+1)*2^-24*sum(|w*x|) + (n+1)*2^-150`` of
-the float64 sum of its slot's terms (``n`` the row count), or equals
-``fold_terms`` bit for bit. Infinities, NaN, deterministic terms and header
-fields are compared exactly, with the freedoms below.
+when every element lies within the bound of the float64 sum of its slot's
+terms (``n`` the row count), or equals ``fold_terms`` bit for bit.
+Infinities, NaN, deterministic terms and header fields are compared exactly.
 
 Model readings
 ~~~~~~~~~~~~~~
 
-Where the specification leaves a choice, the model takes the reading below
-and accepts nothing wider.
+Where the specification leaves a choice, the model and its checks take the
+reading below and accept nothing wider.
 
-* A NaN element of an FP32, FP16 or BF16 row is returned as 0x7FC00000, even
-  in a term that passes through no arithmetic.
-* Every burst of a row is read, so an uncorrectable beat in a burst that holds
-  neither elements nor parameters still poisons the row.
 * ECC injection is tied to a burst address and applies to every read of it.
-* The first cause of a bag is the cause of its first poisoned row in index
-  order, then the abort mark. Because bounds and ECC errors are found at
-  different pipeline points, the check accepts any cause that occurred in the
-  bag. A deterministic term must be flagged if it or an earlier term is
-  poisoned, must be clean if the bag has no poison, and may be either
-  otherwise. Data of a flagged default-mode partial or a poisoned term is not
-  compared.
-* ``term_seq`` is compared for deterministic terms only. The other fields of
-  status and empty responses are not compared.
-* The ownership and slot checks of an instruction packet are made in arrival
-  order. A packet without ``first`` for a slot whose ``last`` has been seen is
-  dropped as a protocol error. Abort slot for a slot that is free or belongs
-  to another tenant does nothing.
-* Packets discarded by abort slot, abort tenant or reset rank count in
-  ``credits``, and none of them counts as a protocol error. Reset rank keeps
-  every register and error counter.
-* A deterministic bag with no row at a rank frees its slot at its ``last``
-  packet and has nothing to read. A default-mode one reads as +0.0.
+* The check accepts any cause that occurred in the bag as its first cause,
+  because bounds and ECC errors are found at different pipeline points. A
+  deterministic term must be flagged if it or an earlier term is poisoned,
+  must be clean if the bag has no poison, and may be either otherwise. Data
+  of a flagged default-mode partial or a poisoned term is not compared.
+* ``term_seq`` is compared for deterministic terms only, and the other fields
+  of status and empty responses are not compared.
 * The chunk count of a slot is ``dim/16`` of its table when the first packet
   arrives, and at least one.
 * ``term_avail`` at rest is the smaller of the terms left and the term
-  capacity of a slot, ``1024/dim``.
+  capacity of the slot, ``1024/dim``.
 * The default-mode bound adds ``(n+1)*2^-150`` for subnormal rounding, and
   infinity or NaN is accepted when ``sum(|w*x|)`` reaches the FP32 maximum.
   For MEAN the sum and the bound are divided by the bag length.
-* A refused descriptor reports ``first_cause`` 10 (malformed), also when the
-  table owner is wrong, and counts every bag in ``bags_aborted``.
-  ``wgt_ptr`` alignment is checked for WSUM only.
-* ``desc_index`` is the ring position, ``SQ_HEAD`` modulo the ring size.
-* The completion ``first_cause`` is the cause of the aborted bag with the
-  lowest number. The check accepts the cause of any aborted bag of the
+* ``wgt_ptr`` alignment is checked for WSUM only.
+* The completion ``first_cause`` may be the cause of any aborted bag of the
   descriptor, because aborts are found out of bag order.
 * After an AXI read error, only ``bags_written + bags_aborted = bags`` is
   checked.
