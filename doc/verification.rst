@@ -160,30 +160,29 @@ against the model.
        quarter, all or half of the bags deterministic. Seeds 2, 5 and 8 add a
        random timing set and seeds 3, 6 and 9 special values
    * - ``rank_one_row_bags``, ``rank_one_row_full_queue``
-     - one-row bags split across subchannels (R2), the second with the slow
-       queue backlogged. A one-row chunk equals its term exactly
+     - one-row bags split across subchannels, the second with the other
+       queue backlogged. A one-row chunk must equal its term
    * - ``rank_full_rate``
-     - one- and two-row BF16 bags of dim 128 with concurrent chunk reads (R3,
-       R6), no beat dropped, each data bus busy at least 70%
+     - one- and two-row BF16 bags of dim 128 with concurrent chunk reads, no
+       beat dropped, each data bus busy at least 70%
    * - ``rank_window``, ``rank_window_close``, ``rank_window_mid_row``
      - random grants and closes, 60 closes under 1 KiB rows with the bank
        state checked at every release, closes after an RD of a middle burst
    * - ``rank_window_handover``
-     - the controller's own commands between windows, checked together with
-       the rank's by the device models
+     - the controller's own commands between windows, checked with the
+       rank's by the device models
    * - ``rank_ecc_single``, ``rank_ecc_double``
      - single-bit errors in every beat position, double-bit errors in a
        parameter burst and in a deterministic bag's last burst
    * - ``rank_errors``, ``rank_bounds``
      - bounds and owner failures, packets without room, quota overrun,
-       unknown slot, depth 0, with other tenants unaffected
+       unknown slot, depth 0, other tenants unaffected
    * - ``rank_abort``, ``rank_reset``, ``rank_link_tag``
      - abort slot around the last packet and against an issued chunk read,
        abort tenant with rows in flight, reset rank and ``rst_n`` under
-       traffic, packets before the first reset rank (dropped, credited and
-       counted in ``ERR_PROTOCOL``)
+       traffic, packets before the first reset rank
    * - ``rank_invalid_table``
-     - bags on a table not valid, in both modes. Every chunk read is flagged
+     - bags on a table not valid in both modes. Every chunk read is flagged
        with cause 2 and the slot stays complete until abort slot
    * - ``rank_registers``
      - every register at reset, written twice and read back, read-only and
@@ -198,13 +197,13 @@ against the model.
      - special values and overflow in every format, link tags 254, 255 and 1,
        two tenants' tables over the same rows
    * - ``rank_bus_busy``, ``rank_fairness``, ``rank_fairness_sliding``, ``rank_first_burst`` and its variants
-     - the targets below
+     - the targets
 
 System level
 ~~~~~~~~~~~~
 
 The CI build has one channel with both ranks. The all-channel build has 12
-channels, and its tests (the ``_all`` tests and ``sys_all_channels``) run by
+channels, and its tests (``sys_all_channels`` and the ``_all`` tests) run by
 name only. Every system test starts from random initial state and has two
 cycle watchdogs, which name the step, the missing completion entries and the
 reads in flight:
@@ -215,17 +214,14 @@ reads in flight:
   (status polls do not count).
 
 The budgets of ``sys_example`` (600,000 cycles) and ``sys_accuracy``
-(800,000) exceed their 300 s limit, so a slow run that does not stall stops
-on the wall clock first. Every default-mode vector is also checked against
-the bound alone, and the worst error is reported per format
-(``sys_worst_error_over_bound_<format>``).
-
-The host with its AXI memory, and each rank, can be reset alone. On a rank
-reset the controller model closes the rank's banks, ends its window and drops
-the reads not yet answered. The reset, teardown and quota tests run a port
-monitor that checks link start, counts packets against credits, and follows
-every rank slot until its last read or, after an abort, until a status shows
-it free.
+(800,000) exceed their 300 s limit, so a slow run that does not stall stops on
+the wall clock first. Every default-mode vector is also checked against the
+bound alone, and the worst error is reported per format
+(``sys_worst_error_over_bound_<format>``). On a rank reset the controller
+model closes the rank's banks, ends its window and drops the reads not yet
+answered. The reset, teardown and quota tests run a port monitor that checks
+link start, counts packets against credits, and follows every rank slot until
+its last read or, after an abort, until a status shows it free.
 
 .. list-table::
    :header-rows: 1
@@ -245,28 +241,28 @@ it free.
        on the two ranks, every op, both modes. Every empty bag is +0.0
    * - ``sys_tenants``, ``sys_long_bag``, ``sys_ring_wrap``
      - four tenants at 1:2:4:8 with doorbells during the run, bags of 3,000,
-       1,200 and 700 indices through a 256-index prefetch region, and rings
-       of 4 and 2 entries rewritten once ``SQ_HEAD`` shows them fetched
+       1,200 and 700 indices through a 256-index prefetch region, rings of 4
+       and 2 entries rewritten once ``SQ_HEAD`` shows them fetched
    * - ``sys_bounds_abort``
      - an index past the table in a default and a deterministic bag. Only
-       those bags abort, and other tenants log no error
+       those bags abort
    * - ``sys_all_channels``
      - 12 channels, 16 tenants, every format and op, AXI backpressure, rates
-       reported over the run and its busiest 1,024 cycles (R5)
+       over the run and its busiest 1,024 cycles
    * - ``sys_det_r1``
      - the R1 bag on one rank and over both, next to two reorderings.
        Element 0 must be 0x3F800000 and the model's fold must differ
    * - ``sys_det_long_spread``, ``sys_det_one_tenant_2000``
      - a 3,000-index FP16 WSUM bag over every rank (``RATE
        cycles_per_index``), and a 2,000-index bag with its first index alone
-       on rank 0 (S4)
+       on rank 0
    * - ``sys_det_ecc_last``
      - two flipped bits in the last burst of a bag's last row, beside a
        default-mode descriptor and a second tenant. Only that bag aborts
        (cause 3), one error is logged, and the rank ECC counters are exact
    * - ``sys_det_ecc_first_split``, ``sys_err_poison_splitting``
      - an uncorrectable first row of a 5,000-index or 2,000-index bag still
-       being split, beside a tenant at a small merge quota (S1)
+       being split, beside a tenant at a small merge quota
    * - ``sys_det_slow_reader``
      - a deterministic tenant with chunk reads held 48 cycles beside a
        default tenant whose share over 8,192 cycles stays within 3 points
@@ -275,8 +271,8 @@ it free.
        places, random poll interval, ready rate and read hold
    * - ``sys_det_out_of_order``, ``sys_det_rank_speed``
      - ranks of different speeds, so later bags are ready first. Completions
-       stay in descriptor order, and in ``sys_det_rank_speed`` a vector is
-       written before that of an earlier bag
+       stay in descriptor order, and a vector is written before that of an
+       earlier bag
    * - ``sys_det_rate``, ``sys_det_rate_all``, ``sys_det_formats_all``
      - the example call in deterministic mode over one channel and over 24
        ranks (``RATE cycles_per_index``), and every format and op over 24
@@ -288,17 +284,16 @@ it free.
      - 576 one-chunk bags while ``TIMEOUT`` steps from 24 to 261 cycles, so
        that timeouts meet last chunks. ``ERR_COUNT`` equals the aborted count
    * - ``sys_mid_bag_switch``
-     - tenant 1's index reads past its 24th line held mid-bag while tenant 2
-       runs 72 bags on the same channel and finishes (R7)
+     - tenant 1's index reads held mid-bag while tenant 2 runs 72 bags on the
+       same channel and finishes
    * - ``sys_teardown``, ``sys_teardown_all``
-     - tenant 0 torn down holding a slot at every rank (R8). Every rank gets
-       abort tenant and no later instruction, every fetched descriptor
-       completes (cause 9) and every slot and credit comes back
+     - tenant 0 torn down holding a slot at every rank. Every rank gets abort
+       tenant and no later instruction, every fetched descriptor completes
+       (cause 9) and every slot and credit comes back
    * - ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``
      - host ``rst_n`` for 3 to 30 cycles, rank 0's ``rst_n``, or both, under
-       traffic (R10, S3). Bags at a reset rank may abort with cause 12 (or 2
-       before its tables are written again), and no rank counts a protocol
-       error
+       traffic. Bags at a reset rank may abort with cause 12, or 2 before its
+       tables are written again, and no rank counts a protocol error
    * - ``sys_window_mid_row``
      - windows of 40 to 440 cycles under 1 KiB rows, with at least 10 closes
        inside a row (``sys_window_closes_mid_row``)
@@ -306,9 +301,9 @@ it free.
      - rank quotas 1, 1, 2 and 4 and merge quotas 1, 2, 3 and 16, checked at
        every bag, with the three small quotas reached
    * - ``sys_reg_map``, ``sys_reg_rank_indirect``
-     - every host register under random writes with strobes, and the
-       package against ``include/cnmp_regs.h``, and every rank register
-       through ``RANK_REG_*``, with absent destinations finishing with 0
+     - every host register under random writes with strobes, the package
+       against ``include/cnmp_regs.h``, and every rank register through
+       ``RANK_REG_*``, absent destinations giving 0
    * - ``sys_reg_error_log``, ``sys_reg_counters``
      - each cause alone with every log register, ``IRQ_STATUS`` and ``irq``
        under every enable bit, and every counter of three tenants
@@ -317,22 +312,22 @@ it free.
        and a timeout (``TIMEOUT`` 5,000). Each logs one error, the others none
    * - ``sys_err_ecc_single``
      - single-bit errors in all 16 beat positions, data and check bits, both
-       ranks and INT8 parameter bursts, with ``ERR_ECC_CORR`` exact and
+       ranks and INT8 parameter bursts, ``ERR_ECC_CORR`` exact and
        ``ERR_ECC_UNCORR`` zero
    * - ``sys_err_axi_read``, ``sys_err_axi_write``
-     - SLVERR or DECERR on descriptor, index, offset and weight lines (R8) and
-       on output lines and completion entries. Only that bag or descriptor is
+     - SLVERR or DECERR on descriptor, index, offset and weight lines and on
+       output lines and completion entries. Only that bag or descriptor is
        affected
    * - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``
-     - a bag aborted while its rank 1 part waits behind a closed window (R9),
-       its merge slot reused or wrapped back to the old generation. No old
-       chunk may come back, and the test fails if the reuse is not seen
+     - a bag aborted while its rank 1 part waits behind a closed window, its
+       merge slot reused or wrapped back to the old generation. No old chunk
+       may come back, and the test fails if the reuse is not seen
    * - ``sys_err_r2``
      - ``col_bits`` 1 and an odd table base, so both bursts of every row sit
-       on different subchannels, beside a tenant keeping one busy (R2)
+       on different subchannels, beside a tenant keeping one busy
    * - ``sys_err_protocol``
      - host rank quota 4 against the ranks' 1. ``ERR_PROTOCOL`` counts the
-       drops, the log holds the timeout and never cause 11
+       drops, and the log holds the timeout and never cause 11
 
 Every ``sys_err_`` test also checks ``STATUS`` and every ``TSTATUS`` idle at
 the end and reports ``STALE_DROPS``.
