@@ -528,83 +528,74 @@ Credits, slots and ordering
   credit and act on arrival.
 * The host assigns rank slots. A packet with ``first`` opens its slot for a
   bag. The slot must be free and the tenant must hold fewer open slots than
-  its ``slot_quota``, otherwise the packet is dropped and the tenant's
-  protocol error counter counts it. A packet without ``first`` for a slot that
-  is not open for that tenant, or whose ``last`` packet has already arrived,
-  is dropped and counted the same way, and so is a packet that finds no room
-  in its tenant's FIFO. These checks are made on arrival.
+  its ``slot_quota``. A packet without ``first`` must find its slot open for
+  that tenant with no ``last`` packet yet. A packet that breaks either rule,
+  or finds no room in its tenant's FIFO, is dropped on arrival and counted in
+  the tenant's ``ERR_PROTOCOL``.
 * Rows enter the bag in packet order and entry order. Row ``j`` of the bag at
   this rank (from 0) goes to accumulator copy ``j mod 4``.
 * A default-mode slot becomes complete once the rows of its ``last`` packet
   have all been reduced. The host reads chunks ``0`` to ``dim/16 - 1`` of a
-  complete slot, in any order and any number of times. Reading chunk ``dim/16
-  - 1`` frees the slot, unless its table is not valid (see below). A chunk
-  read of a slot that is not complete returns an empty response.
+  complete slot in any order and any number of times, and reading chunk
+  ``dim/16 - 1`` frees the slot, unless its table is not valid. A chunk read
+  of a slot that is not complete, or with ``chunk`` at or past ``dim/16`` of a
+  valid table, returns an empty response and changes nothing.
 * A deterministic slot holds terms, one per row in index order, in a FIFO of
-  ``1024 / dim`` places (4 terms at dim 256, 16 at dim 64, 64 at dim 16). A
-  row is admitted only when its term has a place. A row that finds every
-  place taken waits at the head of its tenant's FIFO, and the tenant's later
-  packets at this rank wait behind it until the host pops a term.
-* ``term_avail`` counts terms ready to read. A chunk read returns chunk ``c``
-  of the head term, and reading chunk ``dim/16 - 1`` pops it. Terms leave in
-  row order, and ``term_seq`` numbers them from 0. ``slot_complete`` is set
-  while ``term_avail`` is nonzero.
+  ``1024 / dim`` places (4 terms at dim 256, 64 at dim 16). A row is admitted
+  only when its term has a place. A row that finds every place taken waits at
+  the head of its tenant's FIFO, and the tenant's later packets at this rank
+  wait behind it until the host pops a term.
+* ``term_avail`` counts terms ready to read, and ``slot_complete`` is set
+  while it is nonzero. A chunk read returns chunk ``c`` of the head term, and
+  reading chunk ``dim/16 - 1`` pops it. Terms leave in row order, numbered by
+  ``term_seq`` from 0.
 * A deterministic slot stays taken until its ``last`` packet has been handled
   and every term has been popped, in either order. A status issued after the
-  bag's last packet that shows the slot free lets the host give it to a new
-  bag.
+  bag's last packet that shows the slot free lets the host reuse it.
 * A row refused by the bounds or owner check, or with an uncorrectable error
-  in any of its bursts, still takes a place and gives a term, so the terms
-  after it keep their numbers. Its data is not defined. The poisoned term and
+  in any of its bursts, still takes a place and gives a term, so the later
+  terms keep their numbers. Its data is not defined. The poisoned term and
   every chunk read from the slot after it carry ``error`` and the bag's first
   ``cause``, and the host must abort the bag when it sees one.
 * A default-mode slot whose bag brought no row (only an end-only packet)
   reads as +0.0 in every chunk. A deterministic slot with no row becomes free
   once its end-only packet is handled and has nothing to read.
-* A chunk read with ``chunk`` at or past ``dim/16`` of a valid table returns
-  an empty response and changes nothing.
 * ``dim`` is that of the slot's table descriptor when the chunk is read. A
-  table that is not valid has no chunk count at the rank, whatever its
-  ``dim`` field holds, and neither has a table of ``dim`` 0. Every table is
-  in that state after a rank reset until software writes it again. The rows
-  of such a table fail the owner check, so its bag is poisoned with cause 2
+  table that is not valid, or of ``dim`` 0, has no chunk count at the rank.
+  Every table is in that state after a rank reset until software writes it
+  again. Its rows fail the owner check, so the bag is poisoned with cause 2
   and no DRAM read is made for them.
 * Every chunk read of a complete slot whose table is not valid, whatever its
   ``chunk``, returns the slot's partial or head term with ``error`` set and
-  the bag's first ``cause`` (cause 2 when none of its rows was refused, as
-  for a bag of one end-only packet). No such read frees the slot or pops a
-  term. The slot stays taken and complete, with its terms counted in
-  ``term_avail``, until abort slot, abort tenant or reset rank frees it.
-  A deterministic slot of a table of ``dim`` 0 has 64 places.
+  the bag's first ``cause`` (cause 2 when no row was refused). No such read
+  frees the slot or pops a term, so the slot stays complete, with its terms
+  counted in ``term_avail``, until abort slot, abort tenant or reset rank
+  frees it. A deterministic slot of a table of ``dim`` 0 has 64 places.
 * A flagged chunk does not show whether its read freed the slot. On a flagged
-  chunk the host aborts the bag, sends abort slot for the slot (unless it
-  does so already for the abort), and gives the slot to a new bag only once
-  a status issued after that abort slot shows it free.
-* Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows of it not
-  yet read from DRAM are discarded, later instruction packets of it are
-  discarded until the one with ``last``, and the slot becomes free once that
-  packet has been discarded and every read already issued has drained. A
-  slot whose ``last`` packet has been handled is freed once its reads have
-  drained. Abort slot of a slot that is free or open for another tenant is
-  ignored and is not an error. Terms that an aborted deterministic slot
-  still holds are dropped when it becomes free, so a later bag on the slot
-  shows only its own terms in ``term_avail``.
+  chunk the host aborts the bag, sends abort slot for the slot, and reuses the
+  slot only once a status issued after that abort slot shows it free.
+* Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows not yet
+  read from DRAM are discarded, and later instruction packets of the slot are
+  discarded up to the one with ``last``. The slot becomes free once that
+  packet has been discarded, or was already handled, and every read already
+  issued has drained. Terms that the slot still holds are dropped when it
+  becomes free. Abort slot of a slot that is free or open for another tenant
+  is ignored and is not an error.
 * Abort tenant discards the tenant's FIFO and frees every slot of the tenant
-  once its reads have drained, without waiting for a ``last`` packet.
+  once its reads have drained, without waiting for a ``last`` packet, and
   ``tenant_idle`` then rises. The host sends nothing more for the tenant until
   its teardown is done.
 * Reset rank (``epoch``) discards every FIFO, aborts every slot, and sets the
   status epoch to the packet's ``epoch``. The credit counters keep counting,
   and registers and error counters keep their values. The new tag is visible
-  to a status read issued 8 or more cycles after the reset rank packet.
+  to a status read issued 8 or more cycles after the packet.
 * Packets discarded by abort slot, abort tenant or reset rank count in
   ``credits`` and are not protocol errors. The host assigns epochs by
-  incrementing and skipping 0, so a reset rank shows an epoch other than the
-  one the host assigned.
+  incrementing and skipping 0.
 * Register write sets ``reg_addr`` to ``reg_data``. Register read makes
   ``reg_rd_addr`` and ``reg_rd_data`` of later status reads show the register
-  and increments ``reg_rd_seq``. The result is visible to a status read issued
-  8 or more cycles after the register read packet.
+  and increments ``reg_rd_seq``, visible to a status read issued 8 or more
+  cycles after the packet.
 
 Link start
 ~~~~~~~~~~
