@@ -863,10 +863,10 @@ Completion entry (``cpl_t``, 64 bytes)
 Every bag of a descriptor that is not written is counted as aborted, whether
 or not it was dispatched, so ``bags_written + bags_aborted`` equals ``bags``
 for every descriptor that was read. The same bags, counted once each, move
-``BAGS_ABORTED`` and the error log. A descriptor whose own ring line returns an AXI read error completes
-with status 3, first cause 5, and ``bags_written`` and ``bags_aborted`` 0.
-Its ``tag`` is undefined, because the descriptor was never read.
-A completion entry whose write gets an error response is not written again.
+``BAGS_ABORTED`` and the error log. A descriptor whose own ring line returns
+an AXI read error completes with status 3, first cause 5, and
+``bags_written`` and ``bags_aborted`` 0, and its ``tag`` is undefined. A
+completion entry whose write gets an error response is not written again.
 ``CQ_TAIL`` still counts it, the error is logged with cause 6, and later
 entries post as usual.
 
@@ -1048,15 +1048,15 @@ status 3. A descriptor not yet fetched gets no completion entry.
 
 Teardown done is set once every such completion entry has posted, every bag
 of the tenant has been aborted or written and no unit holds work of the
-tenant, and no sooner than 3 cycles after the request, so a full completion
-ring holds it back until software consumes entries.
+tenant, and no sooner than 3 cycles after the request. Note that a full
+completion ring holds it back until software consumes entries.
+
 ``STALE_DROPS`` counts for every tenant together and wraps. It counts only
 chunks dropped by the merge's tag check, not responses that a channel port
-discards under an abort fence. ``SQ_HEAD``,
-``SQ_TAIL`` and ``CQ_TAIL`` show the current counts. ``IRQ_STATUS`` bit ``t``
-is set when a completion entry of tenant ``t`` has been written. Every
-``IRQ_STATUS`` bit is set by its event whatever ``IRQ_ENABLE`` holds, and
-the enable only gates ``irq``.
+discards under an abort fence. ``IRQ_STATUS`` bit ``t`` is set when a
+completion entry of tenant ``t`` has been written. Every ``IRQ_STATUS`` bit is
+set by its event whatever ``IRQ_ENABLE`` holds, and the enable only gates
+``irq``.
 
 Error log
 ~~~~~~~~~
@@ -1089,12 +1089,11 @@ A logged error adds 1 to ``ERR_COUNT``, sets bit ``cause`` of
 ``ERR_CAUSES`` and bit ``16 + t`` of ``IRQ_STATUS``, and replaces
 ``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` together with its own record, so
 software that sees ``ERR_COUNT`` unchanged before and after reading them has
-read one record. A field that the error does not
-give reads 0, and its valid bit in ``ERR_INFO`` is clear. The bags of one
-descriptor that were never dispatched are logged together in one cycle. They
-add their number to ``ERR_COUNT`` and set their cause bit and the interrupt
-bit, but leave ``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` as they were,
-because they hold no merge slot.
+read one record. A field that the error does not give reads 0, and its valid
+bit in ``ERR_INFO`` is clear. The bags of one descriptor that were never
+dispatched are logged together in one cycle. They add their number to
+``ERR_COUNT`` and set their cause bit and the interrupt bit, but leave
+``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` as they were.
 
 .. list-table::
    :header-rows: 1
@@ -1129,19 +1128,18 @@ splitter saw go down under the bag (the lowest such destination when there
 are several).
 
 The descriptor fetch and the merge can each log one error per cycle, and the
-merge can log the bags of one descriptor that were never dispatched in the
-same cycle. When
-several log errors of one tenant in the same cycle, ``ERR_COUNT`` grows by
-their sum, every cause is set in ``ERR_CAUSES``, and ``ERR_LAST``,
-``ERR_DESC`` and ``ERR_INFO`` hold the merge's record of an aborted bag if
-there is one, else the descriptor fetch's record.
+merge can also log the never-dispatched bags of one descriptor in the same
+cycle. When several errors of one tenant are logged in one cycle,
+``ERR_COUNT`` grows by their sum, every cause is set in ``ERR_CAUSES``, and
+the record is the merge's for an aborted bag if there is one, else the
+descriptor fetch's.
 
-``ERR_CAUSES`` and ``IRQ_STATUS`` bits are cleared by writing 1. A bit that
-an event sets in the cycle its clear is written stays set, so no event is
-lost. ``ERR_COUNT``, ``ERR_LAST``, ``ERR_DESC``, ``ERR_INFO`` and the bag
-counters are cleared only by reset. ``irq`` is a registered OR of
-``IRQ_STATUS`` and ``IRQ_ENABLE``: it rises in the cycle after a bit is set
-in both and falls in the cycle after the last such bit is cleared or masked.
+A bit of ``ERR_CAUSES`` or ``IRQ_STATUS`` that an event sets in the cycle its
+clear is written stays set. ``ERR_COUNT``, ``ERR_LAST``, ``ERR_DESC``,
+``ERR_INFO`` and the bag counters are cleared only by reset. ``irq`` is a
+registered OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``. It rises in the cycle
+after a bit is set in both and falls in the cycle after the last such bit is
+cleared or masked.
 
 Indirect rank register access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
