@@ -886,30 +886,24 @@ channel ports, which take their channel number on an input, once.
      - Cells
      - Cell area (µm²)
      - Macros
-     - Worst setup slack
-     - Failing endpoints
      - Run
    * - ``cnmp_rank_top``
      - 1,216,828
      - 156,060
      - 34
-     - -420.6 ps
-     - 1,568
      - 54 min, 5.9 GB peak
    * - ``cnmp_host_top``
      - not measured
      -
      -
-     -
-     -
      - no run has finished
 
-Every failing endpoint of the rank is in the mailbox and its decoder, and
-1,552 of the 1,568 start at the mailbox's FIFO counts. The worst paths run
-from a count through the decoder's candidates into the scheduler's pick and
-back into the decoder's registers in one cycle (41 to 42 levels). Alone, the
-mailbox sees the pick only after an input delay, so this loop is timed only
-in the whole top.
+The slack of each top is in the README's results. Every failing endpoint of
+the rank is in the mailbox and its decoder, and 1,552 of them start at the
+mailbox's FIFO counts. The worst paths run from a count through the decoder's
+candidates into the scheduler's pick and back into the decoder's registers in
+one cycle (41 to 42 levels). Alone, the mailbox sees the pick only after an
+input delay, so this loop is timed only in the whole top.
 
 ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run named modules alone from
 the configuration and constraints of their top, for example
