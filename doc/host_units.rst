@@ -140,16 +140,21 @@ Descriptor fetch to splitter
      - sp, df
      - the splitter took the head item of the tenant
 
-Descriptor fetch must be able to present a new head item of a tenant in the
-cycle after a pop, so the splitter can take one item per cycle. A tenant's
-items arrive as ``ITEM_DESC`` (``info`` is ``desc_info_t``; with ``error`` set
-the descriptor is refused and no bag follows), then for each bag ``ITEM_BAG``
-(``info`` is ``bag_info_t``; ``error`` marks decreasing offsets or a bag over
-65,535), then ``ITEM_IDX`` items of up to four index and weight pairs, the
-last with ``last`` set, and finally ``ITEM_END``. An AXI read error during a
-descriptor ends it with an ``ITEM_IDX`` or ``ITEM_BAG`` carrying ``error``
-(cause ``CAUSE_AXI_RD``) and then ``ITEM_END`` with ``error``. An empty bag
-has no ``ITEM_IDX``.
+Descriptor fetch must present a new head item of a tenant in the cycle after
+a pop, so the splitter can take one item per cycle. A tenant's items arrive
+in this order:
+
+* ``ITEM_DESC``, whose ``info`` is a ``desc_info_t``. With ``error`` set the
+  descriptor is refused and no bag follows.
+* For each bag an ``ITEM_BAG``, whose ``info`` is a ``bag_info_t``, with
+  ``error`` for decreasing offsets or a bag over 65,535 indices. Then
+  ``ITEM_IDX`` items of up to four index and weight pairs, the last with
+  ``last`` set. An empty bag has no ``ITEM_IDX``.
+* ``ITEM_END``.
+
+An AXI read error ends the descriptor with an ``ITEM_IDX`` or ``ITEM_BAG``
+carrying ``error`` and ``CAUSE_AXI_RD``, and then ``ITEM_END`` with
+``error``.
 
 Splitter to channel ports
 -------------------------

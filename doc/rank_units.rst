@@ -165,7 +165,7 @@ Address generator to memory path
    * - ``ds_rr_rd_valid``, ``ds_rr_rd_idx``
      - 2, 2 x 7
      - ds, rr
-     - RD issued for return buffer entry ``idx``; data follows in RD order
+     - RD issued for return buffer entry ``idx``, data following in RD order
    * - ``ds_rr_discard_valid``, ``ds_rr_discard_idx``
      - 2, 2 x 7
      - ds, rr
