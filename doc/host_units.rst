@@ -80,6 +80,11 @@ Configuration and status
      - mg, regs
      - bags of a descriptor that were never dispatched, added to
        ``BAGS_ABORTED`` and ``ERR_COUNT`` when its completion entry is built
+   * - ``sp_regs_desc_valid``, ``sp_regs_desc_tenant``, ``sp_regs_desc_slot``,
+       ``sp_regs_desc_index``
+     - 1, 4, 1, 32
+     - sp, regs
+     - a descriptor starts in its descriptor slot, with its ring position
    * - ``mg_regs_stale_drop``
      - 3 (count 0 to 4)
      - mg, regs
@@ -109,17 +114,10 @@ Configuration and status
 Teardown is done (``TSTATUS`` bit 0) once every idle bit of the tenant is set
 after the teardown request.
 
-The register block takes its events from three units. The descriptor fetch
-gives ``df_regs_err_*`` for a refused descriptor and a descriptor that stops
-on an AXI read error, with the ring position. The merge gives
-``mg_regs_err_*`` for every aborted bag, with its merge slot, bag number,
-descriptor slot and, where a rank chunk, a channel port report or a link
-loss seen by the splitter set the cause, the destination. It also gives the completion write errors, the bag
-counts, the completions and the stale drops. The splitter gives
-``sp_regs_desc_*`` when a descriptor starts, so the registers can turn the
-merge's descriptor slot into a ring position. The splitter and the channel
-ports log nothing themselves, because every bag they abort reaches the merge
-and is logged there once.
+The registers turn the merge's descriptor slot into a ring position with
+``sp_regs_desc_*``. The splitter and the channel ports log nothing
+themselves, because every bag they abort reaches the merge and is logged
+there once.
 
 Descriptor fetch to splitter
 ----------------------------
