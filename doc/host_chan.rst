@@ -181,6 +181,10 @@ aborts. Every test runs on seeds 1 and 2 from random initial state.
    * - ``host_chan_det``, ``host_chan_det_backpressure``
      - 120 bags, 60% deterministic, terms granted at random, and deterministic
        bags only with grants 15%, request ready 50%, chunk ready 30%
+   * - ``host_chan_det_merge``, ``host_chan_det_merge_backpressure``
+     - deterministic bags granted as the merge grants them, from counts two
+       cycles old and one term per bag in flight, then with grants 60%,
+       request ready 50%, chunk ready 40% and a poll interval of 5
    * - ``host_chan_det_end_wait``
      - six deterministic bags whose end-only packet waits at the rank behind a
        later bag held on term places. The slot must stay in use until the rank
