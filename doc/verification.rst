@@ -130,8 +130,8 @@ rank model's protocol rules against values typed from the specification.
 Test plan
 ---------
 
-The tables name the tests as ``make test-<name>`` runs them. The other unit
-testbenches are listed in their unit notes. A known issue is marked
+The tables name the tests as ``make test-<name>`` runs them. The unit
+testbenches and their tests are in the unit notes. A known issue is marked
 ``KNOWN_FAIL`` in the ``tests.mk`` of its testbench.
 
 Rank level
@@ -331,64 +331,6 @@ its last read or, after an abort, until a status shows it free.
 
 Every ``sys_err_`` test also checks ``STATUS`` and every ``TSTATUS`` idle at
 the end and reports ``STALE_DROPS``.
-
-Merge unit testbench
-~~~~~~~~~~~~~~~~~~~~
-
-``tb_host_merge`` runs ``cnmp_host_merge`` alone with its checkers bound in.
-It was written from the interface specification, the host unit interfaces and
-the merge note, without the merge's RTL bodies. Models stand in for the
-splitter, the 12 ports (chunks in ascending order per source, terms on
-``cp_mg_terms``, abort acknowledgments after a random delay), an AXI write
-slave with backpressure and SLVERR, and software.
-
-A default vector is held to the bound and compared bit for bit where every
-element has one or two partials. A deterministic vector is compared with
-``chain_terms``. Every abort, record, stop, grant, release, counter, stale
-drop and AW burst is checked as it happens, and at the end every bag must be
-written or aborted once and every slot returned.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus and check
-   * - ``host_merge_basic``, ``host_merge_sources``
-     - both modes, every op, dims 16 to 256, empty bags, special values, up to
-       24 sources in any order
-   * - ``host_merge_stale``, ``host_merge_repeat``
-     - one slot reused for 42 bags (two generation wraps) with stale chunks
-       and reports, and repeated chunks and partials. Each is dropped and
-       counted
-   * - ``host_merge_flagged``, ``host_merge_stop``
-     - flagged chunks (causes 1, 2, 3 and 13), reports, flagged terms and
-       abort-marked bag ends. The error is logged after every acknowledgment,
-       and a flagged term of an open bag brings exactly one ``mg_sp_stop``
-   * - ``host_merge_axi_err``
-     - SLVERR on single-burst and 4 KiB-crossing vectors, a deterministic
-       vector and a completion entry
-   * - ``host_merge_teardown``, ``host_merge_cq``
-     - teardown with collecting bags and a full ring, and rings of 1, 2 and
-       16 entries with slow consumers
-   * - ``host_merge_random_a``, ``_b``, ``_c``
-     - six tenants, every fault above at a few percent, seeds 21, 22 and 23
-   * - ``host_merge_rate``, ``host_merge_det_rate``
-     - 16 tenants over 24 sources with every port offering each cycle, and one
-       tenant's deterministic call of 300 bags at dim 128
-   * - ``host_merge_det_window``
-     - 500 deterministic bags of zero to three terms at dim 16 with late
-       terms, so that the eight bag windows fill and bags finish out of order
-       (M5)
-   * - ``host_merge_det_park``
-     - seven of eight bags on a destination silent for 3,000 cycles. Each
-       later term of the eighth must be granted within 4 cycles of being
-       ready (M7)
-
-The testbench leaves open what the specification leaves open: the order of
-default-mode partials, the source named in an abort for a flagged last
-chunk, and whether a repeated last chunk of a deterministic term is accepted
-(only earlier chunks are repeated). For a source handed over within 64
-cycles of an aborting event either outcome is accepted.
 
 Corner cases
 ~~~~~~~~~~~~
