@@ -57,8 +57,8 @@ Each feature below runs in the tests named with it, on the present tree.
   `host_splitter_`, `host_chan_` and `host_merge_` tests), and every one of
   these tests passes except `host_merge_det_park`.
 - End to end from doorbell to completion entry with two rank engines on one
-  channel, against the reference model: the example call of the
-  requirements (`sys_example`), every op and format in both modes
+  channel, against the reference model: the example WSUM call of 1,024 BF16
+  bags (`sys_example`), every op and format in both modes
   (`sys_formats`), the default-mode error bound (`sys_accuracy`),
   deterministic mode bit-exact (the `sys_det_` tests of this build),
   registers (`sys_reg_`), error isolation (`sys_err_`), resets, window
