@@ -30,33 +30,22 @@ home and one tenant cannot stall another.
 Sizes
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - Tenants, submission rings, completion rings
-     - 16 each
-   * - Channels, ranks per channel
-     - 12, 2 (24 destinations)
-   * - Merge slots
-     - 256 of 1 KiB, named by an 8-bit slot and a 4-bit generation
-   * - Rank bag slots
-     - 32 per rank, assigned by the host
-   * - Table descriptors
-     - 64 at the host, 64 at each rank
-   * - Row size
-     - 64 B to 1,024 B in steps of 64 B, one row in one rank
-   * - dim
-     - 16 to 256, a multiple of 16
-   * - Bag length
-     - 0 to 65,535 indices
-   * - DRAM per subchannel
-     - 8 bank groups of 4 banks, 64 B per burst over two cycles
-   * - Read queue
-     - 48 entries per subchannel
-   * - Accumulators
-     - 128 KiB (32 slots, 4 copies, 256 FP32)
+=========================================== ========================================================
+Item                                        Value
+=========================================== ========================================================
+Tenants, submission rings, completion rings 16 each
+Channels, ranks per channel                 12, 2 (24 destinations)
+Merge slots                                 256 of 1 KiB, named by an 8-bit slot and a 4-bit
+                                             generation
+Rank bag slots                              32 per rank, assigned by the host
+Table descriptors                           64 at the host, 64 at each rank
+Row size                                    64 B to 1,024 B in steps of 64 B, one row in one rank
+dim                                         16 to 256, a multiple of 16
+Bag length                                  0 to 65,535 indices
+DRAM per subchannel                         8 bank groups of 4 banks, 64 B per burst over two cycles
+Read queue                                  48 entries per subchannel
+Accumulators                                128 KiB (32 slots, 4 copies, 256 FP32)
+=========================================== ========================================================
 
 Units
 -----

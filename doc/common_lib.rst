@@ -116,45 +116,35 @@ Checkers and tests
 ``rtl/common/chk/cnmp_common_bind.sv`` binds the checkers below into every instance, and
 ``rtl/chk.f`` compiles them into every simulation.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Checker
-     - Properties
-   * - ``cnmp_fifo_chk``
-     - no push when full, no pop when empty, count steps by push minus pop, ready unless full, valid
-       unless empty, ``out_data`` stable while not taken
-   * - ``cnmp_fifo_ram_chk``
-     - reads only from a non-empty RAM, room for every landing word, count equal to RAM, in-flight
-       and buffer entries
-   * - ``cnmp_arb_chk``
-     - grant one-hot and requested, valid exactly when a request is present, index matching the
-       grant, a held request waiting at most ``N-1`` used grants (round robin) or
-       ``(N-1)(2^WEIGHT_W-1)`` (weighted)
-   * - ``cnmp_ram_chk``
-     - addresses in range and known on every access
+===================== ==============================================================================
+Checker               Properties
+===================== ==============================================================================
+``cnmp_fifo_chk``     no push when full, no pop when empty, count steps by push minus pop, ready
+                       unless full, valid unless empty, ``out_data`` stable while not taken
+``cnmp_fifo_ram_chk`` reads only from a non-empty RAM, room for every landing word, count equal to
+                       RAM, in-flight and buffer entries
+``cnmp_arb_chk``      grant one-hot and requested, valid exactly when a request is present, index
+                       matching the grant, a held request waiting at most ``N-1`` used grants (round
+                       robin) or ``(N-1)(2^WEIGHT_W-1)`` (weighted)
+``cnmp_ram_chk``      addresses in range and known on every access
+===================== ==============================================================================
 
 The unit tests in ``dv/unit/lib`` run from random initial state, the RAM test on seed 1 and the
 others on seeds 1 and 7.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus and check
-   * - ``lib_fifo``
-     - both FIFOs at depths 1 to 64 against a reference queue, with bursts, stalls, full and empty,
-       and resets under traffic
-   * - ``lib_arb``
-     - both arbiters at 1 to 16 requesters against a reference model, weights changing during turns
-       and including zero, resets under traffic
-   * - ``lib_prio_enc``
-     - exhaustive for widths 1 to 13, random sparse values at 16, 24, 32, 33, 48 and 64
-   * - ``lib_ram``
-     - the behavioral RAMs and the ASAP7 tiling with the macro models, on every size of the two
-       tops and on flop-mapped and ragged sizes. Every row is written and read at least four times,
-       the two-port wrapper also reads each row in the cycle it is written, and the two read-data
-       traces must match
+================ ===================================================================================
+Test             Stimulus and check
+================ ===================================================================================
+``lib_fifo``     both FIFOs at depths 1 to 64 against a reference queue, with bursts, stalls, full
+                  and empty, and resets under traffic
+``lib_arb``      both arbiters at 1 to 16 requesters against a reference model, weights changing
+                  during turns and including zero, resets under traffic
+``lib_prio_enc`` exhaustive for widths 1 to 13, random sparse values at 16, 24, 32, 33, 48 and 64
+``lib_ram``      the behavioral RAMs and the ASAP7 tiling with the macro models, on every size of
+                  the two tops and on flop-mapped and ragged sizes. Every row is written and read at
+                  least four times, the two-port wrapper also reads each row in the cycle it is
+                  written, and the two read-data traces must match
+================ ===================================================================================
 
 The macro models of ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram7_128x64``,
 ``fakeram_256x128`` and ``fakeregfile_32x46`` are not exercised, because no size of the design or

@@ -12,20 +12,15 @@ for the registers and the ``m_axi`` read channels for the fetch.
 Descriptor fetch
 ----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Work
-   * - ``cnmp_host_df_rings``
-     - ring heads, descriptor reads and check, two descriptor slots per
-       tenant, ``SQ_HEAD``
-   * - ``cnmp_host_df_axi``
-     - weighted AR arbitration, 32 read IDs, R path into the buffer
-   * - ``cnmp_host_df_pf``
-     - offset, index and weight streams, reservations, drains and restarts
-   * - ``cnmp_host_df_items``
-     - item builder and the per-tenant head item queues
+====================== =============================================================================
+Module                 Work
+====================== =============================================================================
+``cnmp_host_df_rings`` ring heads, descriptor reads and check, two descriptor slots per tenant,
+                        ``SQ_HEAD``
+``cnmp_host_df_axi``   weighted AR arbitration, 32 read IDs, R path into the buffer
+``cnmp_host_df_pf``    offset, index and weight streams, reservations, drains and restarts
+``cnmp_host_df_items`` item builder and the per-tenant head item queues
+====================== =============================================================================
 
 Reads
 ~~~~~
@@ -57,17 +52,13 @@ The buffer is two ``cnmp_ram_1r1w`` banks of 256 x 512 bits. Line ``L`` of the
 offset ring and, for WSUM, its weight ring in bank 1, so the item builder reads
 an index line and a weight line in the same cycle.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Ring
-     - Rows (``n`` odd lines in the region)
-   * - index
-     - every even line of the region
-   * - offsets
-     - ``max(1, n/4)`` odd lines for WSUM, all ``n`` otherwise
-   * - weights
-     - the remaining odd lines, WSUM only
+======= =======================================================
+Ring    Rows (``n`` odd lines in the region)
+======= =======================================================
+index   every even line of the region
+offsets ``max(1, n/4)`` odd lines for WSUM, all ``n`` otherwise
+weights the remaining odd lines, WSUM only
+======= =======================================================
 
 A region must hold at least 4 lines and end inside the buffer, otherwise every
 descriptor of the tenant is refused with ``CAUSE_DESC``. Regions of different
@@ -187,40 +178,40 @@ descriptor announced before a completion fails the test. Indices and weights
 are compared as one sequence per bag, because item boundaries are free.
 Every test runs on seeds 1 and 7.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-   * - ``host_desc_fetch_basic``
-     - 2 tenants, 12 descriptors of short bags
-   * - ``host_desc_fetch_random``
-     - 16 tenants with random weights, caps, rings and regions, long bags,
-       misaligned arrays, 60% AR ready, 70% R valid, 50% pops
-   * - ``host_desc_fetch_errors``
-     - every refusal rule, decreasing offsets, bags past 65,535, AXI errors on
-       descriptors, offsets and indices
-   * - ``host_desc_fetch_offsets_error``
-     - six descriptors of 40 bags, the second of three offset lines failing,
-       every index read checked against the end that the first line covers
-   * - ``host_desc_fetch_teardown``, ``host_desc_fetch_reset``
-     - teardown of one tenant of four inside 3,000-index bags, and reset under
-       traffic
-   * - ``host_desc_fetch_rate``
-     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle.
-       At least 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
-       misaligned against the indices
-   * - ``host_regs_directed``
-     - reset values, unmapped reads, masks and strobes, read-only registers,
-       log, interrupts, counters, link up, teardown, rank access, doorbell
-       bursts with backpressure
-   * - ``host_regs_errlog``, ``host_regs_irq``
-     - errors of one and two tenants in one cycle, clear against set, then
-       random events, masks and clears against a log model, with ``irq``
-       compared on every cycle
-   * - ``host_regs_rank_access``
-     - 88 accesses to every destination answered after 1 to 40 cycles, writes
-       and a done of another channel while busy, absent ranks
-   * - ``host_regs_header``
-     - every macro and enumerator of ``include/cnmp_regs.h``, through DPI-C,
-       against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg`` codes and layouts
+======================================================= ============================================
+Test                                                    Stimulus
+======================================================= ============================================
+``host_desc_fetch_basic``                               2 tenants, 12 descriptors of short bags
+``host_desc_fetch_random``                              16 tenants with random weights, caps, rings
+                                                         and regions, long bags, misaligned arrays,
+                                                         60% AR ready, 70% R valid, 50% pops
+``host_desc_fetch_errors``                              every refusal rule, decreasing offsets, bags
+                                                         past 65,535, AXI errors on descriptors,
+                                                         offsets and indices
+``host_desc_fetch_offsets_error``                       six descriptors of 40 bags, the second of
+                                                         three offset lines failing, every index read
+                                                         checked against the end that the first line
+                                                         covers
+``host_desc_fetch_teardown``, ``host_desc_fetch_reset`` teardown of one tenant of four inside
+                                                         3,000-index bags, and reset under traffic
+``host_desc_fetch_rate``                                one tenant, four bags of 4,000 indices,
+                                                         latency 30, pops every cycle. At least 3.6
+                                                         indices per cycle for SUM and 3.0 for WSUM
+                                                         with weights misaligned against the indices
+``host_regs_directed``                                  reset values, unmapped reads, masks and
+                                                         strobes, read-only registers, log,
+                                                         interrupts, counters, link up, teardown,
+                                                         rank access, doorbell bursts with
+                                                         backpressure
+``host_regs_errlog``, ``host_regs_irq``                 errors of one and two tenants in one cycle,
+                                                         clear against set, then random events, masks
+                                                         and clears against a log model, with ``irq``
+                                                         compared on every cycle
+``host_regs_rank_access``                               88 accesses to every destination answered
+                                                         after 1 to 40 cycles, writes and a done of
+                                                         another channel while busy, absent ranks
+``host_regs_header``                                    every macro and enumerator of
+                                                         ``include/cnmp_regs.h``, through DPI-C,
+                                                         against ``cnmp_host_regs_pkg`` and the
+                                                         ``cnmp_pkg`` codes and layouts
+======================================================= ============================================

@@ -7,27 +7,18 @@ host memory and posts the completion entries. Its ports are those of the
 "Splitter to merge" and "Channel ports to merge" tables in the host unit
 interfaces, plus the AXI4 write channels of ``m_axi``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Work
-   * - ``cnmp_host_mg_in``
-     - two-chunk buffer per port, pick of up to four chunks of different banks
-   * - ``cnmp_host_mg_slots``
-     - slot state, free list, tag check, hand-off to the writer and aborts
-   * - ``cnmp_host_mg_add``
-     - 16 slot banks with their write buffer, four lanes of 16 FP32 adders
-   * - ``cnmp_host_mg_writer``
-     - result vectors and completion entries on AW, W and B, MEAN division
-   * - ``cnmp_host_mg_abort``
-     - abort of one bag at a time towards the channel ports
-   * - ``cnmp_host_mg_cpl``
-     - descriptor tracking and completion entries per tenant
-   * - ``cnmp_host_mg_trace``
-     - order trace RAM and its write and read positions
-   * - ``cnmp_host_mg_det``
-     - deterministic bag contexts and term grants
+======================= =======================================================================
+Module                  Work
+======================= =======================================================================
+``cnmp_host_mg_in``     two-chunk buffer per port, pick of up to four chunks of different banks
+``cnmp_host_mg_slots``  slot state, free list, tag check, hand-off to the writer and aborts
+``cnmp_host_mg_add``    16 slot banks with their write buffer, four lanes of 16 FP32 adders
+``cnmp_host_mg_writer`` result vectors and completion entries on AW, W and B, MEAN division
+``cnmp_host_mg_abort``  abort of one bag at a time towards the channel ports
+``cnmp_host_mg_cpl``    descriptor tracking and completion entries per tenant
+``cnmp_host_mg_trace``  order trace RAM and its write and read positions
+``cnmp_host_mg_det``    deterministic bag contexts and term grants
+======================= =======================================================================
 
 Slot memory
 -----------
@@ -123,42 +114,30 @@ alike.
 Add pipeline
 ------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - s0
-     - input pick from the port buffers
-   * - s1
-     - bank read, tag check, slot update
-   * - s2
-     - read data, operand select
-   * - s3 to s5
-     - ``cnmp_fp32_add``, 16 per lane
-   * - s6
-     - bank write of the sum
+======== =================================
+Stage    Work
+======== =================================
+s0       input pick from the port buffers
+s1       bank read, tag check, slot update
+s2       read data, operand select
+s3 to s5 ``cnmp_fp32_add``, 16 per lane
+s6       bank write of the sum
+======== =================================
 
 A first update is added to -0.0 rather than written directly, so a NaN
 becomes 0x7FC00000 on the same path. Updates of one chunk address form one
 FP32 chain in acceptance order, and the previous sum is forwarded. For a
 chunk accepted ``d`` cycles after an older chunk of the same address:
 
-.. list-table::
-   :header-rows: 1
-
-   * - ``d``
-     - Operand of the younger chunk
-   * - 1, 2
-     - none, the younger chunk waits at its port
-   * - 3
-     - s6 sum of the older lane, into the adder input in s3
-   * - 4
-     - s6 sum of the older lane, into the operand register in s2
-   * - 5
-     - the write buffer entry
-   * - 6 or more
-     - the entry or the bank, whichever holds the older sum
+========= =========================================================
+``d``     Operand of the younger chunk
+========= =========================================================
+1, 2      none, the younger chunk waits at its port
+3         s6 sum of the older lane, into the adder input in s3
+4         s6 sum of the older lane, into the operand register in s2
+5         the write buffer entry
+6 or more the entry or the bank, whichever holds the older sum
+========= =========================================================
 
 The forward selects are registered one-hot in s1 and s2 from compares with the
 four s5 addresses. The pipeline never stalls, so these distances hold in
@@ -287,39 +266,34 @@ it does not hold the splitter.
 Checks
 ------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Checker
-     - Asserts
-   * - ``cnmp_host_merge_chk``
-     - no slot started while owned or freed while not owned, offered slot and
-       generation are those started, no chunk accepted twice, at most one read
-       per bank and cycle, AW and W stable while stalled, bursts within a
-       4 KiB page, merge quota kept, no chunk waiting 1,024 cycles at a port
-       (``a_port_wait_bound``), the adder operand of every lane equal to -0.0
-       or the previous sum of its address (``a_no_lost_update``), and the
-       writer reading final sums (``a_writer_reads_final``)
-   * - ``cnmp_host_mg_add_chk``
-     - every s6 sum written once and in order unless replaced
-       (``a_wb_write_owed``), at most one sum owed per bank
-       (``a_wb_no_overflow``, ``a_wb_entry_owed``), every read returning the
-       newest sum (``a_wb_read_newest``)
-   * - ``cnmp_host_mg_in_chk``
-     - no hand-over to a full buffer, buffer contents equal to the checker's
-       queue with the right bank, a picked chunk reaching its lane unchanged,
-       one port per lane and cycle, ready back in the cycle after a pick
-   * - ``cnmp_host_mg_det_chk``
-     - grants in trace order within the bag with no term open
-       (``a_grant_in_bag``, ``a_grant_trace_order``), term chunks in order
-       from the granted source (``a_term_chunk_in_order``), pops complete or
-       cancelled (``a_pop_done_complete``, ``a_pop_skip_cancelled``), trace
-       freed in order and never past an unread entry
-       (``a_trace_free_in_order``, ``a_trace_free_kept``), write position at
-       most 1,024 ahead, registered picks still valid where used
-       (``a_admit_pick_holds``, ``a_read_issue_pending``, ``a_pop_pick_held``,
-       ``a_offer_entry_current``), parked contexts not ready
-       (``a_parked_not_ready``), and a chunk within 8,192 cycles of a grant
+======================== ===========================================================================
+Checker                  Asserts
+======================== ===========================================================================
+``cnmp_host_merge_chk``  no slot started while owned or freed while not owned, offered slot and
+                          generation are those started, no chunk accepted twice, at most one read per
+                          bank and cycle, AW and W stable while stalled, bursts within a 4 KiB page,
+                          merge quota kept, no chunk waiting 1,024 cycles at a port
+                          (``a_port_wait_bound``), the adder operand of every lane equal to -0.0 or
+                          the previous sum of its address (``a_no_lost_update``), and the writer
+                          reading final sums (``a_writer_reads_final``)
+``cnmp_host_mg_add_chk`` every s6 sum written once and in order unless replaced
+                          (``a_wb_write_owed``), at most one sum owed per bank (``a_wb_no_overflow``,
+                          ``a_wb_entry_owed``), every read returning the newest sum
+                          (``a_wb_read_newest``)
+``cnmp_host_mg_in_chk``  no hand-over to a full buffer, buffer contents equal to the checker's queue
+                          with the right bank, a picked chunk reaching its lane unchanged, one port
+                          per lane and cycle, ready back in the cycle after a pick
+``cnmp_host_mg_det_chk`` grants in trace order within the bag with no term open (``a_grant_in_bag``,
+                          ``a_grant_trace_order``), term chunks in order from the granted source
+                          (``a_term_chunk_in_order``), pops complete or cancelled
+                          (``a_pop_done_complete``, ``a_pop_skip_cancelled``), trace freed in order
+                          and never past an unread entry (``a_trace_free_in_order``,
+                          ``a_trace_free_kept``), write position at most 1,024 ahead, registered
+                          picks still valid where used (``a_admit_pick_holds``,
+                          ``a_read_issue_pending``, ``a_pop_pick_held``, ``a_offer_entry_current``),
+                          parked contexts not ready (``a_parked_not_ready``), and a chunk within
+                          8,192 cycles of a grant
+======================== ===========================================================================
 
 Testbench
 ---------
@@ -337,41 +311,34 @@ element has one or two partials. A deterministic vector is compared with
 drop and AW burst is checked as it happens, and at the end every bag must be
 written or aborted once and every slot returned.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus and check
-   * - ``host_merge_basic``, ``host_merge_sources``
-     - both modes, every op, dims 16 to 256, empty bags, special values, up to
-       24 sources in any order
-   * - ``host_merge_stale``, ``host_merge_repeat``
-     - one slot reused for 42 bags (two generation wraps) with stale chunks
-       and reports, and repeated chunks and partials. Each is dropped and
-       counted
-   * - ``host_merge_flagged``, ``host_merge_stop``
-     - flagged chunks (causes 1, 2, 3 and 13), reports, flagged terms and
-       abort-marked bag ends. The error is logged after every acknowledgment,
-       and a flagged term of an open bag brings exactly one ``mg_sp_stop``
-   * - ``host_merge_axi_err``
-     - SLVERR on single-burst and 4 KiB-crossing vectors, a deterministic
-       vector and a completion entry
-   * - ``host_merge_teardown``, ``host_merge_cq``
-     - teardown with collecting bags and a full ring, and rings of 1, 2 and
-       16 entries with slow consumers
-   * - ``host_merge_random_a``, ``_b``, ``_c``
-     - six tenants, every fault above at a few percent, seeds 21, 22 and 23
-   * - ``host_merge_rate``, ``host_merge_det_rate``
-     - 16 tenants over 24 sources with every port offering each cycle, and one
-       tenant's deterministic call of 300 bags at dim 128
-   * - ``host_merge_det_window``
-     - 500 deterministic bags of zero to three terms at dim 16 with late
-       terms, so that the eight bag windows fill and bags finish out of order
-       (M5)
-   * - ``host_merge_det_park``
-     - seven of eight bags on a destination silent for 3,000 cycles. Each
-       later term of the eighth must be granted within 4 cycles of being
-       ready (M7)
+============================================ =======================================================
+Test                                         Stimulus and check
+============================================ =======================================================
+``host_merge_basic``, ``host_merge_sources`` both modes, every op, dims 16 to 256, empty bags,
+                                              special values, up to 24 sources in any order
+``host_merge_stale``, ``host_merge_repeat``  one slot reused for 42 bags (two generation wraps) with
+                                              stale chunks and reports, and repeated chunks and
+                                              partials. Each is dropped and counted
+``host_merge_flagged``, ``host_merge_stop``  flagged chunks (causes 1, 2, 3 and 13), reports,
+                                              flagged terms and abort-marked bag ends. The error is
+                                              logged after every acknowledgment, and a flagged term
+                                              of an open bag brings exactly one ``mg_sp_stop``
+``host_merge_axi_err``                       SLVERR on single-burst and 4 KiB-crossing vectors, a
+                                              deterministic vector and a completion entry
+``host_merge_teardown``, ``host_merge_cq``   teardown with collecting bags and a full ring, and
+                                              rings of 1, 2 and 16 entries with slow consumers
+``host_merge_random_a``, ``_b``, ``_c``      six tenants, every fault above at a few percent, seeds
+                                              21, 22 and 23
+``host_merge_rate``, ``host_merge_det_rate`` 16 tenants over 24 sources with every port offering
+                                              each cycle, and one tenant's deterministic call of 300
+                                              bags at dim 128
+``host_merge_det_window``                    500 deterministic bags of zero to three terms at dim 16
+                                              with late terms, so that the eight bag windows fill and
+                                              bags finish out of order (M5)
+``host_merge_det_park``                      seven of eight bags on a destination silent for 3,000
+                                              cycles. Each later term of the eighth must be granted
+                                              within 4 cycles of being ready (M7)
+============================================ =======================================================
 
 The testbench leaves open what the specification leaves open: the order of
 default-mode partials, the source named in an abort for a flagged last

@@ -14,28 +14,16 @@ Pipeline
 An item moves through five stages, all advanced by one enable, which the
 commit stage holds low while it waits.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Module
-     - Work
-   * - s0
-     - ``cnmp_host_sp_sel``
-     - picks the tenant, pops its head item, reserves rank and merge slots
-   * - s1
-     - ``cnmp_host_sp_map``
-     - pattern entry of each index, ``index >> k``, table lookup, bag times
-       ``dim/16``
-   * - s2
-     - ``cnmp_host_sp_map``
-     - local row partial products, output address, table mask in 16 groups
-   * - s3
-     - ``cnmp_host_sp_map``
-     - local row, table mask
-   * - s4
-     - ``cnmp_host_sp_pack``
-     - packet state, channel queue pushes, merge records
+===== ===================== ========================================================================
+Stage Module                Work
+===== ===================== ========================================================================
+s0    ``cnmp_host_sp_sel``  picks the tenant, pops its head item, reserves rank and merge slots
+s1    ``cnmp_host_sp_map``  pattern entry of each index, ``index >> k``, table lookup, bag times
+                             ``dim/16``
+s2    ``cnmp_host_sp_map``  local row partial products, output address, table mask in 16 groups
+s3    ``cnmp_host_sp_map``  local row, table mask
+s4    ``cnmp_host_sp_pack`` packet state, channel queue pushes, merge records
+===== ===================== ========================================================================
 
 In s4, ``cnmp_host_sp_lanes`` builds the row entries, ``cnmp_host_sp_marks``
 the end and close markers and ``cnmp_host_sp_desc`` the descriptor records.
@@ -175,35 +163,24 @@ The unit testbench in ``dv/unit/host_splitter`` models descriptor fetch,
 the channel ports and the merge, and predicts every local row, weight,
 destination and bag end from the interleave rules.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Traffic
-   * - ``host_splitter_basic``
-     - one tenant, SUM and WSUM over 24 ranks, empty bags
-   * - ``host_splitter_random``
-     - six tenants, every table, small credits and quotas, fetch gaps,
-       refused descriptors
-   * - ``host_splitter_errors``
-     - bad offsets, long bag, AXI error mid-bag, invalid pattern entry
-   * - ``host_splitter_stall``
-     - one tenant's credits held back while another shares its ranks
-   * - ``host_splitter_rate``
-     - long bags over 24 ranks with ready channel ports, index rate
-   * - ``host_splitter_teardown``
-     - teardown of a tenant in the middle of a bag
-   * - ``host_splitter_link``
-     - four link losses under traffic, of 40 to 400 cycles each
-   * - ``host_splitter_credit``
-     - two credits per rank and none returned, then teardown in the middle
-       of the bag
-   * - ``host_splitter_reset``
-     - reset under random traffic, then the basic traffic
-   * - ``host_splitter_det``
-     - deterministic bags of two tenants next to a default one, a merge that
-       takes no trace entry for 2,500 cycles so the trace fills, then stops of
-       open bags and a stop for a slot that holds none
+========================== =========================================================================
+Test                       Traffic
+========================== =========================================================================
+``host_splitter_basic``    one tenant, SUM and WSUM over 24 ranks, empty bags
+``host_splitter_random``   six tenants, every table, small credits and quotas, fetch gaps, refused
+                            descriptors
+``host_splitter_errors``   bad offsets, long bag, AXI error mid-bag, invalid pattern entry
+``host_splitter_stall``    one tenant's credits held back while another shares its ranks
+``host_splitter_rate``     long bags over 24 ranks with ready channel ports, index rate
+``host_splitter_teardown`` teardown of a tenant in the middle of a bag
+``host_splitter_link``     four link losses under traffic, of 40 to 400 cycles each
+``host_splitter_credit``   two credits per rank and none returned, then teardown in the middle of
+                            the bag
+``host_splitter_reset``    reset under random traffic, then the basic traffic
+``host_splitter_det``      deterministic bags of two tenants next to a default one, a merge that
+                            takes no trace entry for 2,500 cycles so the trace fills, then stops of
+                            open bags and a stop for a slot that holds none
+========================== =========================================================================
 
 Each test runs on seeds 1 and 7 with random initial state. The merge model
 posts a completion once every bag of the descriptor is released and checks

@@ -23,77 +23,30 @@ Conventions
 Rank engine ports
 -----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - 1
-     - clock and asynchronous active-low reset
-   * - ``ctl_rank_pkt_wr_valid``
-     - in
-     - 1
-     - packet write this cycle, never backpressured
-   * - ``ctl_rank_pkt_wr_hdr``
-     - in
-     - 128 (``pkt_hdr_t``)
-     - packet header
-   * - ``ctl_rank_pkt_wr_payload``
-     - in
-     - 512
-     - packet payload
-   * - ``ctl_rank_pkt_rd_valid``
-     - in
-     - 1
-     - read request this cycle, never backpressured
-   * - ``ctl_rank_pkt_rd_req``
-     - in
-     - 11 (``pkt_rd_req_t``)
-     - status read or chunk read (slot, chunk)
-   * - ``rank_ctl_pkt_rsp_valid``
-     - out
-     - 1
-     - response, one per read request, in request order
-   * - ``rank_ctl_pkt_rsp_hdr``
-     - out
-     - 128 (``rsp_hdr_t``)
-     - response header
-   * - ``rank_ctl_pkt_rsp_payload``
-     - out
-     - 512
-     - status or 16 FP32 of a chunk
-   * - ``ctl_rank_win_grant``
-     - in
-     - 1
-     - window granted (level)
-   * - ``ctl_rank_win_close``
-     - in
-     - 1
-     - close request (level, only while granted)
-   * - ``rank_ctl_win_released``
-     - out
-     - 1
-     - rank holds no window (level, high out of reset)
-   * - ``rank_dram_cmd_valid``
-     - out
-     - 2
-     - one command per subchannel and cycle
-   * - ``rank_dram_cmd``
-     - out
-     - 2 x 29 (``dram_cmd_t``)
-     - op, bank group, bank, row, column
-   * - ``dram_rank_rd_valid``
-     - in
-     - 2
-     - read data valid per subchannel
-   * - ``dram_rank_rd_data``
-     - in
-     - 2 x 320
-     - eight 40-bit beats per cycle
+============================ === ======================= ===========================================
+Port                         Dir Width                   Meaning
+============================ === ======================= ===========================================
+``clk``, ``rst_n``           in  1                       clock and asynchronous active-low reset
+``ctl_rank_pkt_wr_valid``    in  1                       packet write this cycle, never
+                                                          backpressured
+``ctl_rank_pkt_wr_hdr``      in  128 (``pkt_hdr_t``)     packet header
+``ctl_rank_pkt_wr_payload``  in  512                     packet payload
+``ctl_rank_pkt_rd_valid``    in  1                       read request this cycle, never
+                                                          backpressured
+``ctl_rank_pkt_rd_req``      in  11 (``pkt_rd_req_t``)   status read or chunk read (slot, chunk)
+``rank_ctl_pkt_rsp_valid``   out 1                       response, one per read request, in request
+                                                          order
+``rank_ctl_pkt_rsp_hdr``     out 128 (``rsp_hdr_t``)     response header
+``rank_ctl_pkt_rsp_payload`` out 512                     status or 16 FP32 of a chunk
+``ctl_rank_win_grant``       in  1                       window granted (level)
+``ctl_rank_win_close``       in  1                       close request (level, only while granted)
+``rank_ctl_win_released``    out 1                       rank holds no window (level, high out of
+                                                          reset)
+``rank_dram_cmd_valid``      out 2                       one command per subchannel and cycle
+``rank_dram_cmd``            out 2 x 29 (``dram_cmd_t``) op, bank group, bank, row, column
+``dram_rank_rd_valid``       in  2                       read data valid per subchannel
+``dram_rank_rd_data``        in  2 x 320                 eight 40-bit beats per cycle
+============================ === ======================= ===========================================
 
 Packet port
 ~~~~~~~~~~~
@@ -155,59 +108,19 @@ by PREA.
 The device model checks these rules on each subchannel, counted in cycles
 between the cycles in which the commands are issued:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - From
-     - To
-     - Scope
-     - Minimum
-   * - tRCD
-     - ACT
-     - RD
-     - same bank
-     - ``t_rcd``
-   * - tRAS
-     - ACT
-     - PRE or PREA
-     - same bank
-     - ``t_ras``
-   * - tRC
-     - ACT
-     - ACT
-     - same bank
-     - ``t_rc``
-   * - tRP
-     - PRE or PREA
-     - ACT
-     - same bank (every bank for PREA)
-     - ``t_rp``
-   * - tCCD_L
-     - RD
-     - RD
-     - same bank group
-     - ``t_ccd_l``
-   * - tCCD_S
-     - RD
-     - RD
-     - any bank group
-     - ``t_ccd_s``
-   * - tRRD_L
-     - ACT
-     - ACT
-     - same bank group
-     - ``t_rrd_l``
-   * - tRRD_S
-     - ACT
-     - ACT
-     - any bank group
-     - ``t_rrd_s``
-   * - tFAW
-     - ACT
-     - fifth ACT
-     - subchannel
-     - ``t_faw``
+====== =========== =========== =============================== ===========
+Rule   From        To          Scope                           Minimum
+====== =========== =========== =============================== ===========
+tRCD   ACT         RD          same bank                       ``t_rcd``
+tRAS   ACT         PRE or PREA same bank                       ``t_ras``
+tRC    ACT         ACT         same bank                       ``t_rc``
+tRP    PRE or PREA ACT         same bank (every bank for PREA) ``t_rp``
+tCCD_L RD          RD          same bank group                 ``t_ccd_l``
+tCCD_S RD          RD          any bank group                  ``t_ccd_s``
+tRRD_L ACT         ACT         same bank group                 ``t_rrd_l``
+tRRD_S ACT         ACT         any bank group                  ``t_rrd_s``
+tFAW   ACT         fifth ACT   subchannel                      ``t_faw``
+====== =========== =========== =============================== ===========
 
 An RD must address the row that is open in its bank, and an ACT must address a
 closed bank. PRE of a closed bank is allowed and does nothing. PREA closes
@@ -352,61 +265,27 @@ Packets
 Host to rank header (``pkt_hdr_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 3:0
-     - ``pkt_type``
-     - 1 instruction, 2 register write, 3 register read, 4 abort slot, 5 abort
-       tenant, 6 reset rank
-   * - 7:4
-     - ``tenant``
-     - owner of the packet
-   * - 12:8
-     - ``rank_slot``
-     - rank bag slot (instruction, abort slot)
-   * - 20:13
-     - ``merge_slot``
-     - host merge slot of the bag
-   * - 24:21
-     - ``gen``
-     - generation of the merge slot
-   * - 30:25
-     - ``table_id``
-     - rank table descriptor
-   * - 31
-     - ``weighted``
-     - entries carry FP32 weights
-   * - 32
-     - ``det``
-     - deterministic bag
-   * - 33
-     - ``first``
-     - first packet of the bag at this rank
-   * - 34
-     - ``last``
-     - last packet of the bag at this rank
-   * - 35
-     - ``abort_bag``
-     - with ``last``, the bag ends aborted
-   * - 40:36
-     - ``count``
-     - entries in the payload, 0 to 16 (0 to 8 when weighted)
-   * - 48:41
-     - ``epoch``
-     - link tag of reset rank, chosen by the host, never 0
-   * - 64:49
-     - ``reg_addr``
-     - register write and register read
-   * - 96:65
-     - ``reg_data``
-     - register write data
-   * - 127:97
-     - reserved
-     -
+====== ============== ==============================================================================
+Bits   Field          Meaning
+====== ============== ==============================================================================
+3:0    ``pkt_type``   1 instruction, 2 register write, 3 register read, 4 abort slot, 5 abort
+                       tenant, 6 reset rank
+7:4    ``tenant``     owner of the packet
+12:8   ``rank_slot``  rank bag slot (instruction, abort slot)
+20:13  ``merge_slot`` host merge slot of the bag
+24:21  ``gen``        generation of the merge slot
+30:25  ``table_id``   rank table descriptor
+31     ``weighted``   entries carry FP32 weights
+32     ``det``        deterministic bag
+33     ``first``      first packet of the bag at this rank
+34     ``last``       last packet of the bag at this rank
+35     ``abort_bag``  with ``last``, the bag ends aborted
+40:36  ``count``      entries in the payload, 0 to 16 (0 to 8 when weighted)
+48:41  ``epoch``      link tag of reset rank, chosen by the host, never 0
+64:49  ``reg_addr``   register write and register read
+96:65  ``reg_data``   register write data
+127:97 reserved
+====== ============== ==============================================================================
 
 An instruction's payload holds ``count`` entries. Weighted entry ``k`` (0 to 7)
 is ``{weight[31:0], local_row[31:0]}`` in bits ``[64k+63:64k]``. Unweighted
@@ -426,54 +305,24 @@ chunk).
 Response header (``rsp_hdr_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 3:0
-     - ``rsp_type``
-     - 1 status, 2 chunk, 3 empty (chunk read of a slot with nothing to read)
-   * - 4
-     - ``det``
-     - the slot is in deterministic mode
-   * - 7:5
-     - pad
-     -
-   * - 11:8
-     - ``tenant``
-     - chunk tags, copied from the bag's first packet
-   * - 19:12
-     - ``merge_slot``
-     -
-   * - 23:20
-     - ``gen``
-     -
-   * - 28:24
-     - ``rank_id``
-     - ``RANK_ID`` register
-   * - 33:29
-     - ``rank_slot``
-     -
-   * - 37:34
-     - ``chunk``
-     - chunk index, elements ``16*chunk`` to ``16*chunk+15``
-   * - 38
-     - ``term``
-     - a deterministic term rather than a folded partial
-   * - 39
-     - ``error``
-     - the bag is poisoned
-   * - 43:40
-     - ``cause``
-     - first cause seen for the bag (see Errors)
-   * - 59:44
-     - ``term_seq``
-     - number of the term within the bag at this rank, from 0
-   * - 127:60
-     - reserved
-     -
+====== ============== ======================================================================
+Bits   Field          Meaning
+====== ============== ======================================================================
+3:0    ``rsp_type``   1 status, 2 chunk, 3 empty (chunk read of a slot with nothing to read)
+4      ``det``        the slot is in deterministic mode
+7:5    pad
+11:8   ``tenant``     chunk tags, copied from the bag's first packet
+19:12  ``merge_slot``
+23:20  ``gen``
+28:24  ``rank_id``    ``RANK_ID`` register
+33:29  ``rank_slot``
+37:34  ``chunk``      chunk index, elements ``16*chunk`` to ``16*chunk+15``
+38     ``term``       a deterministic term rather than a folded partial
+39     ``error``      the bag is poisoned
+43:40  ``cause``      first cause seen for the bag (see Errors)
+59:44  ``term_seq``   number of the term within the bag at this rank, from 0
+127:60 reserved
+====== ============== ======================================================================
 
 A status response carries only ``rsp_type`` and ``rank_id``. An empty
 response carries ``rsp_type``, ``rank_id`` and ``rank_slot``.
@@ -481,42 +330,21 @@ response carries ``rsp_type``, ``rank_id`` and ``rank_slot``.
 Status payload (``status_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 7:0
-     - ``epoch``
-     - link tag, 0 after the rank leaves reset, then the tag of the last reset rank
-   * - 15:8
-     - ``reg_rd_seq``
-     - counts finished register reads
-   * - 31:16
-     - ``reg_rd_addr``
-     - address of the last finished register read
-   * - 63:32
-     - ``reg_rd_data``
-     - its data
-   * - 95:64
-     - ``slot_complete``
-     - slot ``s`` has a partial or a term to read
-   * - 127:96
-     - ``slot_free``
-     - slot ``s`` may be given to a new bag
-   * - 143:128
-     - ``tenant_idle``
-     - tenant ``t`` has no queued packet and no slot in use
-   * - 159:144
-     - ``fifo_empty``
-     - tenant ``t``'s mailbox FIFO is empty
-   * - 287:160
-     - ``credits``
-     - 8-bit cumulative counter of tenant ``t`` at ``[160+8t+7:160+8t]``
-   * - 511:288
-     - ``term_avail``
-     - terms ready in deterministic slot ``s`` at ``[288+7s+6:288+7s]``
+======= ================= ==========================================================================
+Bits    Field             Meaning
+======= ================= ==========================================================================
+7:0     ``epoch``         link tag, 0 after the rank leaves reset, then the tag of the last reset
+                           rank
+15:8    ``reg_rd_seq``    counts finished register reads
+31:16   ``reg_rd_addr``   address of the last finished register read
+63:32   ``reg_rd_data``   its data
+95:64   ``slot_complete`` slot ``s`` has a partial or a term to read
+127:96  ``slot_free``     slot ``s`` may be given to a new bag
+143:128 ``tenant_idle``   tenant ``t`` has no queued packet and no slot in use
+159:144 ``fifo_empty``    tenant ``t``'s mailbox FIFO is empty
+287:160 ``credits``       8-bit cumulative counter of tenant ``t`` at ``[160+8t+7:160+8t]``
+511:288 ``term_avail``    terms ready in deterministic slot ``s`` at ``[288+7s+6:288+7s]``
+======= ================= ==========================================================================
 
 Credits, slots and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -630,40 +458,54 @@ valid. Bags of other tenants or at other ranks are not affected.
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Outcome
-   * - Two chunks for one merge chunk in the same cycle or close together
-     - Both are added. In default mode the order is free. The merge takes
-       chunks of one cycle in ascending channel order.
-   * - Abort of a bag against its last chunk arriving
-     - Whichever the merge handles first decides. If the chunk completes the
-       bag first, the vector is written and the abort report is dropped as
-       stale. If the abort comes first, the chunk is dropped. The completion
-       entry counts the bag once, as written or aborted.
-   * - Abort slot against a chunk read already issued
-     - The channel port discards the response of every read to that rank
-       slot from the abort until status shows the slot free.
-   * - Doorbell write against a descriptor read of the same ring
-     - The new tail is used from the cycle after the write. Software must
-       make the descriptor visible in memory before it rings.
-   * - Register write against traffic
-     - Tenant configuration, table descriptors and the pattern table may be
-       changed only while every tenant that uses them is disabled and idle.
-       ``POLL_INTERVAL``, ``TIMEOUT``, weights and interrupt registers may be
-       written at any time and apply from the next use. Other writes under
-       traffic give undefined results for the tenants concerned and never
-       affect another tenant's isolation.
-   * - Window close against a command being selected
-     - No ACT issues from the cycle close is sampled. An RD or PRE selected
-       in that cycle may issue.
-   * - Packet write and read request in the same cycle
-     - The read is ordered before the write.
-   * - Rank register write against traffic
-     - Timing, address map and a tenant's configuration or tables may be
-       changed only while no window is open or that tenant is idle.
+================================================================== =================================
+Case                                                               Outcome
+================================================================== =================================
+Two chunks for one merge chunk in the same cycle or close together Both are added. In default mode
+                                                                    the order is free. The merge
+                                                                    takes chunks of one cycle in
+                                                                    ascending channel order.
+Abort of a bag against its last chunk arriving                     Whichever the merge handles first
+                                                                    decides. If the chunk completes
+                                                                    the bag first, the vector is
+                                                                    written and the abort report is
+                                                                    dropped as stale. If the abort
+                                                                    comes first, the chunk is
+                                                                    dropped. The completion entry
+                                                                    counts the bag once, as written
+                                                                    or aborted.
+Abort slot against a chunk read already issued                     The channel port discards the
+                                                                    response of every read to that
+                                                                    rank slot from the abort until
+                                                                    status shows the slot free.
+Doorbell write against a descriptor read of the same ring          The new tail is used from the
+                                                                    cycle after the write. Software
+                                                                    must make the descriptor visible
+                                                                    in memory before it rings.
+Register write against traffic                                     Tenant configuration, table
+                                                                    descriptors and the pattern table
+                                                                    may be changed only while every
+                                                                    tenant that uses them is disabled
+                                                                    and idle. ``POLL_INTERVAL``,
+                                                                    ``TIMEOUT``, weights and
+                                                                    interrupt registers may be
+                                                                    written at any time and apply
+                                                                    from the next use. Other writes
+                                                                    under traffic give undefined
+                                                                    results for the tenants concerned
+                                                                    and never affect another tenant's
+                                                                    isolation.
+Window close against a command being selected                      No ACT issues from the cycle
+                                                                    close is sampled. An RD or PRE
+                                                                    selected in that cycle may issue.
+Packet write and read request in the same cycle                    The read is ordered before the
+                                                                    write.
+Rank register write against traffic                                Timing, address map and a
+                                                                    tenant's configuration or tables
+                                                                    may be changed only while no
+                                                                    window is open or that tenant is
+                                                                    idle.
+================================================================== =================================
 
 Rank registers
 --------------
@@ -672,55 +514,28 @@ Rank registers are 32 bits wide, reached only through register write and
 register read packets, at byte addresses in ``reg_addr``. A read of an
 unmapped address returns 0, and a write to one is ignored.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Fields (reset value)
-   * - 0x0000
-     - ``RANK_ID``
-     - [4:0] id used in chunk tags (0)
-   * - 0x0004
-     - ``TIMING0``
-     - [7:0] tRCD (9), [15:8] tRP (9), [23:16] tRAS (18), [31:24] tRC (27)
-   * - 0x0008
-     - ``TIMING1``
-     - [7:0] tCCD_S (2), [15:8] tCCD_L (3), [23:16] tRRD_S (2), [31:24]
-       tRRD_L (3)
-   * - 0x000C
-     - ``TIMING2``
-     - [7:0] tFAW (10)
-   * - 0x0010
-     - ``ADDRMAP``
-     - [2:0] ``col_bits``, 1 to 5 (5)
-   * - 0x0100 + 4t
-     - ``TENANT_CFG[t]``
-     - [3:0] weight, 1 to 15 (1), [13:8] slot quota, 0 to 32 (2), [22:16]
-       mailbox base (8t), [31:24] mailbox depth (8)
-   * - 0x0200 + 16t
-     - ``ERR_ECC_CORR[t]``
-     - corrected ECC beats, read-only, wraps
-   * - 0x0204 + 16t
-     - ``ERR_ECC_UNCORR[t]``
-     - bursts with an uncorrectable beat, read-only
-   * - 0x0208 + 16t
-     - ``ERR_BOUNDS[t]``
-     - rows refused by the bounds or owner check, read-only
-   * - 0x020C + 16t
-     - ``ERR_PROTOCOL[t]``
-     - instruction packets dropped on arrival (including those dropped while
-       the link tag is 0), read-only
-   * - 0x1000 + 16n
-     - ``TABLE_CFG[n]``
-     - [0] valid, [7:4] owner, [11:8] format, [20:12] dim, [28:24] row
-       bursts, 1 to 16 (all 0)
-   * - 0x1004 + 16n
-     - ``TABLE_BASE[n]``
-     - [26:0] base burst address (0)
-   * - 0x1008 + 16n
-     - ``TABLE_ROWS[n]``
-     - local row count (0)
+============ ===================== =================================================================
+Address      Name                  Fields (reset value)
+============ ===================== =================================================================
+0x0000       ``RANK_ID``           [4:0] id used in chunk tags (0)
+0x0004       ``TIMING0``           [7:0] tRCD (9), [15:8] tRP (9), [23:16] tRAS (18), [31:24] tRC
+                                    (27)
+0x0008       ``TIMING1``           [7:0] tCCD_S (2), [15:8] tCCD_L (3), [23:16] tRRD_S (2), [31:24]
+                                    tRRD_L (3)
+0x000C       ``TIMING2``           [7:0] tFAW (10)
+0x0010       ``ADDRMAP``           [2:0] ``col_bits``, 1 to 5 (5)
+0x0100 + 4t  ``TENANT_CFG[t]``     [3:0] weight, 1 to 15 (1), [13:8] slot quota, 0 to 32 (2),
+                                    [22:16] mailbox base (8t), [31:24] mailbox depth (8)
+0x0200 + 16t ``ERR_ECC_CORR[t]``   corrected ECC beats, read-only, wraps
+0x0204 + 16t ``ERR_ECC_UNCORR[t]`` bursts with an uncorrectable beat, read-only
+0x0208 + 16t ``ERR_BOUNDS[t]``     rows refused by the bounds or owner check, read-only
+0x020C + 16t ``ERR_PROTOCOL[t]``   instruction packets dropped on arrival (including those dropped
+                                    while the link tag is 0), read-only
+0x1000 + 16n ``TABLE_CFG[n]``      [0] valid, [7:4] owner, [11:8] format, [20:12] dim, [28:24] row
+                                    bursts, 1 to 16 (all 0)
+0x1004 + 16n ``TABLE_BASE[n]``     [26:0] base burst address (0)
+0x1008 + 16n ``TABLE_ROWS[n]``     local row count (0)
+============ ===================== =================================================================
 
 Mailbox regions of different tenants must not overlap and must lie within the
 128 entries. A depth of 0 gives the tenant no FIFO.
@@ -731,27 +546,17 @@ Row formats and numerics
 A row of table ``n`` is ``64 * row_bursts`` bytes, holding ``dim`` elements
 from byte 0. Bytes past the elements and the parameters are ignored.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Format (code)
-     - Element ``e``
-     - Parameters
-   * - FP32 (0)
-     - bytes ``4e`` to ``4e+3``
-     - none
-   * - FP16 (1)
-     - bytes ``2e``, ``2e+1``, converted exactly
-     - none
-   * - BF16 (2)
-     - bytes ``2e``, ``2e+1``, converted exactly
-     - none
-   * - INT8 (3)
-     - unsigned byte ``e``
-     - FP32 scale at row byte ``R-8``, FP32 bias at ``R-4``
-   * - INT4 (4)
-     - unsigned nibble, low nibble of byte ``e/2`` for even ``e``
-     - FP16 scale at ``R-4``, FP16 bias at ``R-2``
+============= ========================================================== ==============================
+Format (code) Element ``e``                                              Parameters
+============= ========================================================== ==============================
+FP32 (0)      bytes ``4e`` to ``4e+3``                                   none
+FP16 (1)      bytes ``2e``, ``2e+1``, converted exactly                  none
+BF16 (2)      bytes ``2e``, ``2e+1``, converted exactly                  none
+INT8 (3)      unsigned byte ``e``                                        FP32 scale at row byte
+                                                                          ``R-8``, FP32 bias at ``R-4``
+INT4 (4)      unsigned nibble, low nibble of byte ``e/2`` for even ``e`` FP16 scale at ``R-4``, FP16
+                                                                          bias at ``R-2``
+============= ========================================================== ==============================
 
 ``R`` is the row size in bytes. Every add, multiply and dequantization is IEEE
 binary32 with round to nearest even. Subnormals are kept. Every NaN result is
@@ -785,45 +590,21 @@ Host descriptor and rings
 Descriptor (``desc_t``, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 3:0
-     - ``op``
-     - 0 SUM, 1 WSUM, 2 MEAN
-   * - 7:4
-     - ``fmt``
-     - row format, must match the host table descriptor
-   * - 8
-     - ``det``
-     - deterministic mode
-   * - 21:16
-     - ``table_id``
-     - host and rank table descriptor
-   * - 47:32
-     - ``dim``
-     - 16 to 256, a multiple of 16, must match the host table descriptor
-   * - 63:48
-     - ``tag``
-     - returned in the completion entry
-   * - 95:64
-     - ``bags``
-     - number of bags
-   * - 191:128
-     - ``idx_ptr``
-     - 32-bit unsigned indices, 4-byte aligned
-   * - 255:192
-     - ``off_ptr``
-     - ``bags + 1`` 32-bit unsigned offsets, 4-byte aligned
-   * - 319:256
-     - ``wgt_ptr``
-     - FP32 weights, one per index, 4-byte aligned, read for WSUM only
-   * - 383:320
-     - ``out_ptr``
-     - FP32 results, 64-byte aligned, bag ``b`` at ``out_ptr + 4*b*dim``
+======= ============ =================================================================
+Bits    Field        Meaning
+======= ============ =================================================================
+3:0     ``op``       0 SUM, 1 WSUM, 2 MEAN
+7:4     ``fmt``      row format, must match the host table descriptor
+8       ``det``      deterministic mode
+21:16   ``table_id`` host and rank table descriptor
+47:32   ``dim``      16 to 256, a multiple of 16, must match the host table descriptor
+63:48   ``tag``      returned in the completion entry
+95:64   ``bags``     number of bags
+191:128 ``idx_ptr``  32-bit unsigned indices, 4-byte aligned
+255:192 ``off_ptr``  ``bags + 1`` 32-bit unsigned offsets, 4-byte aligned
+319:256 ``wgt_ptr``  FP32 weights, one per index, 4-byte aligned, read for WSUM only
+383:320 ``out_ptr``  FP32 results, 64-byte aligned, bag ``b`` at ``out_ptr + 4*b*dim``
+======= ============ =================================================================
 
 Other bits are reserved. Bag ``b`` holds indices ``off[b]`` to ``off[b+1] -
 1``. A bag with ``off[b+1] < off[b]`` or longer than 65,535 indices is
@@ -832,33 +613,17 @@ aborted.
 Completion entry (``cpl_t``, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 15:0
-     - ``tag``
-     - from the descriptor
-   * - 19:16
-     - ``status``
-     - 0 OK, 1 some bags aborted, 2 descriptor refused, 3 AXI read error
-   * - 23:20
-     - ``first_cause``
-     - cause of the first aborted bag or of the refusal
-   * - 63:32
-     - ``desc_index``
-     - submission ring position of the descriptor
-   * - 95:64
-     - ``bags_written``
-     - vectors written with an OKAY response
-   * - 127:96
-     - ``bags_aborted``
-     - bags not written
-   * - 511
-     - ``phase``
-     - 1 on the first pass of the completion ring, flipping on each wrap
+====== ================ =================================================================
+Bits   Field            Meaning
+====== ================ =================================================================
+15:0   ``tag``          from the descriptor
+19:16  ``status``       0 OK, 1 some bags aborted, 2 descriptor refused, 3 AXI read error
+23:20  ``first_cause``  cause of the first aborted bag or of the refusal
+63:32  ``desc_index``   submission ring position of the descriptor
+95:64  ``bags_written`` vectors written with an OKAY response
+127:96 ``bags_aborted`` bags not written
+511    ``phase``        1 on the first pass of the completion ring, flipping on each wrap
+====== ================ =================================================================
 
 Every bag of a descriptor that is not written is counted as aborted, whether
 or not it was dispatched, so ``bags_written + bags_aborted`` equals ``bags``

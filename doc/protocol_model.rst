@@ -135,29 +135,13 @@ Results
 
 One run of ``make model`` with Rumur 2025.02.02 on the present model files:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Model
-     - States
-     - Rules fired
-     - Time
-     - Result
-   * - ``cnmp_link_teardown``
-     - 41,844
-     - 139,143
-     - 1 s
-     - pass, liveness checked
-   * - ``cnmp_link_reset``
-     - 41,366
-     - 192,205
-     - 2 s
-     - pass, liveness checked
-   * - ``cnmp_merge_pipe``
-     - 6,222
-     - 22,198
-     - under 1 s
-     - pass
+====================== ====== =========== ========= ======================
+Model                  States Rules fired Time      Result
+====================== ====== =========== ========= ======================
+``cnmp_link_teardown`` 41,844 139,143     1 s       pass, liveness checked
+``cnmp_link_reset``    41,366 192,205     2 s       pass, liveness checked
+``cnmp_merge_pipe``    6,222  22,198      under 1 s pass
+====================== ====== =========== ========= ======================
 
 Most of the run time goes into compiling the generated C (about 10 MB per
 message model) at ``-O2``. With either bypass of the pipeline model removed,

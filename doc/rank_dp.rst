@@ -77,27 +77,18 @@ kept with ``keep_hierarchy``) registers its own copy of the step fields it
 uses, one stage ahead, so no step flop drives more than 32 loads. Flattened,
 synthesis would merge the copies back into one flop.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - 0
-     - slot row in hand, read-after-write gap check, integer lanes extracted
-   * - 1 to 4
-     - ``cnmp_fp_dequant`` on 32 lanes for INT rows
-   * - 4
-     - FP16, BF16 or FP32 element unpacked (``cnmp_rank_unpack``)
-   * - 5 to 7
-     - ``cnmp_fp32_mul`` by the weight, or by 1.0 for unweighted bags
-   * - 6
-     - accumulator read issued
-   * - 7
-     - read data patched from the write-back buffer and stage 11
-   * - 8 to 10
-     - ``cnmp_fp32_add`` of the term and the accumulator half
-   * - 11
-     - sum pushed into the write-back buffer, slot counts updated
+======= =====================================================================
+Stage   Work
+======= =====================================================================
+0       slot row in hand, read-after-write gap check, integer lanes extracted
+1 to 4  ``cnmp_fp_dequant`` on 32 lanes for INT rows
+4       FP16, BF16 or FP32 element unpacked (``cnmp_rank_unpack``)
+5 to 7  ``cnmp_fp32_mul`` by the weight, or by 1.0 for unweighted bags
+6       accumulator read issued
+7       read data patched from the write-back buffer and stage 11
+8 to 10 ``cnmp_fp32_add`` of the term and the accumulator half
+11      sum pushed into the write-back buffer, slot counts updated
+======= =====================================================================
 
 FP16 and BF16 bursts take one step, FP32 one step on the 16 lanes of one
 half, INT8 two and INT4 four. A step whose elements all lie at or past
@@ -190,23 +181,14 @@ dequantization, canonical NaN) that adds in acceptance order. It also checks
 completion against the end mark and the allocation count, and the error,
 cause and touched flags.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus and check
-   * - ``rank_reduce_random``
-     - default and deterministic bags of all formats, poison, stray result
-       reads
-   * - ``rank_reduce_hazard``
-     - rows of one word, all in copy 0, back to back
-   * - ``rank_reduce_det``
-     - deterministic bags only, three at a time, terms read late, rings filled
-       to every place
-   * - ``rank_reduce_rate``
-     - BF16 rows of 256 bytes, 1 to 8 rows a bag, at least 0.8 bursts per
-       cycle
-   * - ``rank_read_return``
-     - the read return with DRAM and address generator models, ECC errors,
-       three traffic mixes, two aborted slots with about half of their bursts
-       discarded
+====================== =============================================================================
+Test                   Stimulus and check
+====================== =============================================================================
+``rank_reduce_random`` default and deterministic bags of all formats, poison, stray result reads
+``rank_reduce_hazard`` rows of one word, all in copy 0, back to back
+``rank_reduce_det``    deterministic bags only, three at a time, terms read late, rings filled to
+                        every place
+``rank_reduce_rate``   BF16 rows of 256 bytes, 1 to 8 rows a bag, at least 0.8 bursts per cycle
+``rank_read_return``   the read return with DRAM and address generator models, ECC errors, three
+                        traffic mixes, two aborted slots with about half of their bursts discarded
+====================== =============================================================================

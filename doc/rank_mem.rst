@@ -49,29 +49,14 @@ with ``CAUSE_ABORT``.
 
 Unused reservations go back on ``ag_sched_ret`` one cycle after the allocation:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Allocation
-     - ``rq0``
-     - ``rq1``
-     - ``rb``
-   * - burst on subchannel 0
-     - 0
-     - 1
-     - 0
-   * - burst on subchannel 1
-     - 1
-     - 0
-     - 0
-   * - refused row
-     - ``n``
-     - ``n``
-     - ``n - 1``
-   * - end-only marker
-     - nothing returned
-     -
-     -
+===================== ================ ======= =========
+Allocation            ``rq0``          ``rq1`` ``rb``
+===================== ================ ======= =========
+burst on subchannel 0 0                1       0
+burst on subchannel 1 1                0       0
+refused row           ``n``            ``n``   ``n - 1``
+end-only marker       nothing returned
+===================== ================ ======= =========
 
 Here ``n`` is ``row_bursts``, or 1 for a table with ``row_bursts`` 0, which is
 what the mailbox reserved for the row.
@@ -141,27 +126,15 @@ command. The timing set comes from a registered copy of ``regs_cfg.timing``.
 Window controller
 -----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - State
-     - Released
-     - Schedulers
-   * - idle
-     - 1
-     - nothing issues
-   * - open
-     - 0
-     - every command, ACT while close is low
-   * - closing
-     - 0
-     - RD and PRE, PREA once both subchannels report every open bank past tRAS
-   * - tRP wait
-     - 0
-     - nothing issues
-   * - drain
-     - 1
-     - nothing issues, waiting for grant to drop
+======== ======== =======================================================================
+State    Released Schedulers
+======== ======== =======================================================================
+idle     1        nothing issues
+open     0        every command, ACT while close is low
+closing  0        RD and PRE, PREA once both subchannels report every open bank past tRAS
+tRP wait 0        nothing issues
+drain    1        nothing issues, waiting for grant to drop
+======== ======== =======================================================================
 
 Released falls in the cycle after grant is first sampled and rises ``t_rp``
 cycles after the PREA, which both subchannels issue in the same cycle. The
@@ -171,27 +144,15 @@ combinational path runs from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
 
 Signals between the schedulers and the window controller:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Width
-     - Meaning
-   * - ``win_ds_open``
-     - 2
-     - the subchannel may issue this cycle
-   * - ``win_ds_act_allow``
-     - 2
-     - ACT allowed (open and close low)
-   * - ``win_ds_prea_req``
-     - 2
-     - issue PREA this cycle
-   * - ``ds_win_prea_ready``
-     - 2
-     - every open bank has met tRAS
-   * - ``ds_win_prea_issued``
-     - 2
-     - PREA issued this cycle
+====================== ===== ===================================
+Signal                 Width Meaning
+====================== ===== ===================================
+``win_ds_open``        2     the subchannel may issue this cycle
+``win_ds_act_allow``   2     ACT allowed (open and close low)
+``win_ds_prea_req``    2     issue PREA this cycle
+``ds_win_prea_ready``  2     every open bank has met tRAS
+``ds_win_prea_issued`` 2     PREA issued this cycle
+====================== ===== ===================================
 
 Checkers
 --------

@@ -11,23 +11,16 @@ Result pipeline
 Every read request, status or chunk, takes the same pipeline, so responses
 leave in request order with a fixed latency of 13 cycles.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - s0
-     - request taken, status snapshot pushed
-   * - s1
-     - slot lookup, readiness, range and last-chunk test, staging hit test
-   * - s2
-     - accumulator read, term pop and slot free
-   * - s5
-     - accumulator data back, operand select, staging load
-   * - s6 to s11
-     - two levels of three-stage FP32 adders
-   * - s12
-     - response register
+========= ===================================================================
+Stage     Work
+========= ===================================================================
+s0        request taken, status snapshot pushed
+s1        slot lookup, readiness, range and last-chunk test, staging hit test
+s2        accumulator read, term pop and slot free
+s5        accumulator data back, operand select, staging load
+s6 to s11 two levels of three-stage FP32 adders
+s12       response register
+========= ===================================================================
 
 The status payload is captured in the request cycle and held in an 8-entry
 snapshot queue, so a packet written in the same cycle is not seen. A packet
@@ -103,24 +96,14 @@ read finishes in the cycle after ``mbx_regs_rd_valid``, when
 adder shared by the 16 tenants, so a counter changes two cycles after its
 event.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Counter
-     - Event
-     - Step
-   * - ``ERR_ECC_CORR[t]``
-     - ``rr_regs_ecc_corr_valid``
-     - ``rr_regs_ecc_corr_count``
-   * - ``ERR_ECC_UNCORR[t]``
-     - ``rr_regs_ecc_uncorr_valid``
-     - 1
-   * - ``ERR_BOUNDS[t]``
-     - ``ag_regs_bounds_err_valid``
-     - 1
-   * - ``ERR_PROTOCOL[t]``
-     - ``mbx_regs_proto_err_valid``
-     - 1
+===================== ============================ ==========================
+Counter               Event                        Step
+===================== ============================ ==========================
+``ERR_ECC_CORR[t]``   ``rr_regs_ecc_corr_valid``   ``rr_regs_ecc_corr_count``
+``ERR_ECC_UNCORR[t]`` ``rr_regs_ecc_uncorr_valid`` 1
+``ERR_BOUNDS[t]``     ``ag_regs_bounds_err_valid`` 1
+``ERR_PROTOCOL[t]``   ``mbx_regs_proto_err_valid`` 1
+===================== ============================ ==========================
 
 Checks
 ------

@@ -335,23 +335,28 @@ the end and reports ``STALE_DROPS``.
 Corner cases
 ~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Covered by
-   * - Window closing in the middle of a 1 KiB row
-     - ``rank_window_mid_row``, ``rank_window``, ``sys_window_mid_row``
-   * - Empty bags, bags that repeat an index
-     - golden cases, ``rank_empty_bags``, ``rank_repeat_index``,
-       ``sys_empty_repeat``, ``sys_det_repeat_empty``
-   * - Uncorrectable error in a bag's last burst in deterministic mode
-     - golden case ``ecc_last_burst_det``, ``rank_ecc_double``,
-       ``sys_det_ecc_last``
-   * - Partial of a timed-out generation arriving after its slot is reused
-     - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``, ``host_merge_stale``
-   * - Tenant torn down with bags in flight on every channel
-     - ``sys_teardown`` (both ranks of one channel), ``sys_teardown_all``
+=================================================================== ================================
+Case                                                                Covered by
+=================================================================== ================================
+Window closing in the middle of a 1 KiB row                         ``rank_window_mid_row``,
+                                                                     ``rank_window``,
+                                                                     ``sys_window_mid_row``
+Empty bags, bags that repeat an index                               golden cases,
+                                                                     ``rank_empty_bags``,
+                                                                     ``rank_repeat_index``,
+                                                                     ``sys_empty_repeat``,
+                                                                     ``sys_det_repeat_empty``
+Uncorrectable error in a bag's last burst in deterministic mode     golden case
+                                                                     ``ecc_last_burst_det``,
+                                                                     ``rank_ecc_double``,
+                                                                     ``sys_det_ecc_last``
+Partial of a timed-out generation arriving after its slot is reused ``sys_err_stale_reuse``,
+                                                                     ``sys_err_gen_wrap``,
+                                                                     ``host_merge_stale``
+Tenant torn down with bags in flight on every channel               ``sys_teardown`` (both ranks of
+                                                                     one channel),
+                                                                     ``sys_teardown_all``
+=================================================================== ================================
 
 The tests that cover each design review row are named in the design review.
 
@@ -626,24 +631,19 @@ generation update that no longer advances on a free fails the induction step
 at ``a_gen_uses``, which shows that they are not vacuous. Each harness with a
 small configuration also has a cover task.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Cover task
-     - Events, with the step at which each is first reached
-   * - ``host_mg_slots_reach``, depth 16
-     - a chunk accepted (3), a slot taken again after its free (8), a slot
-       whose generation has wrapped taken for its third use (14)
-   * - ``rank_rr_release_reach``, depth 10
-     - an entry allocated again (5), a poisoned data burst released (6), the
-       second release of one slot (7)
-   * - ``rank_dram_sched_reach``, depth 16
-     - PREA (3), RD (5), a bank at its row-hit cap of four reads past an
-       older miss (12), a PRE that the cap forced while hits of the open row
-       still waited (13)
-   * - ``host_cp_poll_reach``, depth 24
-     - a credit return taken by the splitter (20), and one taken while a
-       packet of the same tenant is still uncounted at the rank (20)
+=================================== ================================================================
+Cover task                          Events, with the step at which each is first reached
+=================================== ================================================================
+``host_mg_slots_reach``, depth 16   a chunk accepted (3), a slot taken again after its free (8), a
+                                     slot whose generation has wrapped taken for its third use (14)
+``rank_rr_release_reach``, depth 10 an entry allocated again (5), a poisoned data burst released
+                                     (6), the second release of one slot (7)
+``rank_dram_sched_reach``, depth 16 PREA (3), RD (5), a bank at its row-hit cap of four reads past
+                                     an older miss (12), a PRE that the cap forced while hits of the
+                                     open row still waited (13)
+``host_cp_poll_reach``, depth 24    a credit return taken by the splitter (20), and one taken while
+                                     a packet of the same tenant is still uncounted at the rank (20)
+=================================== ================================================================
 
 Every event of the release and DRAM covers falls inside the depth of its
 bounded proof. Neither abc pdr nor k-induction with helper invariants
@@ -821,24 +821,12 @@ call that does not finish in 40 minutes on the reduction datapath alone.
 Instance caching in the slang front end maps the 32 lanes once, and the 12
 channel ports, which take their channel number on an input, once.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Top
-     - Cells
-     - Cell area (µm²)
-     - Macros
-     - Run
-   * - ``cnmp_rank_top``
-     - 1,216,828
-     - 156,060
-     - 34
-     - 54 min, 5.9 GB peak
-   * - ``cnmp_host_top``
-     - not measured
-     -
-     -
-     - no run has finished
+================= ============ =============== ====== ===================
+Top               Cells        Cell area (µm²) Macros Run
+================= ============ =============== ====== ===================
+``cnmp_rank_top`` 1,216,828    156,060         34     54 min, 5.9 GB peak
+``cnmp_host_top`` not measured                        no run has finished
+================= ============ =============== ====== ===================
 
 The slack of each top is in the README's results. Every failing endpoint of
 the rank is in the mailbox and its decoder, and 1,552 of them start at the
@@ -956,20 +944,16 @@ models in ``syn/asap7/ram/models/``.
 * ``gate_sys_smoke`` runs ``sys_smoke`` on the host netlist, with
   ``dv/gate/cnmp_host_top.sv`` holding the unbuilt channels idle.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Top
-     - Control outputs checked from X
-   * - ``cnmp_rank_top``
-     - ``rank_ctl_pkt_rsp_valid``, ``rank_ctl_win_released``,
-       ``rank_dram_cmd_valid`` and every bit of ``rank_dram_cmd``
-   * - ``cnmp_host_top``
-     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
-       ``m_axi_arvalid``, ``m_axi_rready``, ``s_axi_db_awready``,
-       ``s_axi_db_wready``, ``s_axi_db_bvalid``, ``s_axi_db_arready``,
-       ``s_axi_db_rvalid``, ``s_apb_pready``, ``host_ctl_req_valid`` and
-       ``irq``
+================= ==================================================================================
+Top               Control outputs checked from X
+================= ==================================================================================
+``cnmp_rank_top`` ``rank_ctl_pkt_rsp_valid``, ``rank_ctl_win_released``, ``rank_dram_cmd_valid`` and
+                   every bit of ``rank_dram_cmd``
+``cnmp_host_top`` ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``,
+                   ``m_axi_rready``, ``s_axi_db_awready``, ``s_axi_db_wready``, ``s_axi_db_bvalid``,
+                   ``s_axi_db_arready``, ``s_axi_db_rvalid``, ``s_apb_pready``,
+                   ``host_ctl_req_valid`` and ``irq``
+================= ==================================================================================
 
 The RAM macro models read X from a word never written, and the wrappers do
 not reset their read-hold register, so the checks show that no control output
