@@ -181,20 +181,18 @@ sends no packet and frees its merge slot.
 Tests from counterexamples
 --------------------------
 
-* C1: one rank with its window held closed, a single-index bag whose timeout
-  expires while its instruction is in the mailbox, then 20 bags through the
-  same rank slot. The slot is reported free only after the instruction has
-  been discarded, and no protocol error is counted.
-* C2: host reset with status and chunk reads outstanding. No response issued
-  before the reset is used, and the credit baseline equals the counters of
-  the first clean status.
-* C3: a short poll interval, tenant 0's bag aborted right after its first
-  index, tenant 1 backlogged on the same rank. The slot is reused only after
-  a status issued after the abort shows it free.
-* C4 and C5: in the merge testbench, first chunks one and two cycles after
-  allocation, chunks of one word one and two cycles apart, chunks behind an
-  abort, and a late chunk of the old generation after a reuse. Every live
-  chunk is added once and the others are dropped and counted.
+* C1 is reached by ``rank_abort``, which sends abort slot in the cycle after a
+  bag's first packet while other tenants keep the mailbox busy, and checks
+  every response against the model.
+* C2 and C3 are checked by the port monitor of the reset, teardown and quota
+  system tests (``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``,
+  ``sys_teardown``, ``sys_rank_quota``). It fails on an instruction before a
+  clean status after reset rank, on more credits returned than packets sent,
+  and on a slot given to a bag while a fenced one still holds it, where only
+  a status read issued after the fence releases it.
+* C4 and C5 are checked in every merge test by ``a_no_lost_update``, whose
+  cover points count forwards at distances 3 and 4, and ``host_merge_stale``
+  sends chunks behind aborts and after slot reuse.
 
 Protocol rules
 --------------
