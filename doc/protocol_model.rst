@@ -192,7 +192,7 @@ Tests from counterexamples
   a status read issued after the fence releases it.
 * C4 and C5 are checked in every merge test by ``a_no_lost_update``, whose
   cover points count forwards at distances 3 and 4, and ``host_merge_stale``
-  sends chunks behind aborts and after slot reuse.
+  reuses one slot for 42 bags with stale chunks and reports in between.
 
 Protocol rules
 --------------
