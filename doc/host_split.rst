@@ -28,12 +28,12 @@ s4    ``cnmp_host_sp_pack`` packet state, channel queue pushes, merge records
 In s4, ``cnmp_host_sp_lanes`` builds the row entries, ``cnmp_host_sp_marks``
 the end and close markers and ``cnmp_host_sp_desc`` the descriptor records.
 ``cnmp_host_sp_slots`` holds the rank slot pools, the slot quotas, the mailbox
-credits and the merge quotas.
-The local row ``(index >> k) * count + ordinal`` is formed from the nine bits
-of ``count`` as two shifted sums over s2 and s3, so no multiplier is needed.
-Twelve channel queues (``cnmp_host_sp_queue``, eight entries each) take up to
-four pushes per cycle and give one entry per cycle to their port. An entry
-enters a queue only after its packet's credit has been taken.
+credits and the merge quotas. The local row ``(index >> k) * count + ordinal``
+is formed from the nine bits of ``count`` as two shifted sums over s2 and s3,
+so no multiplier is needed. Twelve channel queues (``cnmp_host_sp_queue``,
+eight entries each) take up to four pushes per cycle and give one entry per
+cycle to their port. An entry enters a queue only after its packet's credit
+has been taken.
 
 Tenant selection
 ----------------
