@@ -754,15 +754,14 @@ its test is a known issue.
 
 The lines were drawn once, at commit e4a2f24, with
 ``dv/mutants/candidates.sh <files of the unit> | shuf`` per unit, without a
-seed. A candidate is an ``assign``, a blocking or nonblocking assignment, an
-``if`` or ``case`` condition, a case item or a ``return``, outside the reset
-branch of a flop. The 30 mutants were shared among the units by candidate
-count (largest remainder), with the tops and the generated reciprocal table
-left out. Each shuffled list was walked from the top into a control share
-(valid, ready, enable, state, flag, count, pointer or condition) and a
-datapath share, each even share half control, so 15 of the 30 are control.
-The fault is an inverted condition, an off-by-one, a wrong operand or bit, a
-stuck value or enable, or a dropped term.
+seed. A candidate is an ``assign``, an assignment, an ``if`` or ``case``
+condition, a case item or a ``return`` outside the reset branch of a flop.
+The 30 mutants were shared among the units by candidate count (largest
+remainder), leaving out the tops and the generated reciprocal table, and each
+shuffled list was walked from the top into a control share (valid, ready,
+enable, state, flag, count, pointer or condition) and a datapath share, so 15
+of the 30 are control. The fault is an inverted condition, an off-by-one, a
+wrong operand or bit, a stuck value or enable, or a dropped term.
 
 ========================== =========== ======= ============================
 Unit                       Candidates  Mutants Testbench of the tests
