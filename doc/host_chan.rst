@@ -140,44 +140,41 @@ A splitter model packs random bags with every form of packet end, and a merge
 model checks the tags, source, slot and value of every chunk and drives
 aborts. Every test runs on seeds 1 and 2 from random initial state.
 
-============================================================= ======================================
-Test                                                          Stimulus
-============================================================= ======================================
-``host_chan_basic``, ``host_chan_backpressure``               150 random bags on both ranks, then
-                                                               with request ready 40%, chunk ready
-                                                               25% and a poll interval of 5
-``host_chan_one_rank``                                        second rank not populated, no request
-                                                               reaches it
-``host_chan_timeout``, ``host_chan_abort``                    rank 1 window held closed so every
-                                                               part there times out, and random merge
-                                                               aborts under traffic
-``host_chan_host_reset``, ``host_chan_host_reset_traffic``    port reset between and under traffic
-                                                               against ranks that kept state
-``host_chan_rank_reset``, ``host_chan_rank_reset_traffic``    rank 1 reset found by polling, between
-                                                               and under traffic, every lost bag
-                                                               reported
-``host_chan_rank_reset_read``                                 rank 1 reset after a status shows a
-                                                               one-chunk slot complete and before its
-                                                               read, so the read is answered empty
-                                                               and the bag still gets its link report
-``host_chan_teardown``                                        teardown with bags held at rank 1 and
-                                                               entries still queued
-``host_chan_det``, ``host_chan_det_backpressure``             120 bags, 60% deterministic, terms
-                                                               granted at random, and deterministic
-                                                               bags only with grants 15%, request
-                                                               ready 50%, chunk ready 30%
-``host_chan_det_merge``, ``host_chan_det_merge_backpressure`` deterministic bags granted as the
-                                                               merge grants them, from counts two
-                                                               cycles old and one term per bag in
-                                                               flight, then with grants 60%, request
-                                                               ready 50%, chunk ready 40% and a poll
-                                                               interval of 5
-``host_chan_det_end_wait``                                    six deterministic bags whose end-only
-                                                               packet waits at the rank behind a
-                                                               later bag held on term places. The
-                                                               slot must stay in use until the rank
-                                                               frees it
-============================================================= ======================================
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``host_chan_basic``, ``host_chan_backpressure``
+     - 150 random bags on both ranks, then with request ready 40%, chunk ready
+       25% and a poll interval of 5
+   * - ``host_chan_one_rank``
+     - second rank not populated, no request reaches it
+   * - ``host_chan_timeout``, ``host_chan_abort``
+     - rank 1 window held closed so every part there times out, and random
+       merge aborts under traffic
+   * - ``host_chan_host_reset``, ``host_chan_host_reset_traffic``
+     - port reset between and under traffic against ranks that kept state
+   * - ``host_chan_rank_reset``, ``host_chan_rank_reset_traffic``
+     - rank 1 reset found by polling, between and under traffic, every lost
+       bag reported
+   * - ``host_chan_rank_reset_read``
+     - rank 1 reset after a status shows a one-chunk slot complete and before
+       its read, so the read is answered empty and the bag still gets its link
+       report
+   * - ``host_chan_teardown``
+     - teardown with bags held at rank 1 and entries still queued
+   * - ``host_chan_det``, ``host_chan_det_backpressure``
+     - 120 bags, 60% deterministic, terms granted at random, and deterministic
+       bags only with grants 15%, request ready 50%, chunk ready 30%
+   * - ``host_chan_det_merge``, ``host_chan_det_merge_backpressure``
+     - deterministic bags granted as the merge grants them, from counts two
+       cycles old and one term per bag in flight, then with grants 60%,
+       request ready 50%, chunk ready 40% and a poll interval of 5
+   * - ``host_chan_det_end_wait``
+     - six deterministic bags whose end-only packet waits at the rank behind a
+       later bag held on term places. The slot must stay in use until the rank
+       frees it
 
 The port checker asserts at most 8 reads in flight per rank, no response
 without a read in flight, no chunk response without a reserved place, packet

@@ -122,14 +122,21 @@ there once.
 Descriptor fetch to splitter
 ----------------------------
 
-==================================== ======================== ======== ==============================
-Signal                               Width                    From, to Meaning
-==================================== ======================== ======== ==============================
-``df_sp_item_valid``, ``df_sp_item`` 16, 16 x ``host_item_t`` df, sp   head item of each tenant, held
-                                                                        in flops
-``sp_df_item_pop``                   16 (one-hot or zero)     sp, df   the splitter took the head
-                                                                        item of the tenant
-==================================== ======================== ======== ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``df_sp_item_valid``, ``df_sp_item``
+     - 16, 16 x ``host_item_t``
+     - df, sp
+     - head item of each tenant, held in flops
+   * - ``sp_df_item_pop``
+     - 16 (one-hot or zero)
+     - sp, df
+     - the splitter took the head item of the tenant
 
 Descriptor fetch must present a new head item of a tenant in the cycle after
 a pop, so the splitter can take one item per cycle. A tenant's items arrive

@@ -458,54 +458,40 @@ valid. Bags of other tenants or at other ranks are not affected.
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-================================================================== =================================
-Case                                                               Outcome
-================================================================== =================================
-Two chunks for one merge chunk in the same cycle or close together Both are added. In default mode
-                                                                    the order is free. The merge
-                                                                    takes chunks of one cycle in
-                                                                    ascending channel order.
-Abort of a bag against its last chunk arriving                     Whichever the merge handles first
-                                                                    decides. If the chunk completes
-                                                                    the bag first, the vector is
-                                                                    written and the abort report is
-                                                                    dropped as stale. If the abort
-                                                                    comes first, the chunk is
-                                                                    dropped. The completion entry
-                                                                    counts the bag once, as written
-                                                                    or aborted.
-Abort slot against a chunk read already issued                     The channel port discards the
-                                                                    response of every read to that
-                                                                    rank slot from the abort until
-                                                                    status shows the slot free.
-Doorbell write against a descriptor read of the same ring          The new tail is used from the
-                                                                    cycle after the write. Software
-                                                                    must make the descriptor visible
-                                                                    in memory before it rings.
-Register write against traffic                                     Tenant configuration, table
-                                                                    descriptors and the pattern table
-                                                                    may be changed only while every
-                                                                    tenant that uses them is disabled
-                                                                    and idle. ``POLL_INTERVAL``,
-                                                                    ``TIMEOUT``, weights and
-                                                                    interrupt registers may be
-                                                                    written at any time and apply
-                                                                    from the next use. Other writes
-                                                                    under traffic give undefined
-                                                                    results for the tenants concerned
-                                                                    and never affect another tenant's
-                                                                    isolation.
-Window close against a command being selected                      No ACT issues from the cycle
-                                                                    close is sampled. An RD or PRE
-                                                                    selected in that cycle may issue.
-Packet write and read request in the same cycle                    The read is ordered before the
-                                                                    write.
-Rank register write against traffic                                Timing, address map and a
-                                                                    tenant's configuration or tables
-                                                                    may be changed only while no
-                                                                    window is open or that tenant is
-                                                                    idle.
-================================================================== =================================
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two chunks for one merge chunk in the same cycle or close together
+     - Both are added. In default mode the order is free. The merge takes
+       chunks of one cycle in ascending channel order.
+   * - Abort of a bag against its last chunk arriving
+     - Whichever the merge handles first decides. If the chunk completes the
+       bag first, the vector is written and the abort report is dropped as
+       stale. If the abort comes first, the chunk is dropped. The completion
+       entry counts the bag once, as written or aborted.
+   * - Abort slot against a chunk read already issued
+     - The channel port discards the response of every read to that rank slot
+       from the abort until status shows the slot free.
+   * - Doorbell write against a descriptor read of the same ring
+     - The new tail is used from the cycle after the write. Software must make
+       the descriptor visible in memory before it rings.
+   * - Register write against traffic
+     - Tenant configuration, table descriptors and the pattern table may be
+       changed only while every tenant that uses them is disabled and idle.
+       ``POLL_INTERVAL``, ``TIMEOUT``, weights and interrupt registers may be
+       written at any time and apply from the next use. Other writes under
+       traffic give undefined results for the tenants concerned and never
+       affect another tenant's isolation.
+   * - Window close against a command being selected
+     - No ACT issues from the cycle close is sampled. An RD or PRE selected in
+       that cycle may issue.
+   * - Packet write and read request in the same cycle
+     - The read is ordered before the write.
+   * - Rank register write against traffic
+     - Timing, address map and a tenant's configuration or tables may be
+       changed only while no window is open or that tenant is idle.
 
 Rank registers
 --------------
@@ -546,17 +532,27 @@ Row formats and numerics
 A row of table ``n`` is ``64 * row_bursts`` bytes, holding ``dim`` elements
 from byte 0. Bytes past the elements and the parameters are ignored.
 
-============= ========================================================== ==============================
-Format (code) Element ``e``                                              Parameters
-============= ========================================================== ==============================
-FP32 (0)      bytes ``4e`` to ``4e+3``                                   none
-FP16 (1)      bytes ``2e``, ``2e+1``, converted exactly                  none
-BF16 (2)      bytes ``2e``, ``2e+1``, converted exactly                  none
-INT8 (3)      unsigned byte ``e``                                        FP32 scale at row byte
-                                                                          ``R-8``, FP32 bias at ``R-4``
-INT4 (4)      unsigned nibble, low nibble of byte ``e/2`` for even ``e`` FP16 scale at ``R-4``, FP16
-                                                                          bias at ``R-2``
-============= ========================================================== ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Format (code)
+     - Element ``e``
+     - Parameters
+   * - FP32 (0)
+     - bytes ``4e`` to ``4e+3``
+     - none
+   * - FP16 (1)
+     - bytes ``2e``, ``2e+1``, converted exactly
+     - none
+   * - BF16 (2)
+     - bytes ``2e``, ``2e+1``, converted exactly
+     - none
+   * - INT8 (3)
+     - unsigned byte ``e``
+     - FP32 scale at row byte ``R-8``, FP32 bias at ``R-4``
+   * - INT4 (4)
+     - unsigned nibble, low nibble of byte ``e/2`` for even ``e``
+     - FP16 scale at ``R-4``, FP16 bias at ``R-2``
 
 ``R`` is the row size in bytes. Every add, multiply and dequantization is IEEE
 binary32 with round to nearest even. Subnormals are kept. Every NaN result is

@@ -335,28 +335,23 @@ the end and reports ``STALE_DROPS``.
 Corner cases
 ~~~~~~~~~~~~
 
-=================================================================== ================================
-Case                                                                Covered by
-=================================================================== ================================
-Window closing in the middle of a 1 KiB row                         ``rank_window_mid_row``,
-                                                                     ``rank_window``,
-                                                                     ``sys_window_mid_row``
-Empty bags, bags that repeat an index                               golden cases,
-                                                                     ``rank_empty_bags``,
-                                                                     ``rank_repeat_index``,
-                                                                     ``sys_empty_repeat``,
-                                                                     ``sys_det_repeat_empty``
-Uncorrectable error in a bag's last burst in deterministic mode     golden case
-                                                                     ``ecc_last_burst_det``,
-                                                                     ``rank_ecc_double``,
-                                                                     ``sys_det_ecc_last``
-Partial of a timed-out generation arriving after its slot is reused ``sys_err_stale_reuse``,
-                                                                     ``sys_err_gen_wrap``,
-                                                                     ``host_merge_stale``
-Tenant torn down with bags in flight on every channel               ``sys_teardown`` (both ranks of
-                                                                     one channel),
-                                                                     ``sys_teardown_all``
-=================================================================== ================================
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covered by
+   * - Window closing in the middle of a 1 KiB row
+     - ``rank_window_mid_row``, ``rank_window``, ``sys_window_mid_row``
+   * - Empty bags, bags that repeat an index
+     - golden cases, ``rank_empty_bags``, ``rank_repeat_index``,
+       ``sys_empty_repeat``, ``sys_det_repeat_empty``
+   * - Uncorrectable error in a bag's last burst in deterministic mode
+     - golden case ``ecc_last_burst_det``, ``rank_ecc_double``,
+       ``sys_det_ecc_last``
+   * - Partial of a timed-out generation arriving after its slot is reused
+     - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``, ``host_merge_stale``
+   * - Tenant torn down with bags in flight on every channel
+     - ``sys_teardown`` (both ranks of one channel), ``sys_teardown_all``
 
 The tests that cover each design review row are named in the design review.
 
