@@ -1,10 +1,12 @@
 Centaury-NMP interface specification
 ====================================
 
-This note specifies what is seen at the ports and registers of the two
-variants, the host merge reducer (``cnmp_host_top``) and the rank engine
-(``cnmp_rank_top``). The package ``rtl/common/cnmp_pkg.sv`` holds every width,
-code and packed struct named here, and the two must agree.
+The host merge reducer (``cnmp_host_top``) reads each tenant's descriptors
+and arrays over AXI4 and sends every index through a channel port to the rank
+that holds its row. The rank engine (``cnmp_rank_top``) in each DDR5 buffer
+chip gathers and reduces the rows and holds the partial until the host reads
+it. The package ``rtl/common/cnmp_pkg.sv`` holds every width, code and packed
+struct named here, and the two must agree.
 
 Conventions
 -----------
