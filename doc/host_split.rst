@@ -11,52 +11,29 @@ or end in ``sp``.
 Pipeline
 --------
 
-An item moves through five stages, all advanced by one enable. The commit
-stage holds the enable low while it waits, so the stages never collapse
-bubbles.
+An item moves through five stages, all advanced by one enable, which the
+commit stage holds low while it waits.
 
-.. list-table::
-   :header-rows: 1
+===== ===================== ========================================================================
+Stage Module                Work
+===== ===================== ========================================================================
+s0    ``cnmp_host_sp_sel``  picks the tenant, pops its head item, reserves rank and merge slots
+s1    ``cnmp_host_sp_map``  pattern entry of each index, ``index >> k``, table lookup, bag times
+                             ``dim/16``
+s2    ``cnmp_host_sp_map``  local row partial products, output address, table mask in 16 groups
+s3    ``cnmp_host_sp_map``  local row, table mask
+s4    ``cnmp_host_sp_pack`` packet state, channel queue pushes, merge records
+===== ===================== ========================================================================
 
-   * - Stage
-     - Module
-     - Work
-   * - s0
-     - ``cnmp_host_sp_sel``
-     - picks the tenant, pops its head item, reserves rank and merge slots
-   * - s1
-     - ``cnmp_host_sp_map``
-     - pattern entry of each index, ``index >> k``, table lookup, bag times
-       ``dim/16``
-   * - s2
-     - ``cnmp_host_sp_map``
-     - local row partial products, output address, table mask in 16 groups
-   * - s3
-     - ``cnmp_host_sp_map``
-     - local row, table mask
-   * - s4
-     - ``cnmp_host_sp_pack``
-     - packet state, channel queue pushes, merge records
-
-The commit stage ``cnmp_host_sp_pack`` holds the bag, packet and bag end
-state and decides what each item does. Three parts of it sit in modules of
-their own:
-
-* ``cnmp_host_sp_lanes`` carries the packet state from lane to lane, builds
-  the row entries and checks their room in the channel queues.
-* ``cnmp_host_sp_marks`` builds the end and close markers of every
-  destination and checks their room.
-* ``cnmp_host_sp_desc`` holds the descriptor state of each tenant and builds
-  the descriptor records for the merge and the error log.
-
-The local row ``(index >> k) * count + ordinal`` is built from the nine bits
-of ``count`` as two shifted sums, bits 0 to 4 in s2 and bits 5 to 8 added with
-the ordinal in s3. The output address ``out_ptr + 4*bag*dim`` is formed as
-``(bag * dim/16) << 6``, a sum of five shifted copies of the bag number.
-
-Twelve channel queues (``cnmp_host_sp_queue``, eight entries each) take up to
-four pushes per cycle and give one entry per cycle to their channel port.
-Every entry enters a queue only after its packet's credit has been taken.
+In s4, ``cnmp_host_sp_lanes`` builds the row entries, ``cnmp_host_sp_marks``
+the end and close markers and ``cnmp_host_sp_desc`` the descriptor records.
+``cnmp_host_sp_slots`` holds the rank slot pools, the slot quotas, the mailbox
+credits and the merge quotas. The local row ``(index >> k) * count + ordinal``
+is formed from the nine bits of ``count`` as two shifted sums over s2 and s3,
+so no multiplier is needed. Twelve channel queues (``cnmp_host_sp_queue``,
+eight entries each) take up to four pushes per cycle and give one entry per
+cycle to their port. An entry enters a queue only after its packet's credit
+has been taken.
 
 Tenant selection
 ----------------
@@ -74,30 +51,26 @@ A head item is ready when the resources it may need are free:
   kept back for an end-only packet. An item of a deterministic bag also needs
   ``mg_sp_trace_full`` low for its tenant.
 * ``ITEM_DESC`` waits while the tenant has two descriptors whose completion
-  has not posted (``mg_sp_cpl_valid`` counts them down). The descriptor fetch
-  keeps the same limit, so this only guards it. ``ITEM_END`` is always ready.
-  A tenant's next ``ITEM_BAG`` waits until its descriptor has committed,
-  because the table mask is written there.
+  has not posted (``mg_sp_cpl_valid`` counts them down). ``ITEM_END`` is
+  always ready. A tenant's next ``ITEM_BAG`` waits until its descriptor has
+  committed, because the table mask is written there.
 
-The weighted arbiter (``cnmp_arb_wrr``) counts bags, advancing only on an item
-that ends one. A tenant in the middle of a bag keeps the splitter while its
-next item is ready. When it stalls, the arbiter moves on, and the first item
-of another tenant at s4 closes every open packet first (design review R7).
-When no tenant is ready, s0 sends a close token for the stalled tenant, so its
-open packets are sent and their credits can return, and an abort token for a
-tenant under teardown that has a bag open. The close token goes out at once
-when the tenant's next item waits for credits or trace space, and after seven
-cycles when the item has not arrived from the descriptor fetch, so a bag held
-up for any reason never keeps a rank's rows back.
-
-Because the checks cover every destination of the region rather than those
-the item touches, a tenant with a wide table is held back by its most loaded
-rank. We chose this over a replay buffer for items that fail late.
+The weighted arbiter (``cnmp_arb_wrr``) counts bags and advances only on an
+item that ends one. A tenant in the middle of a bag keeps the splitter while
+its next item is ready. When it stalls, the arbiter moves on, and the first
+item of another tenant at s4 closes every open packet first (design review
+R7). When no tenant is ready, s0 sends a close token for the stalled tenant,
+so its open packets are sent and their credits can return, or an abort token
+for a tenant under teardown with a bag open. The close token goes out at once
+when the next item waits for credits or trace space, and after seven cycles
+when the item has not arrived. Note that the checks cover every destination
+of the region, so a tenant with a wide table is held back by its most loaded
+rank.
 
 Packets
 -------
 
-Packet state is kept only for the tenant that last pushed rows, since every
+Packet state is kept only for the tenant that last pushed rows, because every
 other tenant's packets were closed when it lost the splitter. A row entry
 opens a packet (``pkt_first``, one credit) when none is open at its rank, and
 the packet closes after 8 weighted or 16 plain entries. ``bag_first`` is set on
@@ -108,7 +81,8 @@ At the last index, a row that is the bag's last at its rank carries
 ``ENTRY_CLOSE`` with ``bag_last`` on each other open packet and an
 ``ENTRY_END`` (one credit) on each touched rank without one, and sends
 ``sp_mg_bag_end`` with the touched ranks as sources. The bag end takes a cycle
-of its own, and so does a close on a tenant switch.
+of its own, and so does a close on a tenant switch, so every bag costs one
+cycle more than its index items.
 
 Errors
 ------
@@ -144,108 +118,77 @@ Errors
 An aborted bag is ended at once. Every touched rank gets its last packet with
 ``abort_bag``, and the later items of the bag are discarded.
 
-``mg_sp_stop`` (tenant and merge slot) asks for a deterministic bag to be
-ended because the merge has aborted it. The commit stage marks the tenant's
-open bag if it holds that merge slot, and a stop for any other slot is
-ignored. Selection then passes the bag's next item without credits or trace
-space, or sends an abort token when there is none, and the commit ends the bag
-at it with abort-marked ends (``CAUSE_ABORT``). A 3-bit bag count per tenant,
-carried with every item, tells selection whether its current bag is the
-marked one.
+``mg_sp_stop`` (tenant and merge slot) ends a deterministic bag that the merge
+has aborted. The commit stage marks the tenant's open bag if it holds that
+merge slot and ignores a stop for any other slot. Selection then passes the
+bag's next item without credits or trace space, or sends an abort token, and
+the commit ends the bag there with abort-marked ends (``CAUSE_ABORT``). A
+3-bit bag count per tenant, carried with every item, tells selection whether
+its current bag is the marked one.
 
-No row is pushed for a rank whose link is down. An entry already queued for a
-rank whose link goes down is still passed to the channel port, which discards
-it and reports the bag it opens to the merge. The open bags that had taken a
-slot there end aborted with ``CAUSE_LINK`` without a last packet to that
-rank. Credits and the slot pool of a rank are reset when its link comes
-up, and returns for a rank whose link is down are dropped. ``MBX_CREDITS``
-must be at least 2, because one credit per rank is held back.
+No row is pushed for a rank whose link is down. An entry already queued for
+such a rank goes to the channel port, which discards it and reports the bag
+it opens. Open bags that had taken a slot there end aborted with
+``CAUSE_LINK`` without a last packet to that rank. Credits and the slot pool
+of a rank are reset when its link comes up, and returns for a rank whose link
+is down are dropped. ``MBX_CREDITS`` must be at least 2, because one credit
+per rank is held back.
 
-Descriptor records
-------------------
-
-``desc_slot`` toggles per tenant at every descriptor, refused ones included.
-``sp_mg_desc`` at ``ITEM_END`` counts every ``ITEM_BAG`` of the descriptor.
+``desc_slot`` toggles per tenant at every descriptor, refused ones included,
+and ``sp_mg_desc`` at ``ITEM_END`` counts every ``ITEM_BAG`` of the
+descriptor.
 
 Order trace
 -----------
 
-Every row of a deterministic bag is also written to the tenant's order trace
-in the merge, in index order, on ``sp_mg_trace`` (up to four lanes per cycle,
-packed from lane 0, one tenant per cycle). A lane carries the destination and
-the rank slot of the bag there. Only rows that are pushed are traced, so an
-aborted bag leaves the entries of the rows it sent. The trace-full flag stops
-the tenant's items at selection, and the close token then sends its open
-packets, so the ranks can return the terms that free the trace.
-
-Limits
-------
-
-The bag end is not merged into the cycle of the last index, even when the
-queues have room for both, so every bag costs the splitter one cycle more
-than its index items.
+Every pushed row of a deterministic bag is also written to the tenant's order
+trace in the merge on ``sp_mg_trace``, in index order, with its destination
+and the bag's rank slot there (up to four lanes per cycle, packed from lane 0,
+one tenant per cycle). The trace-full flag stops the tenant at selection, and
+the close token then sends its open packets, so the ranks can return the
+terms that free the trace.
 
 Checks and tests
 ----------------
 
-``cnmp_host_splitter_chk`` asserts that every packet and end-only packet takes
-a credit and that a credit is taken only for one, that no credit count
-exceeds ``MBX_CREDITS`` or goes below zero, that no channel queue overflows,
-that nothing is pushed to a rank whose link is down, that rank slot picks find
-a reserved free slot, that neither quota is exceeded, that every bag
-started is ended exactly once, that no tenant has more than two descriptors
-in progress, and that trace lanes are packed.
+``cnmp_host_splitter_chk`` asserts that a credit is taken exactly for every
+packet and end-only packet, that no credit count exceeds ``MBX_CREDITS`` or
+goes below zero, that no channel queue overflows, that nothing is pushed to a
+rank whose link is down, that rank slot picks find a reserved free slot, that
+neither quota is exceeded, that every bag started is ended once, that no
+tenant has more than two descriptors in progress, and that trace lanes are
+packed.
 
 The unit testbench in ``dv/unit/host_splitter`` models descriptor fetch,
 the channel ports and the merge, and predicts every local row, weight,
 destination and bag end from the interleave rules.
 
-.. list-table::
-   :header-rows: 1
+========================== =========================================================================
+Test                       Traffic
+========================== =========================================================================
+``host_splitter_basic``    one tenant, SUM and WSUM over 24 ranks, empty bags
+``host_splitter_random``   six tenants, every table, small credits and quotas, fetch gaps, refused
+                            descriptors
+``host_splitter_errors``   bad offsets, long bag, AXI error mid-bag, invalid pattern entry
+``host_splitter_stall``    one tenant's credits held back while another shares its ranks
+``host_splitter_rate``     long bags over 24 ranks with ready channel ports, index rate
+``host_splitter_teardown`` teardown of a tenant in the middle of a bag
+``host_splitter_link``     four link losses under traffic, of 40 to 400 cycles each
+``host_splitter_credit``   two credits per rank and none returned, then teardown in the middle of
+                            the bag
+``host_splitter_reset``    reset under random traffic, then the basic traffic
+``host_splitter_det``      deterministic bags of two tenants next to a default one, a merge that
+                            takes no trace entry for 2,500 cycles so the trace fills, then stops of
+                            open bags and a stop for a slot that holds none
+========================== =========================================================================
 
-   * - Test
-     - Traffic
-   * - ``host_splitter_basic``
-     - one tenant, SUM and WSUM over 24 ranks, empty bags
-   * - ``host_splitter_random``
-     - six tenants, every table, small credits and quotas, fetch gaps,
-       refused descriptors
-   * - ``host_splitter_errors``
-     - bad offsets, long bag, AXI error mid-bag, invalid pattern entry
-   * - ``host_splitter_stall``
-     - one tenant's credits held back while another shares its ranks
-   * - ``host_splitter_rate``
-     - long bags over 24 ranks with ready channel ports, index rate
-   * - ``host_splitter_teardown``
-     - teardown of a tenant in the middle of a bag
-   * - ``host_splitter_link``
-     - four link losses under traffic, of 40 to 400 cycles each
-   * - ``host_splitter_credit``
-     - two credits per rank and none returned, then teardown in the middle
-       of the bag
-   * - ``host_splitter_reset``
-     - reset under random traffic, then the basic traffic
-   * - ``host_splitter_det``
-     - deterministic bags of two tenants next to a default one, a merge that
-       takes no trace entry for 2,500 cycles so the trace fills, then stops of
-       open bags and a stop for a slot that holds none
+Each test runs on seeds 1 and 7 with random initial state. The merge model
+posts a completion once every bag of the descriptor is released and checks
+the order trace entry by entry against the bag's indices.
 
-Each test runs on seeds 1 and 7 with random initial state. The testbench's
-merge model posts a completion once every bag of the descriptor is released,
-and checks the order trace entry by entry against the bag's indices.
-
-The rate test measured 3.56 and 3.60 indices per cycle over bags of up to 512
-indices, where four is the design point, and it prints the cycles in which
-the tenant had items left and popped none, by cause. On seed 1 they are 1,870
-cycles for 6,625 indices, with 80 cycles of a full channel queue, 56 waiting
-for rank slots at a bag start, 23 bag-end cycles and 8 at descriptor ends.
-
-* The test's table puts 8 of its 32 pattern entries on channel 0, so that
-  channel takes a quarter of all indices, one entry per cycle at the design
-  point, which is all its port takes. Bag ends add close markers there, so
-  its queue fills. This is a limit of the test's interleave, not of the
-  splitter.
-* The tenant's rank quota of 4 with slot frees up to 60 cycles after a bag's
-  last packet holds short bags back at their start.
-* Each bag takes a commit cycle for its ``ITEM_BAG`` and one for its end,
-  about 3% at this bag length and nothing at 65,535 indices.
+``host_splitter_rate`` prints the cycles in which the tenant had items left
+and popped none, by cause. It falls short of four indices per cycle mostly
+because the test's table puts 8 of its 32 pattern entries on channel 0, whose
+port then takes only one entry per cycle, and because a rank quota of 4 with
+slot frees up to 60 cycles after a bag's last packet holds short bags back.
+The bag start and end cycles cost about 3% at the test's bag length.

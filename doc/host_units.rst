@@ -80,6 +80,11 @@ Configuration and status
      - mg, regs
      - bags of a descriptor that were never dispatched, added to
        ``BAGS_ABORTED`` and ``ERR_COUNT`` when its completion entry is built
+   * - ``sp_regs_desc_valid``, ``sp_regs_desc_tenant``, ``sp_regs_desc_slot``,
+       ``sp_regs_desc_index``
+     - 1, 4, 1, 32
+     - sp, regs
+     - a descriptor starts in its descriptor slot, with its ring position
    * - ``mg_regs_stale_drop``
      - 3 (count 0 to 4)
      - mg, regs
@@ -109,6 +114,11 @@ Configuration and status
 Teardown is done (``TSTATUS`` bit 0) once every idle bit of the tenant is set
 after the teardown request.
 
+The registers turn the merge's descriptor slot into a ring position with
+``sp_regs_desc_*``. The splitter and the channel ports log nothing
+themselves, because every bag they abort reaches the merge and is logged
+there once.
+
 Descriptor fetch to splitter
 ----------------------------
 
@@ -128,16 +138,21 @@ Descriptor fetch to splitter
      - sp, df
      - the splitter took the head item of the tenant
 
-Descriptor fetch must be able to present a new head item of a tenant in the
-cycle after a pop, so the splitter can take one item per cycle. A tenant's
-items arrive as ``ITEM_DESC`` (``info`` is ``desc_info_t``; with ``error`` set
-the descriptor is refused and no bag follows), then for each bag ``ITEM_BAG``
-(``info`` is ``bag_info_t``; ``error`` marks decreasing offsets or a bag over
-65,535), then ``ITEM_IDX`` items of up to four index and weight pairs, the
-last with ``last`` set, and finally ``ITEM_END``. An AXI read error during a
-descriptor ends it with an ``ITEM_IDX`` or ``ITEM_BAG`` carrying ``error``
-(cause ``CAUSE_AXI_RD``) and then ``ITEM_END`` with ``error``. An empty bag
-has no ``ITEM_IDX``.
+Descriptor fetch must present a new head item of a tenant in the cycle after
+a pop, so the splitter can take one item per cycle. A tenant's items arrive
+in this order:
+
+* ``ITEM_DESC``, whose ``info`` is a ``desc_info_t``. With ``error`` set the
+  descriptor is refused and no bag follows.
+* For each bag an ``ITEM_BAG``, whose ``info`` is a ``bag_info_t``, with
+  ``error`` for decreasing offsets or a bag over 65,535 indices. Then
+  ``ITEM_IDX`` items of up to four index and weight pairs, the last with
+  ``last`` set. An empty bag has no ``ITEM_IDX``.
+* ``ITEM_END``.
+
+An AXI read error ends the descriptor with an ``ITEM_IDX`` or ``ITEM_BAG``
+carrying ``error`` and ``CAUSE_AXI_RD``, and then ``ITEM_END`` with
+``error``.
 
 Splitter to channel ports
 -------------------------
@@ -167,6 +182,10 @@ Splitter to channel ports
      - 12 x 2
      - cp, sp
      - the splitter sends nothing to a rank before its link is up
+   * - ``sp_cp_tenant_done``
+     - 16
+     - sp, all cp
+     - no further entry of the tenant will come from the splitter
 
 The splitter decides every packet boundary. ``pkt_first`` opens a packet
 whose credit the splitter has already taken, and ``pkt_last`` closes it after
@@ -240,7 +259,8 @@ Channel ports to merge
    * - ``cp_mg_timeout_valid``, ``cp_mg_timeout``, ``mg_cp_timeout_ready``
      - 12, 12 x ``host_abort_report_t``, 12
      - cp, mg
-     - a rank slot's partial was not read in time
+     - a rank slot's partial was not read in time (``CAUSE_TIMEOUT``), or its
+       bag was lost to a link start (``CAUSE_LINK``)
    * - ``mg_cp_abort_valid``, ``mg_cp_abort``
      - 1, ``host_abort_t``
      - mg, all cp
@@ -261,8 +281,8 @@ In deterministic mode each port reports, per rank slot, how many terms status
 shows available, and the merge grants the next term of the destination its
 order trace names. These signals are ``cp_mg_terms`` (24 x 32 x 7, terms
 available per destination and slot, already less every grant up to the
-previous cycle) and ``mg_cp_term_grant_valid``, ``mg_cp_term_grant_dest``,
-``mg_cp_term_grant_slot``. The merge grants at most one term per cycle, only
+previous cycle) and ``mg_cp_term_grant_valid``, ``mg_cp_term_grant_dest``
+(5 bits) and ``mg_cp_term_grant_slot`` (5 bits). The merge grants at most one term per cycle, only
 while its count is nonzero, and at most one term of a bag is granted and not
 yet received. The port answers a grant with the term's chunks 0 to
 ``dim/16 - 1`` in order, with ``term`` set.

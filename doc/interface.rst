@@ -1,16 +1,12 @@
 Centaury-NMP interface specification
 ====================================
 
-Centaury-NMP computes embedding-bag sums near memory. A host merge reducer
-(``cnmp_host_top``) takes one descriptor per batch from a tenant's ring, sends
-every index to the rank that holds its row, and merges the partial sums that
-come back. A rank engine (``cnmp_rank_top``) in each DDR5 buffer chip gathers
-rows from its own DRAM over two subchannels, reduces them per bag and holds
-the partial until the host reads it.
-
-This note gives everything that is seen at the ports and registers of both
-variants. The shared package ``rtl/common/cnmp_pkg.sv`` holds every width,
-code and packed struct named here, and the two must agree.
+The host merge reducer (``cnmp_host_top``) reads each tenant's descriptors
+and arrays over AXI4 and sends every index through a channel port to the rank
+that holds its row. The rank engine (``cnmp_rank_top``) in each DDR5 buffer
+chip gathers and reduces the rows and holds the partial until the host reads
+it. The package ``rtl/common/cnmp_pkg.sv`` holds every width, code and packed
+struct named here, and the two must agree.
 
 Conventions
 -----------
@@ -21,85 +17,38 @@ Conventions
   rising edge.
 * Multi-byte fields in memory, in packets and in DRAM rows are little-endian.
   Byte ``k`` of a 64-byte payload is bits ``[8k+7:8k]``.
-* A "valid" output with no "ready" has no backpressure. The sender guarantees
-  room, as stated for each port.
+* A valid with no ready has no backpressure, and the sender guarantees room
+  as stated for each port.
 * Bit fields of structs are listed from bit 0 upward. Reserved fields are
   written as zero and ignored on read.
 
 Rank engine ports
 -----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - 1
-     - clock and asynchronous active-low reset
-   * - ``ctl_rank_pkt_wr_valid``
-     - in
-     - 1
-     - packet write this cycle, never backpressured
-   * - ``ctl_rank_pkt_wr_hdr``
-     - in
-     - 128 (``pkt_hdr_t``)
-     - packet header
-   * - ``ctl_rank_pkt_wr_payload``
-     - in
-     - 512
-     - packet payload
-   * - ``ctl_rank_pkt_rd_valid``
-     - in
-     - 1
-     - read request this cycle, never backpressured
-   * - ``ctl_rank_pkt_rd_req``
-     - in
-     - 11 (``pkt_rd_req_t``)
-     - status read or chunk read (slot, chunk)
-   * - ``rank_ctl_pkt_rsp_valid``
-     - out
-     - 1
-     - response, one per read request, in request order
-   * - ``rank_ctl_pkt_rsp_hdr``
-     - out
-     - 128 (``rsp_hdr_t``)
-     - response header
-   * - ``rank_ctl_pkt_rsp_payload``
-     - out
-     - 512
-     - status or 16 FP32 of a chunk
-   * - ``ctl_rank_win_grant``
-     - in
-     - 1
-     - window granted (level)
-   * - ``ctl_rank_win_close``
-     - in
-     - 1
-     - close request (level, only while granted)
-   * - ``rank_ctl_win_released``
-     - out
-     - 1
-     - rank holds no window (level, high out of reset)
-   * - ``rank_dram_cmd_valid``
-     - out
-     - 2
-     - one command per subchannel and cycle
-   * - ``rank_dram_cmd``
-     - out
-     - 2 x 29 (``dram_cmd_t``)
-     - op, bank group, bank, row, column
-   * - ``dram_rank_rd_valid``
-     - in
-     - 2
-     - read data valid per subchannel
-   * - ``dram_rank_rd_data``
-     - in
-     - 2 x 320
-     - eight 40-bit beats per cycle
+============================ === ======================= ===========================================
+Port                         Dir Width                   Meaning
+============================ === ======================= ===========================================
+``clk``, ``rst_n``           in  1                       clock and asynchronous active-low reset
+``ctl_rank_pkt_wr_valid``    in  1                       packet write this cycle, never
+                                                          backpressured
+``ctl_rank_pkt_wr_hdr``      in  128 (``pkt_hdr_t``)     packet header
+``ctl_rank_pkt_wr_payload``  in  512                     packet payload
+``ctl_rank_pkt_rd_valid``    in  1                       read request this cycle, never
+                                                          backpressured
+``ctl_rank_pkt_rd_req``      in  11 (``pkt_rd_req_t``)   status read or chunk read (slot, chunk)
+``rank_ctl_pkt_rsp_valid``   out 1                       response, one per read request, in request
+                                                          order
+``rank_ctl_pkt_rsp_hdr``     out 128 (``rsp_hdr_t``)     response header
+``rank_ctl_pkt_rsp_payload`` out 512                     status or 16 FP32 of a chunk
+``ctl_rank_win_grant``       in  1                       window granted (level)
+``ctl_rank_win_close``       in  1                       close request (level, only while granted)
+``rank_ctl_win_released``    out 1                       rank holds no window (level, high out of
+                                                          reset)
+``rank_dram_cmd_valid``      out 2                       one command per subchannel and cycle
+``rank_dram_cmd``            out 2 x 29 (``dram_cmd_t``) op, bank group, bank, row, column
+``dram_rank_rd_valid``       in  2                       read data valid per subchannel
+``dram_rank_rd_data``        in  2 x 320                 eight 40-bit beats per cycle
+============================ === ======================= ===========================================
 
 Packet port
 ~~~~~~~~~~~
@@ -116,9 +65,8 @@ rely on that.
 A read request is ordered after every packet written in an earlier cycle and
 before a packet written in the same cycle. A status read therefore shows the
 slot of every earlier packet with ``first`` as taken, and counts every earlier
-instruction packet in its tenant's FIFO, even when the read follows the write
-by one cycle. The rows a packet carries take effect only as the rank reaches
-them, so a completion or a term shows once its rows have been reduced.
+instruction packet in its tenant's FIFO, even one cycle after the write. A
+completion or a term shows only once its rows have been reduced.
 
 Window handshake
 ~~~~~~~~~~~~~~~~
@@ -138,12 +86,11 @@ The controller owns the DRAM until it grants a window.
 #. The controller lowers grant and close once it sees released. Released
    stays high until the next grant.
 
-The rank's timers know nothing of the controller's own commands, and the
-controller's know nothing of the rank's. The controller therefore grants a
+Neither side's timers know the other's commands, so the controller grants a
 window only with every bank precharged and its own tRP, tRC, tRRD and tFAW
-intervals expired. After released it counts tRC and tFAW from the rank's
-last activates as if it had issued them itself (with the default timing set
-released already covers tRC, because tRC equals tRAS plus tRP).
+intervals expired. After released it counts tRC and tFAW from the rank's last
+activates as if it had issued them (with the default timing set released
+already covers tRC, because tRC equals tRAS plus tRP).
 
 A command is legal only in a cycle in which grant is high and released is
 low. Read data of an RD issued inside a window can return after the window
@@ -163,59 +110,19 @@ by PREA.
 The device model checks these rules on each subchannel, counted in cycles
 between the cycles in which the commands are issued:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - From
-     - To
-     - Scope
-     - Minimum
-   * - tRCD
-     - ACT
-     - RD
-     - same bank
-     - ``t_rcd``
-   * - tRAS
-     - ACT
-     - PRE or PREA
-     - same bank
-     - ``t_ras``
-   * - tRC
-     - ACT
-     - ACT
-     - same bank
-     - ``t_rc``
-   * - tRP
-     - PRE or PREA
-     - ACT
-     - same bank (every bank for PREA)
-     - ``t_rp``
-   * - tCCD_L
-     - RD
-     - RD
-     - same bank group
-     - ``t_ccd_l``
-   * - tCCD_S
-     - RD
-     - RD
-     - any bank group
-     - ``t_ccd_s``
-   * - tRRD_L
-     - ACT
-     - ACT
-     - same bank group
-     - ``t_rrd_l``
-   * - tRRD_S
-     - ACT
-     - ACT
-     - any bank group
-     - ``t_rrd_s``
-   * - tFAW
-     - ACT
-     - fifth ACT
-     - subchannel
-     - ``t_faw``
+====== =========== =========== =============================== ===========
+Rule   From        To          Scope                           Minimum
+====== =========== =========== =============================== ===========
+tRCD   ACT         RD          same bank                       ``t_rcd``
+tRAS   ACT         PRE or PREA same bank                       ``t_ras``
+tRC    ACT         ACT         same bank                       ``t_rc``
+tRP    PRE or PREA ACT         same bank (every bank for PREA) ``t_rp``
+tCCD_L RD          RD          same bank group                 ``t_ccd_l``
+tCCD_S RD          RD          any bank group                  ``t_ccd_s``
+tRRD_L ACT         ACT         same bank group                 ``t_rrd_l``
+tRRD_S ACT         ACT         any bank group                  ``t_rrd_s``
+tFAW   ACT         fifth ACT   subchannel                      ``t_faw``
+====== =========== =========== =============================== ===========
 
 An RD must address the row that is open in its bank, and an ACT must address a
 closed bank. PRE of a closed bank is allowed and does nothing. PREA closes
@@ -245,45 +152,114 @@ subchannels is split burst by burst.
 Host variant ports
 ------------------
 
+The parameter ``NUM_CHANNELS`` (default 12) sets the number of channel ports
+that are built. The splitter and merge inputs of channels that are not built
+are tied off, and ``CHANNEL_MASK`` must not name a channel at or past
+``NUM_CHANNELS``. A bus channel is one row, whose widths name each signal by
+its suffix (``m_axi_aw*`` with ``id 6`` is ``m_axi_awid``, 6 bits).
+
 .. list-table::
    :header-rows: 1
 
-   * - Port group
-     - Protocol
+   * - Port
+     - Dir
+     - Width
      - Meaning
-   * - ``m_axi_*``
-     - AXI4 master, 512-bit data, 64-bit address, 6-bit ID
-     - descriptors, indices, offsets, weights, result vectors, completions
-   * - ``s_axi_db_*``
-     - AXI4 slave, 32-bit data, 16-bit address
-     - doorbells, one 4 KiB page per tenant
-   * - ``s_apb_*``
-     - APB4, 32-bit data, 16-bit address
-     - registers
-   * - ``host_ctl_req_valid[c]``, ``ctl_host_req_ready[c]``, ``host_ctl_req[c]``
-     - valid/ready, ``chan_req_t``
-     - packet write or read request to rank ``rank`` of channel ``c``
-   * - ``ctl_host_rsp_valid[c]``, ``ctl_host_rsp[c]``
-     - valid only, ``chan_rsp_t``
-     - response of rank ``rank`` of channel ``c``
+   * - ``clk``
+     - in
+     - 1
+     - 533 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``m_axi_aw*``
+     - out, ``ready`` in
+     - id 6, addr 64, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 master write address
+   * - ``m_axi_w*``
+     - out, ``ready`` in
+     - data 512, strb 64, last 1, valid 1, ready 1
+     - AXI4 master write data
+   * - ``m_axi_b*``
+     - in, ``ready`` out
+     - id 6, resp 2, valid 1, ready 1
+     - AXI4 master write response
+   * - ``m_axi_ar*``
+     - out, ``ready`` in
+     - id 6, addr 64, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 master read address
+   * - ``m_axi_r*``
+     - in, ``ready`` out
+     - id 6, data 512, resp 2, last 1, valid 1, ready 1
+     - AXI4 master read data
+   * - ``s_axi_db_aw*``
+     - in, ``ready`` out
+     - id 4, addr 16, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 doorbell slave write address
+   * - ``s_axi_db_w*``
+     - in, ``ready`` out
+     - data 32, strb 4, last 1, valid 1, ready 1
+     - AXI4 doorbell slave write data
+   * - ``s_axi_db_b*``
+     - out, ``ready`` in
+     - id 4, resp 2, valid 1, ready 1
+     - AXI4 doorbell slave write response
+   * - ``s_axi_db_ar*``
+     - in, ``ready`` out
+     - id 4, addr 16, len 8, size 3, burst 2, valid 1, ready 1
+     - AXI4 doorbell slave read address
+   * - ``s_axi_db_r*``
+     - out, ``ready`` in
+     - id 4, data 32, resp 2, last 1, valid 1, ready 1
+     - AXI4 doorbell slave read data
+   * - ``s_apb_p*``
+     - in, ``rdata``, ``ready``, ``slverr`` out
+     - sel 1, enable 1, write 1, addr 16, wdata 32, strb 4, prot 3, rdata 32, ready 1, slverr 1
+     - APB4 register slave
+   * - ``host_ctl_req_valid``
+     - out
+     - ``NUM_CHANNELS``
+     - request of channel ``c`` in bit ``c``
+   * - ``ctl_host_req_ready``
+     - in
+     - ``NUM_CHANNELS``
+     - the controller takes the request of channel ``c``
+   * - ``host_ctl_req``
+     - out
+     - ``NUM_CHANNELS`` x ``chan_req_t`` (653)
+     - packet write or read request, entry ``c`` for channel ``c``
+   * - ``ctl_host_rsp_valid``
+     - in
+     - ``NUM_CHANNELS``
+     - response of channel ``c``, never backpressured
+   * - ``ctl_host_rsp``
+     - in
+     - ``NUM_CHANNELS`` x ``chan_rsp_t`` (641)
+     - response header and payload, entry ``c`` for channel ``c``
    * - ``irq``
-     - level
+     - out
+     - 1
      - any enabled bit of ``IRQ_STATUS`` set
 
-AXI4 master. Reads use INCR bursts of up to 64 beats that never cross a 4 KiB
-boundary, with ``arsize`` 6. Up to 32 reads are outstanding. R data returns in
+The channel arrays are packed with channel 0 in the lowest bits, so
+``host_ctl_req[c]`` is a whole ``chan_req_t``. The AXI4 channels carry no
+lock, cache, protection, QoS, region or user signals.
+
+On the AXI4 master, reads use INCR bursts of up to 64 beats within a 4 KiB
+page, with ``arsize`` 6, and up to 32 are outstanding. R data may return in
 any order across IDs and in order within one ID, and ``m_axi_rready`` is high
 whenever reset is released. Writes (result vectors and completion entries)
-use INCR bursts with every strobe set. A completion entry is written
-only after the B responses of every vector it covers. ``rresp`` or ``bresp``
-other than OKAY is an error (see Errors).
+use INCR bursts with every strobe set. A completion entry is written only
+after the B responses of every vector it covers. ``rresp`` or ``bresp`` other
+than OKAY is an error (see Errors).
 
-Channel port. ``host_ctl_req`` holds a packet write (``write`` 1, header and
-payload) or a read request (``write`` 0, ``rd_req``) for the rank given by
-``rank``. The controller moves it to that rank's packet port in the cycle it
-is accepted, so requests to one rank keep their order. Responses of a rank
-come back in order, and the host never backpressures them. The host keeps at
-most 8 reads in flight per rank.
+``host_ctl_req`` holds a packet write (``write`` 1, header and payload) or a
+read request (``write`` 0, ``rd_req``) for the rank given by ``rank``. The
+controller moves it to that rank's packet port in the cycle it is accepted,
+so requests to one rank keep their order. Responses of a rank come back in
+order and are never backpressured. The host keeps at most 8 reads in flight
+per rank.
 
 Packets
 -------
@@ -291,61 +267,27 @@ Packets
 Host to rank header (``pkt_hdr_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 3:0
-     - ``pkt_type``
-     - 1 instruction, 2 register write, 3 register read, 4 abort slot, 5 abort
-       tenant, 6 reset rank
-   * - 7:4
-     - ``tenant``
-     - owner of the packet
-   * - 12:8
-     - ``rank_slot``
-     - rank bag slot (instruction, abort slot)
-   * - 20:13
-     - ``merge_slot``
-     - host merge slot of the bag
-   * - 24:21
-     - ``gen``
-     - generation of the merge slot
-   * - 30:25
-     - ``table_id``
-     - rank table descriptor
-   * - 31
-     - ``weighted``
-     - entries carry FP32 weights
-   * - 32
-     - ``det``
-     - deterministic bag
-   * - 33
-     - ``first``
-     - first packet of the bag at this rank
-   * - 34
-     - ``last``
-     - last packet of the bag at this rank
-   * - 35
-     - ``abort_bag``
-     - with ``last``, the bag ends aborted
-   * - 40:36
-     - ``count``
-     - entries in the payload, 0 to 16 (0 to 8 when weighted)
-   * - 48:41
-     - ``epoch``
-     - link tag of reset rank, chosen by the host, never 0
-   * - 64:49
-     - ``reg_addr``
-     - register write and register read
-   * - 96:65
-     - ``reg_data``
-     - register write data
-   * - 127:97
-     - reserved
-     -
+====== ============== ==============================================================================
+Bits   Field          Meaning
+====== ============== ==============================================================================
+3:0    ``pkt_type``   1 instruction, 2 register write, 3 register read, 4 abort slot, 5 abort
+                       tenant, 6 reset rank
+7:4    ``tenant``     owner of the packet
+12:8   ``rank_slot``  rank bag slot (instruction, abort slot)
+20:13  ``merge_slot`` host merge slot of the bag
+24:21  ``gen``        generation of the merge slot
+30:25  ``table_id``   rank table descriptor
+31     ``weighted``   entries carry FP32 weights
+32     ``det``        deterministic bag
+33     ``first``      first packet of the bag at this rank
+34     ``last``       last packet of the bag at this rank
+35     ``abort_bag``  with ``last``, the bag ends aborted
+40:36  ``count``      entries in the payload, 0 to 16 (0 to 8 when weighted)
+48:41  ``epoch``      link tag of reset rank, chosen by the host, never 0
+64:49  ``reg_addr``   register write and register read
+96:65  ``reg_data``   register write data
+127:97 reserved
+====== ============== ==============================================================================
 
 An instruction's payload holds ``count`` entries. Weighted entry ``k`` (0 to 7)
 is ``{weight[31:0], local_row[31:0]}`` in bits ``[64k+63:64k]``. Unweighted
@@ -365,54 +307,24 @@ chunk).
 Response header (``rsp_hdr_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 3:0
-     - ``rsp_type``
-     - 1 status, 2 chunk, 3 empty (chunk read of a slot with nothing to read)
-   * - 4
-     - ``det``
-     - the slot is in deterministic mode
-   * - 7:5
-     - pad
-     -
-   * - 11:8
-     - ``tenant``
-     - chunk tags, copied from the bag's first packet
-   * - 19:12
-     - ``merge_slot``
-     -
-   * - 23:20
-     - ``gen``
-     -
-   * - 28:24
-     - ``rank_id``
-     - ``RANK_ID`` register
-   * - 33:29
-     - ``rank_slot``
-     -
-   * - 37:34
-     - ``chunk``
-     - chunk index, elements ``16*chunk`` to ``16*chunk+15``
-   * - 38
-     - ``term``
-     - a deterministic term rather than a folded partial
-   * - 39
-     - ``error``
-     - the bag is poisoned
-   * - 43:40
-     - ``cause``
-     - first cause seen for the bag (see Errors)
-   * - 59:44
-     - ``term_seq``
-     - number of the term within the bag at this rank, from 0
-   * - 127:60
-     - reserved
-     -
+====== ============== ======================================================================
+Bits   Field          Meaning
+====== ============== ======================================================================
+3:0    ``rsp_type``   1 status, 2 chunk, 3 empty (chunk read of a slot with nothing to read)
+4      ``det``        the slot is in deterministic mode
+7:5    pad
+11:8   ``tenant``     chunk tags, copied from the bag's first packet
+19:12  ``merge_slot``
+23:20  ``gen``
+28:24  ``rank_id``    ``RANK_ID`` register
+33:29  ``rank_slot``
+37:34  ``chunk``      chunk index, elements ``16*chunk`` to ``16*chunk+15``
+38     ``term``       a deterministic term rather than a folded partial
+39     ``error``      the bag is poisoned
+43:40  ``cause``      first cause seen for the bag (see Errors)
+59:44  ``term_seq``   number of the term within the bag at this rank, from 0
+127:60 reserved
+====== ============== ======================================================================
 
 A status response carries only ``rsp_type`` and ``rank_id``. An empty
 response carries ``rsp_type``, ``rank_id`` and ``rank_slot``.
@@ -420,137 +332,107 @@ response carries ``rsp_type``, ``rank_id`` and ``rank_slot``.
 Status payload (``status_t``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 7:0
-     - ``epoch``
-     - link tag, 0 after the rank leaves reset, then the tag of the last reset rank
-   * - 15:8
-     - ``reg_rd_seq``
-     - counts finished register reads
-   * - 31:16
-     - ``reg_rd_addr``
-     - address of the last finished register read
-   * - 63:32
-     - ``reg_rd_data``
-     - its data
-   * - 95:64
-     - ``slot_complete``
-     - slot ``s`` has a partial or a term to read
-   * - 127:96
-     - ``slot_free``
-     - slot ``s`` may be given to a new bag
-   * - 143:128
-     - ``tenant_idle``
-     - tenant ``t`` has no queued packet and no slot in use
-   * - 159:144
-     - ``fifo_empty``
-     - tenant ``t``'s mailbox FIFO is empty
-   * - 287:160
-     - ``credits``
-     - 8-bit cumulative counter of tenant ``t`` at ``[160+8t+7:160+8t]``
-   * - 511:288
-     - ``term_avail``
-     - terms ready in deterministic slot ``s`` at ``[288+7s+6:288+7s]``
+======= ================= ==========================================================================
+Bits    Field             Meaning
+======= ================= ==========================================================================
+7:0     ``epoch``         link tag, 0 after the rank leaves reset, then the tag of the last reset
+                           rank
+15:8    ``reg_rd_seq``    counts finished register reads
+31:16   ``reg_rd_addr``   address of the last finished register read
+63:32   ``reg_rd_data``   its data
+95:64   ``slot_complete`` slot ``s`` has a partial or a term to read
+127:96  ``slot_free``     slot ``s`` may be given to a new bag
+143:128 ``tenant_idle``   tenant ``t`` has no queued packet and no slot in use
+159:144 ``fifo_empty``    tenant ``t``'s mailbox FIFO is empty
+287:160 ``credits``       8-bit cumulative counter of tenant ``t`` at ``[160+8t+7:160+8t]``
+511:288 ``term_avail``    terms ready in deterministic slot ``s`` at ``[288+7s+6:288+7s]``
+======= ================= ==========================================================================
 
 Credits, slots and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Each instruction packet takes one entry of its tenant's mailbox FIFO at the
-  rank. The host sends one only while it holds a credit for that tenant and
-  rank. ``credits[t]`` counts, modulo 256, every instruction packet of tenant
-  ``t`` that has left the FIFO or was dropped on arrival, so the host gets a
-  credit back for each one. Control packets take no credit and act on arrival.
+* Each instruction packet takes one entry of its tenant's mailbox FIFO, and
+  the host sends one only while it holds a credit for that tenant and rank.
+  ``credits[t]`` counts, modulo 256, every instruction packet of tenant ``t``
+  that has left the FIFO or was dropped on arrival. Control packets take no
+  credit and act on arrival.
 * The host assigns rank slots. A packet with ``first`` opens its slot for a
   bag. The slot must be free and the tenant must hold fewer open slots than
-  its ``slot_quota``, otherwise the packet is dropped and the tenant's
-  protocol error counter counts it. A packet without ``first`` for a slot that
-  is not open for that tenant, or whose ``last`` packet has already arrived,
-  is dropped and counted the same way, and so is a packet that finds no room
-  in its tenant's FIFO. These checks are made on arrival.
+  its ``slot_quota``. A packet without ``first`` must find its slot open for
+  that tenant with no ``last`` packet yet. A packet that breaks either rule,
+  or finds no room in its tenant's FIFO, is dropped on arrival and counted in
+  the tenant's ``ERR_PROTOCOL``.
 * Rows enter the bag in packet order and entry order. Row ``j`` of the bag at
   this rank (from 0) goes to accumulator copy ``j mod 4``.
 * A default-mode slot becomes complete once the rows of its ``last`` packet
   have all been reduced. The host reads chunks ``0`` to ``dim/16 - 1`` of a
-  complete slot, in any order and any number of times. Reading chunk ``dim/16
-  - 1`` frees the slot, unless its table is not valid (see below). A chunk
-  read of a slot that is not complete returns an empty response.
+  complete slot in any order and any number of times, and reading chunk
+  ``dim/16 - 1`` frees the slot, unless its table is not valid. A chunk read
+  of a slot that is not complete, or with ``chunk`` at or past ``dim/16`` of a
+  valid table, returns an empty response and changes nothing.
 * A deterministic slot holds terms, one per row in index order, in a FIFO of
-  ``1024 / dim`` places (4 terms at dim 256, 16 at dim 64, 64 at dim 16). A
-  row is admitted only when its term has a place. A row that finds every
-  place taken waits at the head of its tenant's FIFO, and the tenant's later
-  packets at this rank wait behind it until the host pops a term.
-* ``term_avail`` counts terms ready to read. A chunk read returns chunk ``c``
-  of the head term, and reading chunk ``dim/16 - 1`` pops it. Terms leave in
-  row order, and ``term_seq`` numbers them from 0. ``slot_complete`` is set
-  while ``term_avail`` is nonzero.
+  ``1024 / dim`` places (4 terms at dim 256, 64 at dim 16). A row is admitted
+  only when its term has a place. A row that finds every place taken waits at
+  the head of its tenant's FIFO, and the tenant's later packets at this rank
+  wait behind it until the host pops a term.
+* ``term_avail`` counts terms ready to read, and ``slot_complete`` is set
+  while it is nonzero. A chunk read returns chunk ``c`` of the head term, and
+  reading chunk ``dim/16 - 1`` pops it. Terms leave in row order, numbered by
+  ``term_seq`` from 0.
 * A deterministic slot stays taken until its ``last`` packet has been handled
-  and every term has been popped, in whichever order the two happen. It is
-  free from then on, so a status issued after the bag's last packet that
-  shows the slot free tells the host it may give the slot to a new bag.
+  and every term has been popped, in either order. A status issued after the
+  bag's last packet that shows the slot free lets the host reuse it.
 * A row refused by the bounds or owner check, or with an uncorrectable error
-  in any of its bursts, still takes a place and gives a term, so the terms
-  after it keep their numbers. Its data is not defined. The poisoned term and
+  in any of its bursts, still takes a place and gives a term, so the later
+  terms keep their numbers. Its data is not defined. The poisoned term and
   every chunk read from the slot after it carry ``error`` and the bag's first
   ``cause``, and the host must abort the bag when it sees one.
 * A default-mode slot whose bag brought no row (only an end-only packet)
   reads as +0.0 in every chunk. A deterministic slot with no row becomes free
   once its end-only packet is handled and has nothing to read.
-* A chunk read with ``chunk`` at or past ``dim/16`` of a valid table returns
-  an empty response and changes nothing.
 * ``dim`` is that of the slot's table descriptor when the chunk is read. A
-  table that is not valid has no chunk count at the rank, whatever its
-  ``dim`` field holds, and neither has a table of ``dim`` 0. Every table is
-  in that state after a rank reset until software writes it again. The rows
-  of such a table fail the owner check, so its bag is poisoned with cause 2
+  table that is not valid, or of ``dim`` 0, has no chunk count at the rank.
+  Every table is in that state after a rank reset until software writes it
+  again. Its rows fail the owner check, so the bag is poisoned with cause 2
   and no DRAM read is made for them.
 * Every chunk read of a complete slot whose table is not valid, whatever its
   ``chunk``, returns the slot's partial or head term with ``error`` set and
-  the bag's first ``cause`` (cause 2 when none of its rows was refused, as
-  for a bag of one end-only packet). No such read frees the slot or pops a
-  term. The slot stays taken and complete, with its terms counted in
-  ``term_avail``, until abort slot, abort tenant or reset rank frees it.
-  A deterministic slot of a table of ``dim`` 0 has 64 places.
+  the bag's first ``cause`` (cause 2 when no row was refused). No such read
+  frees the slot or pops a term, so the slot stays complete, with its terms
+  counted in ``term_avail``, until abort slot, abort tenant or reset rank
+  frees it. A deterministic slot of a table of ``dim`` 0 has 64 places.
 * A flagged chunk does not show whether its read freed the slot. On a flagged
-  chunk the host aborts the bag, sends abort slot for the slot (unless it
-  does so already for the abort), and gives the slot to a new bag only once
-  a status issued after that abort slot shows it free.
-* Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows of it not
-  yet read from DRAM are discarded, later instruction packets of it are
-  discarded until the one with ``last``, and the slot becomes free once that
-  packet has been discarded and every read already issued has drained. A
-  slot whose ``last`` packet has been handled is freed once its reads have
-  drained. Abort slot of a slot that is free or open for another tenant is
-  ignored and is not an error. Terms that an aborted deterministic slot
-  still holds are dropped when it becomes free, so a later bag on the slot
-  shows only its own terms in ``term_avail``.
+  chunk the host aborts the bag, sends abort slot for the slot, and reuses the
+  slot only once a status issued after that abort slot shows it free.
+* Abort slot (``tenant``, ``rank_slot``) marks the slot aborted. Rows not yet
+  read from DRAM are discarded, and later instruction packets of the slot are
+  discarded up to the one with ``last``. The slot becomes free once that
+  packet has been discarded, or was already handled, and every read already
+  issued has drained. Terms that the slot still holds are dropped when it
+  becomes free. Abort slot of a slot that is free or open for another tenant
+  is ignored and is not an error.
 * Abort tenant discards the tenant's FIFO and frees every slot of the tenant
-  once its reads have drained, without waiting for a ``last`` packet.
+  once its reads have drained, without waiting for a ``last`` packet, and
   ``tenant_idle`` then rises. The host sends nothing more for the tenant until
   its teardown is done.
 * Reset rank (``epoch``) discards every FIFO, aborts every slot, and sets the
   status epoch to the packet's ``epoch``. The credit counters keep counting,
   and registers and error counters keep their values. The new tag is visible
-  to a status read issued 8 or more cycles after the reset rank packet.
+  to a status read issued 8 or more cycles after the packet.
 * Packets discarded by abort slot, abort tenant or reset rank count in
-  ``credits`` and are not protocol errors.
-  The host assigns epochs by incrementing and skipping 0, so a rank that has
-  been reset shows an epoch other than the one the host assigned.
+  ``credits`` and are not protocol errors. The host assigns epochs by
+  incrementing and skipping 0.
 * Register write sets ``reg_addr`` to ``reg_data``. Register read makes
   ``reg_rd_addr`` and ``reg_rd_data`` of later status reads show the register
-  and increments ``reg_rd_seq``. The result is visible to a status read issued
-  8 or more cycles after the register read packet.
+  and increments ``reg_rd_seq``, visible to a status read issued 8 or more
+  cycles after the packet.
 
 Link start
 ~~~~~~~~~~
 
-The status field ``epoch`` holds the link tag. The host chooses a nonzero tag
-and writes it with reset rank, and a rank reset clears it to 0, so a rank
-reset is always seen, whatever tags were used before.
+The status field ``epoch`` holds the link tag. The host writes a nonzero tag
+with reset rank, and a rank reset clears it to 0, so a rank reset is always
+seen.
 
 While the tag is 0 the rank drops every instruction packet and ignores abort
 slot and abort tenant. A dropped instruction counts in ``credits`` and in its
@@ -569,12 +451,11 @@ A rank in reset answers no read. Reads that the rank has not answered when
 its ``rst_n`` falls, and reads issued while it is in reset or in the 4 cycles
 after, get no response from the controller. A rank reset also clears every
 rank register (``RANK_ID``, tenant configuration, table descriptors, timing
-and address map), and the host does not restore them. Software writes them
-again through indirect access after the link is up. Bags that reach the
-rank before that fail the owner check at every row and are aborted with
-cause 2, or with the link start cause, and their slots are freed by abort
-slot as stated for a table that is not valid. Other bags, of other tenants
-or at other ranks, are not affected.
+and address map), and software writes them again through indirect access
+after the link is up. Bags that reach the rank before that fail the owner
+check at every row and are aborted with cause 2, or with the link start
+cause, and their slots are freed by abort slot as for a table that is not
+valid. Bags of other tenants or at other ranks are not affected.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -593,11 +474,11 @@ Where requests meet
        stale. If the abort comes first, the chunk is dropped. The completion
        entry counts the bag once, as written or aborted.
    * - Abort slot against a chunk read already issued
-     - The channel port discards the response of every read to that rank
-       slot from the abort until status shows the slot free.
+     - The channel port discards the response of every read to that rank slot
+       from the abort until status shows the slot free.
    * - Doorbell write against a descriptor read of the same ring
-     - The new tail is used from the cycle after the write. Software must
-       make the descriptor visible in memory before it rings.
+     - The new tail is used from the cycle after the write. Software must make
+       the descriptor visible in memory before it rings.
    * - Register write against traffic
      - Tenant configuration, table descriptors and the pattern table may be
        changed only while every tenant that uses them is disabled and idle.
@@ -606,8 +487,8 @@ Where requests meet
        traffic give undefined results for the tenants concerned and never
        affect another tenant's isolation.
    * - Window close against a command being selected
-     - No ACT issues from the cycle close is sampled. An RD or PRE selected
-       in that cycle may issue.
+     - No ACT issues from the cycle close is sampled. An RD or PRE selected in
+       that cycle may issue.
    * - Packet write and read request in the same cycle
      - The read is ordered before the write.
    * - Rank register write against traffic
@@ -621,55 +502,28 @@ Rank registers are 32 bits wide, reached only through register write and
 register read packets, at byte addresses in ``reg_addr``. A read of an
 unmapped address returns 0, and a write to one is ignored.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Fields (reset value)
-   * - 0x0000
-     - ``RANK_ID``
-     - [4:0] id used in chunk tags (0)
-   * - 0x0004
-     - ``TIMING0``
-     - [7:0] tRCD (9), [15:8] tRP (9), [23:16] tRAS (18), [31:24] tRC (27)
-   * - 0x0008
-     - ``TIMING1``
-     - [7:0] tCCD_S (2), [15:8] tCCD_L (3), [23:16] tRRD_S (2), [31:24]
-       tRRD_L (3)
-   * - 0x000C
-     - ``TIMING2``
-     - [7:0] tFAW (10)
-   * - 0x0010
-     - ``ADDRMAP``
-     - [2:0] ``col_bits``, 1 to 5 (5)
-   * - 0x0100 + 4t
-     - ``TENANT_CFG[t]``
-     - [3:0] weight, 1 to 15 (1), [13:8] slot quota, 0 to 32 (2), [22:16]
-       mailbox base (8t), [31:24] mailbox depth (8)
-   * - 0x0200 + 16t
-     - ``ERR_ECC_CORR[t]``
-     - corrected ECC beats, read-only, wraps
-   * - 0x0204 + 16t
-     - ``ERR_ECC_UNCORR[t]``
-     - bursts with an uncorrectable beat, read-only
-   * - 0x0208 + 16t
-     - ``ERR_BOUNDS[t]``
-     - rows refused by the bounds or owner check, read-only
-   * - 0x020C + 16t
-     - ``ERR_PROTOCOL[t]``
-     - instruction packets dropped on arrival (including those dropped while
-       the link tag is 0), read-only
-   * - 0x1000 + 16n
-     - ``TABLE_CFG[n]``
-     - [0] valid, [7:4] owner, [11:8] format, [20:12] dim, [28:24] row
-       bursts, 1 to 16 (all 0)
-   * - 0x1004 + 16n
-     - ``TABLE_BASE[n]``
-     - [26:0] base burst address (0)
-   * - 0x1008 + 16n
-     - ``TABLE_ROWS[n]``
-     - local row count (0)
+============ ===================== =================================================================
+Address      Name                  Fields (reset value)
+============ ===================== =================================================================
+0x0000       ``RANK_ID``           [4:0] id used in chunk tags (0)
+0x0004       ``TIMING0``           [7:0] tRCD (9), [15:8] tRP (9), [23:16] tRAS (18), [31:24] tRC
+                                    (27)
+0x0008       ``TIMING1``           [7:0] tCCD_S (2), [15:8] tCCD_L (3), [23:16] tRRD_S (2), [31:24]
+                                    tRRD_L (3)
+0x000C       ``TIMING2``           [7:0] tFAW (10)
+0x0010       ``ADDRMAP``           [2:0] ``col_bits``, 1 to 5 (5)
+0x0100 + 4t  ``TENANT_CFG[t]``     [3:0] weight, 1 to 15 (1), [13:8] slot quota, 0 to 32 (2),
+                                    [22:16] mailbox base (8t), [31:24] mailbox depth (8)
+0x0200 + 16t ``ERR_ECC_CORR[t]``   corrected ECC beats, read-only, wraps
+0x0204 + 16t ``ERR_ECC_UNCORR[t]`` bursts with an uncorrectable beat, read-only
+0x0208 + 16t ``ERR_BOUNDS[t]``     rows refused by the bounds or owner check, read-only
+0x020C + 16t ``ERR_PROTOCOL[t]``   instruction packets dropped on arrival (including those dropped
+                                    while the link tag is 0), read-only
+0x1000 + 16n ``TABLE_CFG[n]``      [0] valid, [7:4] owner, [11:8] format, [20:12] dim, [28:24] row
+                                    bursts, 1 to 16 (all 0)
+0x1004 + 16n ``TABLE_BASE[n]``     [26:0] base burst address (0)
+0x1008 + 16n ``TABLE_ROWS[n]``     local row count (0)
+============ ===================== =================================================================
 
 Mailbox regions of different tenants must not overlap and must lie within the
 128 entries. A depth of 0 gives the tenant no FIFO.
@@ -734,45 +588,21 @@ Host descriptor and rings
 Descriptor (``desc_t``, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 3:0
-     - ``op``
-     - 0 SUM, 1 WSUM, 2 MEAN
-   * - 7:4
-     - ``fmt``
-     - row format, must match the host table descriptor
-   * - 8
-     - ``det``
-     - deterministic mode
-   * - 21:16
-     - ``table_id``
-     - host and rank table descriptor
-   * - 47:32
-     - ``dim``
-     - 16 to 256, a multiple of 16, must match the host table descriptor
-   * - 63:48
-     - ``tag``
-     - returned in the completion entry
-   * - 95:64
-     - ``bags``
-     - number of bags
-   * - 191:128
-     - ``idx_ptr``
-     - 32-bit unsigned indices, 4-byte aligned
-   * - 255:192
-     - ``off_ptr``
-     - ``bags + 1`` 32-bit unsigned offsets, 4-byte aligned
-   * - 319:256
-     - ``wgt_ptr``
-     - FP32 weights, one per index, 4-byte aligned, read for WSUM only
-   * - 383:320
-     - ``out_ptr``
-     - FP32 results, 64-byte aligned, bag ``b`` at ``out_ptr + 4*b*dim``
+======= ============ =================================================================
+Bits    Field        Meaning
+======= ============ =================================================================
+3:0     ``op``       0 SUM, 1 WSUM, 2 MEAN
+7:4     ``fmt``      row format, must match the host table descriptor
+8       ``det``      deterministic mode
+21:16   ``table_id`` host and rank table descriptor
+47:32   ``dim``      16 to 256, a multiple of 16, must match the host table descriptor
+63:48   ``tag``      returned in the completion entry
+95:64   ``bags``     number of bags
+191:128 ``idx_ptr``  32-bit unsigned indices, 4-byte aligned
+255:192 ``off_ptr``  ``bags + 1`` 32-bit unsigned offsets, 4-byte aligned
+319:256 ``wgt_ptr``  FP32 weights, one per index, 4-byte aligned, read for WSUM only
+383:320 ``out_ptr``  FP32 results, 64-byte aligned, bag ``b`` at ``out_ptr + 4*b*dim``
+======= ============ =================================================================
 
 Other bits are reserved. Bag ``b`` holds indices ``off[b]`` to ``off[b+1] -
 1``. A bag with ``off[b+1] < off[b]`` or longer than 65,535 indices is
@@ -781,43 +611,25 @@ aborted.
 Completion entry (``cpl_t``, 64 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 15:0
-     - ``tag``
-     - from the descriptor
-   * - 19:16
-     - ``status``
-     - 0 OK, 1 some bags aborted, 2 descriptor refused, 3 AXI read error
-   * - 23:20
-     - ``first_cause``
-     - cause of the first aborted bag or of the refusal
-   * - 63:32
-     - ``desc_index``
-     - submission ring position of the descriptor
-   * - 95:64
-     - ``bags_written``
-     - vectors written with an OKAY response
-   * - 127:96
-     - ``bags_aborted``
-     - bags not written
-   * - 511
-     - ``phase``
-     - 1 on the first pass of the completion ring, flipping on each wrap
+====== ================ =================================================================
+Bits   Field            Meaning
+====== ================ =================================================================
+15:0   ``tag``          from the descriptor
+19:16  ``status``       0 OK, 1 some bags aborted, 2 descriptor refused, 3 AXI read error
+23:20  ``first_cause``  cause of the first aborted bag or of the refusal
+63:32  ``desc_index``   submission ring position of the descriptor
+95:64  ``bags_written`` vectors written with an OKAY response
+127:96 ``bags_aborted`` bags not written
+511    ``phase``        1 on the first pass of the completion ring, flipping on each wrap
+====== ================ =================================================================
 
 Every bag of a descriptor that is not written is counted as aborted, whether
-or not it was dispatched. This includes the bags that a refusal, an AXI read
-error or a teardown kept from being dispatched, so ``bags_written +
-bags_aborted`` equals ``bags`` for every descriptor that was read. The same
-bags, counted once each, move ``BAGS_ABORTED`` and the error log (see Error
-log). A descriptor whose own ring line returns an AXI read error completes
-with status 3, first cause 5, and ``bags_written`` and ``bags_aborted`` 0.
-Its ``tag`` is undefined, because the descriptor was never read.
-A completion entry whose write gets an error response is not written again.
+or not it was dispatched, so ``bags_written + bags_aborted`` equals ``bags``
+for every descriptor that was read. The same bags, counted once each, move
+``BAGS_ABORTED`` and the error log. A descriptor whose own ring line returns
+an AXI read error completes with status 3, first cause 5, and
+``bags_written`` and ``bags_aborted`` 0, and its ``tag`` is undefined. A
+completion entry whose write gets an error response is not written again.
 ``CQ_TAIL`` still counts it, the error is logged with cause 6, and later
 entries post as usual.
 
@@ -998,17 +810,16 @@ A refused descriptor keeps status 2 and one stopped by an AXI read error
 status 3. A descriptor not yet fetched gets no completion entry.
 
 Teardown done is set once every such completion entry has posted, every bag
-of the tenant has been aborted or written and every unit holds no work of the
-tenant, and no sooner than 3 cycles after the request. A completion ring
-that is full therefore holds teardown done back until software consumes
-entries.
+of the tenant has been aborted or written and no unit holds work of the
+tenant, and no sooner than 3 cycles after the request. Note that a full
+completion ring holds it back until software consumes entries.
+
 ``STALE_DROPS`` counts for every tenant together and wraps. It counts only
 chunks dropped by the merge's tag check, not responses that a channel port
-discards under an abort fence. ``SQ_HEAD``,
-``SQ_TAIL`` and ``CQ_TAIL`` show the current counts. ``IRQ_STATUS`` bit ``t``
-is set when a completion entry of tenant ``t`` has been written. Every
-``IRQ_STATUS`` bit is set by its event whatever ``IRQ_ENABLE`` holds, and
-the enable only gates ``irq``.
+discards under an abort fence. ``IRQ_STATUS`` bit ``t`` is set when a
+completion entry of tenant ``t`` has been written. Every ``IRQ_STATUS`` bit is
+set by its event whatever ``IRQ_ENABLE`` holds, and the enable only gates
+``irq``.
 
 Error log
 ~~~~~~~~~
@@ -1039,14 +850,13 @@ A packet dropped by a rank (cause 11) is counted only in its
 
 A logged error adds 1 to ``ERR_COUNT``, sets bit ``cause`` of
 ``ERR_CAUSES`` and bit ``16 + t`` of ``IRQ_STATUS``, and replaces
-``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` with its own record. The three
-change together, so software that reads ``ERR_COUNT`` before and after them
-and sees it unchanged has read one record. A field that the error does not
-give reads 0, and its valid bit in ``ERR_INFO`` is clear. The bags of one
-descriptor that were never dispatched are logged together in one cycle. They
-add their number to ``ERR_COUNT`` and set their cause bit and the interrupt
-bit, but leave ``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` as they were,
-because they hold no merge slot.
+``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` together with its own record, so
+software that sees ``ERR_COUNT`` unchanged before and after reading them has
+read one record. A field that the error does not give reads 0, and its valid
+bit in ``ERR_INFO`` is clear. The bags of one descriptor that were never
+dispatched are logged together in one cycle. They add their number to
+``ERR_COUNT`` and set their cause bit and the interrupt bit, but leave
+``ERR_LAST``, ``ERR_DESC`` and ``ERR_INFO`` as they were.
 
 .. list-table::
    :header-rows: 1
@@ -1081,19 +891,18 @@ splitter saw go down under the bag (the lowest such destination when there
 are several).
 
 The descriptor fetch and the merge can each log one error per cycle, and the
-merge can log the bags of one descriptor that were never dispatched in the
-same cycle. When
-several log errors of one tenant in the same cycle, ``ERR_COUNT`` grows by
-their sum, every cause is set in ``ERR_CAUSES``, and ``ERR_LAST``,
-``ERR_DESC`` and ``ERR_INFO`` hold the merge's record of an aborted bag if
-there is one, else the descriptor fetch's record.
+merge can also log the never-dispatched bags of one descriptor in the same
+cycle. When several errors of one tenant are logged in one cycle,
+``ERR_COUNT`` grows by their sum, every cause is set in ``ERR_CAUSES``, and
+the record is the merge's for an aborted bag if there is one, else the
+descriptor fetch's.
 
-``ERR_CAUSES`` and ``IRQ_STATUS`` bits are cleared by writing 1. A bit that
-an event sets in the cycle its clear is written stays set, so no event is
-lost. ``ERR_COUNT``, ``ERR_LAST``, ``ERR_DESC``, ``ERR_INFO`` and the bag
-counters are cleared only by reset. ``irq`` is a registered OR of
-``IRQ_STATUS`` and ``IRQ_ENABLE``: it rises in the cycle after a bit is set
-in both and falls in the cycle after the last such bit is cleared or masked.
+A bit of ``ERR_CAUSES`` or ``IRQ_STATUS`` that an event sets in the cycle its
+clear is written stays set. ``ERR_COUNT``, ``ERR_LAST``, ``ERR_DESC``,
+``ERR_INFO`` and the bag counters are cleared only by reset. ``irq`` is a
+registered OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``. It rises in the cycle
+after a bit is set in both and falls in the cycle after the last such bit is
+cleared or masked.
 
 Indirect rank register access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

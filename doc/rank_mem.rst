@@ -26,18 +26,12 @@ and ``cnmp_rank_ds_oldest`` (oldest-entry pick from an age matrix).
 Address generator
 -----------------
 
-The generator is a four-stage row pipeline in front of a burst splitter. Every
-stage advances when the next one is free, so the row stream is accepted at one
-row per cycle while the splitter keeps up.
-
-* S1 registers the row request.
-* S2 registers the table descriptor, read from ``regs_tables`` by table id.
-* S3 checks owner, validity and bounds, and computes ``local_row *
-  row_bursts``.
-* S4 adds the base, giving the first and the last burst address of the row.
-* The splitter emits one allocation per cycle while ``rr_ag_free_valid`` is
-  high. The burst address is incremented, not recomputed, and mapped with the
-  registered ``col_bits``.
+The generator is a four-stage row pipeline in front of a burst splitter, and
+each stage advances when the next one is free. S1 registers the row, S2 the
+table descriptor, S3 checks owner, validity and bounds and computes
+``local_row * row_bursts``, and S4 adds the base. The splitter then emits one
+allocation per cycle while ``rr_ag_free_valid`` is high, incrementing the
+burst address and mapping it with the registered ``col_bits``.
 
 Every allocation drives ``ag_rr_alloc_valid`` and ``ag_rd_slot_alloc_valid``
 in the same cycle. A data burst reaches its read queue one cycle later, so its
@@ -55,29 +49,14 @@ with ``CAUSE_ABORT``.
 
 Unused reservations go back on ``ag_sched_ret`` one cycle after the allocation:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Allocation
-     - ``rq0``
-     - ``rq1``
-     - ``rb``
-   * - burst on subchannel 0
-     - 0
-     - 1
-     - 0
-   * - burst on subchannel 1
-     - 1
-     - 0
-     - 0
-   * - refused row
-     - ``n``
-     - ``n``
-     - ``n - 1``
-   * - end-only marker
-     - nothing returned
-     -
-     -
+===================== ================ ======= =========
+Allocation            ``rq0``          ``rq1`` ``rb``
+===================== ================ ======= =========
+burst on subchannel 0 0                1       0
+burst on subchannel 1 1                0       0
+refused row           ``n``            ``n``   ``n - 1``
+end-only marker       nothing returned
+===================== ================ ======= =========
 
 Here ``n`` is ``row_bursts``, or 1 for a table with ``row_bursts`` 0, which is
 what the mailbox reserved for the row.
@@ -88,19 +67,12 @@ DRAM scheduler
 Read queue
 ~~~~~~~~~~
 
-The queue is 48 entries of flops. An entry holds bank (bank group and bank),
-row, column, return buffer index, slot and tenant (from ``slots_state``), a
-first mark (below), plus a valid bit and a hit bit that is set
-while the entry's row is open in its bank. The hit bit is kept up to date by
-the commands, so no comparator sits on the select path. An ACT sets it for
-every entry of that bank and row, PRE and PREA clear it, and a new entry
-compares against the bank state and the command issued in its own cycle.
-
-A new entry goes to the lowest free index. Two 48 x 48 flop matrices are
-rewritten in the row and column of the new entry: an age matrix (which other
-entries are older) and a same-bank matrix. We keep full matrices rather than
-the triangle because the row and column updates are then plain vector
-operations.
+The queue is 48 entries of flops. An entry holds bank group and bank, row,
+column, return buffer index, slot and tenant, a first mark, a valid bit and a
+hit bit that is set while the entry's row is open in its bank. The commands
+keep the hit bit current, so no comparator sits on the select path. A new
+entry goes to the lowest free index and is written into two 48 x 48 flop
+matrices, an age matrix and a same-bank matrix.
 
 Selection and issue
 ~~~~~~~~~~~~~~~~~~~
@@ -116,32 +88,23 @@ Selection takes two stages.
    command issued in the select cycle was not visible to the select. The RD
    goes first. The ACT or PRE issues when no RD does.
 
-Timing readiness is therefore computed as "legal next cycle if nothing issues
-now" for the select and "legal now" for the issue. With tCCD_S of 2 this
-lets an RD issue every other cycle, with ACT and PRE in the cycles between.
-
-PREA takes priority over everything while the window controller requests it.
+Timing readiness is "legal next cycle if nothing issues now" for the select
+and "legal now" for the issue, so with tCCD_S of 2 an RD can issue every
+other cycle. PREA goes first while the window controller requests it.
 
 A burst whose tenant holds no other entry in the queue when it arrives is
-marked first. It is nearly always the first burst of a tenant that has just
-become active. Both picks take the oldest marked request if there is one, and
-the oldest request otherwise. The age matrix and the row-hit cap keep arrival
-order, so a marked burst still waits for the hits to the open row that arrived
-before it, but not for the older misses of its bank. Without the mark, a new
-tenant whose row falls on a bank holding 47 misses would wait 47 x 27 = 1,269
-cycles for them.
+marked first. Both picks take the oldest marked request if there is one, and
+the oldest request otherwise. A marked burst still waits for the earlier hits
+to the open row, but not for the older misses of its bank, which would
+otherwise cost a new tenant up to 47 x 27 = 1,269 cycles.
 
 Abort discard
 ~~~~~~~~~~~~~
 
 An entry whose slot is aborted in ``slots_state`` is dropped without an RD.
-The lowest such entry is picked from flops and registered, and it leaves in
-the next cycle in which no RD issues. The drop is reported on
-``ds_sched_rq_free`` like an RD and on ``ds_rr_discard_valid`` and
-``ds_rr_discard_idx``, so the return buffer entry is handed to the reduction
-as an abort marker. Discards also run while the window is closed, which lets
-an aborted slot drain without a window. A candidate that has just left, or
-lost its cycle to an RD, is masked for one cycle.
+The lowest such entry is picked and registered, and it leaves in the next
+cycle in which no RD issues, reported on ``ds_sched_rq_free`` and
+``ds_rr_discard_*``. Discards also run while the window is closed.
 
 Row-hit cap
 ~~~~~~~~~~~
@@ -154,73 +117,47 @@ older request is opened next. ACT, PRE and PREA clear the count.
 Timing counters
 ~~~~~~~~~~~~~~~
 
-``cnmp_rank_ds_bank_timer`` holds, per bank, down-counters for tRCD, tRAS and
-the next ACT (tRC after ACT, tRP after PRE or PREA, whichever ends later), per
-bank group tCCD_L and tRRD_L, and per subchannel tCCD_S, tRRD_S and four tFAW
-counters, one per ACT of the last four. A counter is loaded with ``t - 1`` and
-reaches zero exactly ``t`` cycles after the command. The timing set is taken
-from a registered copy of ``regs_cfg.timing`` (reset value ``DEFAULT_TIMING``).
+``cnmp_rank_ds_bank_timer`` holds down-counters per bank for tRCD, tRAS and
+the next ACT (the later of tRC and tRP), per bank group for tCCD_L and
+tRRD_L, and per subchannel for tCCD_S, tRRD_S and the last four ACTs for tFAW.
+A counter is loaded with ``t - 1`` and reaches zero ``t`` cycles after the
+command. The timing set comes from a registered copy of ``regs_cfg.timing``.
 
 Window controller
 -----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - State
-     - Released
-     - Schedulers
-   * - idle
-     - 1
-     - nothing issues
-   * - open
-     - 0
-     - every command, ACT while close is low
-   * - closing
-     - 0
-     - RD and PRE, PREA once both subchannels report every open bank past tRAS
-   * - tRP wait
-     - 0
-     - nothing issues
-   * - drain
-     - 1
-     - nothing issues, waiting for grant to drop
+======== ======== =======================================================================
+State    Released Schedulers
+======== ======== =======================================================================
+idle     1        nothing issues
+open     0        every command, ACT while close is low
+closing  0        RD and PRE, PREA once both subchannels report every open bank past tRAS
+tRP wait 0        nothing issues
+drain    1        nothing issues, waiting for grant to drop
+======== ======== =======================================================================
 
 Released falls in the cycle after grant is first sampled and rises ``t_rp``
-cycles after the PREA, which both subchannels issue in the same cycle. The ACT
-enable is gated with the raw ``ctl_rank_win_close`` input, because no ACT may
-issue in the cycle in which close is first sampled. This makes a short
-combinational path from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
-Unissued entries stay in the queues for the next window.
+cycles after the PREA, which both subchannels issue in the same cycle. The
+ACT enable is gated with the raw ``ctl_rank_win_close`` input, because no ACT
+may issue in the cycle in which close is first sampled, so a short
+combinational path runs from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
 
 Signals between the schedulers and the window controller:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Width
-     - Meaning
-   * - ``win_ds_open``
-     - 2
-     - the subchannel may issue this cycle
-   * - ``win_ds_act_allow``
-     - 2
-     - ACT allowed (open and close low)
-   * - ``win_ds_prea_req``
-     - 2
-     - issue PREA this cycle
-   * - ``ds_win_prea_ready``
-     - 2
-     - every open bank has met tRAS
-   * - ``ds_win_prea_issued``
-     - 2
-     - PREA issued this cycle
+====================== ===== ===================================
+Signal                 Width Meaning
+====================== ===== ===================================
+``win_ds_open``        2     the subchannel may issue this cycle
+``win_ds_act_allow``   2     ACT allowed (open and close low)
+``win_ds_prea_req``    2     issue PREA this cycle
+``ds_win_prea_ready``  2     every open bank has met tRAS
+``ds_win_prea_issued`` 2     PREA issued this cycle
+====================== ===== ===================================
 
 Checkers
 --------
 
-Bound checkers (``rtl/rank/chk``, bound by ``cnmp_rank_mem_bind.sv``) assert:
+Bound checkers in ``rtl/rank/chk`` assert:
 
 * address generator: row stream stable while valid and not ready, every data
   burst allocated before it is queued and queued once, at most one queue
@@ -237,48 +174,36 @@ Bound checkers (``rtl/rank/chk``, bound by ``cnmp_rank_mem_bind.sv``) assert:
   after the later PREA, and the last command within 48 cycles of close with the
   default timing set.
 
-Verification and results
-------------------------
+Verification
+------------
 
 The unit testbench (``dv/unit/rank_dram_sched``) drives both schedulers and
 the window controller with a request stream that reserves each row in both
-queues before it enters, as the tenant scheduler does. Its timing and window
-checker is written from the interface specification, section "DRAM command
-and data ports", and does not use the RTL counters. It also checks that every
-request issues exactly once at its own address and open row, and that no bank
-serves more than four hits while an older request to it waits for another row.
-
-``make test TESTS_FILTER=rank_dram_sched`` runs:
+queues first, as the tenant scheduler does. Its timing and window checker is
+written from the interface specification without the RTL counters. It also
+checks that every request issues once at its own address and open row, and
+the row-hit cap. The address generator has no unit testbench and is covered
+by the rank tests.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Traffic
-     - Result
+     - Check
    * - ``rank_dram_sched_perf``
      - random 256-byte BF16 rows over 16 tables, window open for 200,000
        cycles, default timing
-     - data bus busy 93.9% (subchannel 0) and 94.5% (subchannel 1),
-       target 70%
+     - each data bus busy at least 70%
    * - ``rank_dram_sched_window``
      - random rows, windows of 30 to 3,000 cycles, default timing, one run
        with a reset under traffic
-     - 57, 66 and 34 windows, worst close to last command 17 cycles, target
-       48
+     - last command within 48 cycles of every close
    * - ``rank_dram_sched_hot``
      - rows of 1 to 16 bursts on 3 to 8 banks and 2 to 3 rows, default and
        random timing sets
      - every rule and the hit cap hold
    * - ``rank_dram_sched_abort``
      - random rows and windows, one slot of 32 aborted throughout
-     - every request of that slot leaves by discard or RD, exactly once,
-       and only that slot's requests are discarded
-
-One scheduler synthesized alone meets the clock, with its figures in
-*Centaury-NMP verification*, section Unit synthesis. Its worst path runs from
-``win_ds_act_allow`` through the ACT/PRE pick into its candidate register. It
-has not been laid out.
-
-The address generator has no unit testbench of its own. It is covered by the
-rank engine tests.
+     - every request of that slot leaves once, by discard or RD, and only
+       that slot's requests are discarded
