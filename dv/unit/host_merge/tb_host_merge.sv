@@ -1029,8 +1029,8 @@ module tb_host_merge;
         pc.chunk.hdr.cause = b.flag_cause;
       end
       st.chunks.push_back(pc);
-      // A repeat of a term's last chunk would match the next term granted at this source, so
-      // only earlier chunks are repeated.
+      // Only the first chunk is repeated here. Repeats of a term's last chunk after the next
+      // grant at its source come from repeat_last_term.
       if (b.repeat_chunks && c == 0 && b.dim > CHUNK_FP32) begin
         pc.stale = 1'b1;
         st.chunks.push_back(pc);
