@@ -47,10 +47,12 @@ module cnmp_host_cp_read
   logic [CP_PLACE_W-1:0] lost_places;
   logic is_status;
   logic push;
+  logic push_q;
   logic pop;
   logic release_place;
   logic fifo_in_ready;
   chunk_entry_t fifo_in_data;
+  chunk_entry_t push_data_q;
   chunk_entry_t fifo_out_data;
   // verilator lint_off UNUSEDSIGNAL
   // The place counter tracks occupancy, so the FIFO's own count is only for the checker.
@@ -136,7 +138,7 @@ module cnmp_host_cp_read
   assign pop = cp_mg_chunk_valid && mg_cp_chunk_ready;
   assign release_place = |read_chunk_valid && !push;
   assign read_place = read_place_q != '0;
-  assign read_overflow = push && !fifo_in_ready;
+  assign read_overflow = push_q && !fifo_in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,11 +150,26 @@ module cnmp_host_cp_read
   end
 
   // CHUNK BUFFER
+  // A kept chunk is written into the buffer a cycle after the slot lookup that keeps it, to
+  // keep that lookup off the write enables of the buffer macros. Its place is already held,
+  // so the buffer still has room.
   assign fifo_in_data = '{
           rank: read_rsp_q.rank,
           hdr: read_rsp_q.hdr[CP_RSP_HDR_USED-1:0],
           payload: read_rsp_q.payload
       };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    push_data_q <= fifo_in_data;
+  end
 
   cnmp_fifo_ram #(
       .WIDTH($bits(chunk_entry_t)),
@@ -160,9 +177,9 @@ module cnmp_host_cp_read
   ) u_chunk_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push),
+      .in_valid (push_q),
       .in_ready (fifo_in_ready),
-      .in_data  (fifo_in_data),
+      .in_data  (push_data_q),
       .out_valid(cp_mg_chunk_valid),
       .out_ready(mg_cp_chunk_ready),
       .out_data (fifo_out_data),

@@ -39,14 +39,16 @@ module cnmp_host_chan_port_chk
     input logic        [RANKS_PER_CHANNEL-1:0] pack_open_q,
 
     // INTERNAL STATE
-    input logic [RANKS_PER_CHANNEL-1:0]                    link_up,
-    input logic [RANKS_PER_CHANNEL-1:0]                    drain,
-    input logic [RANKS_PER_CHANNEL-1:0][CP_RD_COUNT_W-1:0] read_inflight_q,
-    input logic [       CP_PLACE_W-1:0]                    read_place_q,
-    input logic                                            read_overflow,
-    input logic [RANKS_PER_CHANNEL-1:0]                    read_lost,
-    input logic [RANKS_PER_CHANNEL-1:0]                    read_take,
-    input logic                                            abort_pend_q,
+    input logic [       RANKS_PER_CHANNEL-1:0]                    link_up,
+    input logic [       RANKS_PER_CHANNEL-1:0]                    drain,
+    input logic [       RANKS_PER_CHANNEL-1:0][CP_RD_COUNT_W-1:0] read_inflight_q,
+    input logic [              CP_PLACE_W-1:0]                    read_place_q,
+    input logic                                                   read_overflow,
+    input logic [$clog2(CP_CHUNK_DEPTH+1)-1:0]                    chunk_count,
+    input logic                                                   chunk_push_q,
+    input logic [       RANKS_PER_CHANNEL-1:0]                    read_lost,
+    input logic [       RANKS_PER_CHANNEL-1:0]                    read_take,
+    input logic                                                   abort_pend_q,
 
     // DETERMINISTIC TERMS
     input logic [RANKS_PER_CHANNEL-1:0]                                   term_grant,
@@ -226,6 +228,12 @@ module cnmp_host_chan_port_chk
   a_place_range :
   assert property (@(posedge clk) disable iff (!rst_n) read_place_q <= CP_PLACE_W'(CP_CHUNK_DEPTH))
   else $error("chunk place counter past the buffer depth");
+
+  a_place_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      CP_PLACE_W'(chunk_count) + CP_PLACE_W'(chunk_push_q)
+      <= CP_PLACE_W'(CP_CHUNK_DEPTH) - read_place_q)
+  else $error("buffered chunk without a held place");
 
   // PACKETS
   a_count_plain :

@@ -24,6 +24,8 @@ bind cnmp_host_chan_port cnmp_host_chan_port_chk u_chan_port_chk (
     .read_inflight_q      (read_inflight_q),
     .read_place_q         (read_place_q),
     .read_overflow        (read_overflow),
+    .chunk_count          (u_read.fifo_count),
+    .chunk_push_q         (u_read.push_q),
     .read_lost            (read_lost),
     .read_take            (take_status | take_read),
     .abort_pend_q         (abort_pend_q),
