@@ -6,8 +6,9 @@
 # The lists run smallest first by the cell counts of flat unit synthesis. The host parts
 # after cnmp_host_sp_sel have not been synthesized alone, so they follow in order of source
 # size. Units of over about 65,000 cells are left off and timed only by make synth, as
-# none takes its sizes as parameters (cnmp_host_sp_map 76,933, cnmp_host_mg_in 81,871 with
-# its port buffers, cnmp_host_sp_slots 122,023, cnmp_host_mg_det 157,766).
+# none takes its sizes as parameters (cnmp_host_sp_map 76,933, cnmp_host_mg_in 72,374 with
+# its port buffers, cnmp_host_sp_slots 122,023, cnmp_host_mg_det 157,766). The ring state
+# (cnmp_host_df_rings, 57,339 with its next descriptors on macros) comes last.
 # cnmp_fp32_add is also the merge's adder lane, of which cnmp_host_mg_add holds 64.
 PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
 PNR_CORES ?= 2
@@ -16,7 +17,7 @@ PNR_RANK_UNITS ?= cnmp_rank_window cnmp_rank_unpack cnmp_fp32_add cnmp_fp_dequan
 	cnmp_rank_mailbox cnmp_rank_regs cnmp_rank_dram_sched
 PNR_HOST_UNITS ?= cnmp_host_mg_abort cnmp_host_sp_queue cnmp_host_sp_sel \
 	cnmp_host_mg_cpl cnmp_host_df_pf cnmp_host_df_axi cnmp_host_df_items \
-	cnmp_host_sp_pack
+	cnmp_host_sp_pack cnmp_host_df_rings
 PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
 
 # The ports of these units do not fit on the edge of a die sized at 40% utilization (2,455
