@@ -9,7 +9,8 @@ repo_flist = $(if $(1),$(addprefix $(REPO_ROOT)/,$(filter-out -% +%,$(shell sed 
 # FRONT END
 export SYNTH_HDL_FRONTEND = slang
 # The SAT-based sharing pass does not finish in reasonable time on the rank engine, so it
-# is skipped at some cost in area.
+# is skipped at some cost in area. A hierarchical run still runs it once, because the flow's
+# first coarse pass takes no SYNTH_ARGS.
 export SYNTH_ARGS = -noabc -noshare
 export SYNTH_MEMORY_MAX_BITS = 4096
 
