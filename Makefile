@@ -255,7 +255,8 @@ planted:
 # passes when that test fails on a check, when eqy proves it equivalent or when its row waives
 # it. Each copy builds only its one testbench, alone in one job of the pool, with the flags of
 # make test and its compiler cache. The testbench of make test is built first, so that a copy
-# compiles only the few generated files that its fault changes.
+# compiles only the few generated files that its fault changes. A fault that changes a
+# generated header, or much of the code, is compiled at -O0 instead (dv/mutants/objcache.sh).
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows are left out of the run and counted as still to come
 MUTANT_UNITS_LATER ?=
@@ -273,7 +274,8 @@ MUTANT_IDS := $(foreach r,$(MUTANT_RUN),$(if $(call mutant_large,$(r)),$(call mu
 MUTANT_NAMES := $(addprefix mutant-,$(MUTANT_IDS))
 
 mutant_cmd = MUTANT_CXX_FLAGS="$(MUTANT_CXX_FLAGS)" MUTANT_TEST_TIMEOUT=$(TEST_TIMEOUT) \
-	MUTANT_CCACHE_DIR=$(SIM_CCACHE_DIR) bash dv/mutants/run_mutant.sh $(1) $(BUILD_DIR)/mutants/copies
+	MUTANT_CCACHE_DIR=$(SIM_CCACHE_DIR) MUTANT_PARENT_SIM=$(abspath $(BUILD_DIR))/sim \
+	bash dv/mutants/run_mutant.sh $(1) $(BUILD_DIR)/mutants/copies
 MUTANT_LINES = $(foreach m,$(MUTANT_IDS),$(call manifest_line,mutant-$(m),,,$(call mutant_cmd,$(m))))
 MUTANT_MANIFEST = $(call manifest,mutants,mutants)
 

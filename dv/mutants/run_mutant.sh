@@ -47,6 +47,7 @@ jobs=${MUTANT_JOBS:-1}
 test_timeout=${MUTANT_TEST_TIMEOUT:-600}
 cxx_flags=${MUTANT_CXX_FLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
 ccache_dir=${MUTANT_CCACHE_DIR:-$out/ccache}
+parent_sim=${MUTANT_PARENT_SIM:-}
 
 # The verdict line must not look like a failed check to run_tests.sh, so tool prefixes are dropped.
 verdict() {
@@ -115,10 +116,15 @@ fi
 
 # TEST
 # The copy builds alone at the given jobs, outside the calling make's job pool. Its compiles
-# go through the given compiler cache, which the unchanged files of the copy hit.
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy/tree" --no-print-directory \
-  BUILD_DIR=build JOBS="$jobs" TEST_TIMEOUT="$test_timeout" SIM_CXX_FLAGS="$cxx_flags" \
-  SIM_CCACHE_DIR="$ccache_dir" \
+# go through the given compiler cache, which the unchanged files of the copy hit, and with a
+# parent build named, objcache.sh picks the flags per copy.
+objcache=()
+if [[ -n $parent_sim ]] && command -v ccache > /dev/null; then
+  objcache=(OBJCACHE="$copy/tree/dv/mutants/objcache.sh")
+fi
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL MUTANT_PARENT_SIM="$parent_sim" make -C "$copy/tree" \
+  --no-print-directory BUILD_DIR=build JOBS="$jobs" TEST_TIMEOUT="$test_timeout" \
+  SIM_CXX_FLAGS="$cxx_flags" SIM_CCACHE_DIR="$ccache_dir" "${objcache[@]}" \
   "test-$test" < /dev/null > "$copy/make.log" 2>&1
 log=$copy/tree/build/results/$test.log
 status=$(cat "$copy/tree/build/results/$test.status" 2> /dev/null)
