@@ -196,6 +196,36 @@ against the model.
    * - ``rank_fp_specials``, ``rank_epoch_wrap``, ``rank_shared_rows``
      - special values and overflow in every format, link tags 254, 255 and 1,
        two tenants' tables over the same rows
+   * - ``rank_pick_rate``
+     - a tenant of 64-byte rows at weight 15 and one of 1 KiB rows at weight
+       1, every RD a row hit, so the bus stays busy only if the first tenant
+       is picked back to back. Rows per cycle (0.941 with a pick in every
+       cycle) and each data bus busy at least 0.70. The same shapes then run
+       at equal weight on random rows, reported only
+   * - ``rank_pick_next_packet``, ``rank_pick_alternate``, ``rank_pick_end_only``
+     - packets in consecutive cycles or a few apart behind a head of one or
+       two 64-byte rows, two tenants alternating cycle by cycle, and
+       end-only packets, abort-marked ends and empty bags followed at once by
+       the next bag
+   * - ``rank_pick_term_ring``, ``rank_pick_quota``, ``rank_pick_mailbox_limit``
+     - one row more than the one or two term places left, in consecutive
+       cycles, at dim 16, 128 and 256, first packets past the slot quota
+       right after the last slot opened, and mailbox FIFOs of depth 1 to 3
+       kept full
+   * - ``rank_pick_abort``, ``rank_pick_abort_tenant``, ``rank_pick_flush_first_burst``
+     - abort slot and abort tenant in the cycle after the packets or a few
+       cycles later, while rows are picked and another tenant streams, and a
+       weight-1 tenant of 1 KiB rows flushed at its first pick with 15
+       backlogged, whose next bag must get its first burst within 1,500
+       cycles
+   * - ``rank_pick_queue_room``, ``rank_pick_buffer_room``
+     - tenants that keep both read queues or the return buffer full while
+       three others stay backlogged. Every tenant gets bursts within 16,384
+       cycles
+   * - ``rank_ecc_param_burst``
+     - double-bit errors in the parameter burst of INT8 and INT4 rows of two
+       and three bursts, in both modes, beside a clean tenant. Every chunk of
+       a default bag and every term from the poisoned row on carries cause 3
    * - ``rank_bus_busy``, ``rank_fairness``, ``rank_fairness_sliding``, ``rank_first_burst`` and its variants
      - the targets
 
@@ -203,8 +233,8 @@ System level
 ~~~~~~~~~~~~
 
 The CI build has one channel with both ranks. The all-channel build has 12
-channels, and its tests (``sys_all_channels`` and the ``_all`` tests) run by
-name only. Every system test starts from random initial state and has two
+channels, and its tests (``sys_all_channels``, ``sys_all_channels_rate`` and
+the ``_all`` tests) run by name only. Every system test starts from random initial state and has two
 cycle watchdogs, which name the step, the missing completion entries and the
 reads in flight:
 
@@ -249,6 +279,13 @@ its last read or, after an abort, until a status shows it free.
    * - ``sys_all_channels``
      - 12 channels, 16 tenants, every format and op, AXI backpressure, rates
        over the run and its busiest 1,024 cycles
+   * - ``sys_all_channels_rate``
+     - 12 channels, eight tenants of SUM bags with four 128-byte BF16 rows on
+       every rank (96 index words and 96 chunks a bag), AXI and every
+       controller ready at once. Both rates are reported against the design
+       points with the port counts that hold them back, and not checked,
+       because the splitter's bag start and end cycles bound these bags at
+       96/26 = 3.69 index words per cycle
    * - ``sys_det_r1``
      - the R1 bag on one rank and over both, next to two reorderings.
        Element 0 must be 0x3F800000 and the model's fold must differ
@@ -424,9 +461,11 @@ that no passed test hits fails, unless it stands in
      - ``cp_window_close_mid_row``, ``cp_window_close_banks_open``,
        ``cp_window_close_banks_closed``, ``cp_window_close_act_select``
    * - Corrected error in each of the 16 beat positions, uncorrectable error
-       in a deterministic bag's last burst and in a row's only burst
+       in a deterministic bag's last burst, in a row's only burst and in the
+       parameter burst of a longer INT8 or INT4 row
      - ``cp_ecc_corrected_beat_0`` to ``_15``,
-       ``cp_ecc_uncorr_det_last_burst``, ``cp_ecc_uncorr_only_burst``
+       ``cp_ecc_uncorr_det_last_burst``, ``cp_ecc_uncorr_only_burst``,
+       ``cp_ecc_uncorr_param_burst_int8``, ``cp_ecc_uncorr_param_burst_int4``
    * - Wrap of the credit counter (256), the generation (16), the epoch
        (skipping 0), the submission ring and the completion ring with its
        phase flip
@@ -436,9 +475,12 @@ that no passed test hits fails, unless it stands in
        with depth 0, chunk read of a slot that is not complete
      - ``cp_slot_quota_reached``, ``cp_mailbox_at_depth_t0`` to ``_t15``,
        ``cp_mailbox_depth_zero``, ``cp_chunk_read_not_complete``
-   * - Both read queues full, the return buffer full, the row-hit cap reached
+   * - Both read queues full, the return buffer full, one entry left in a
+       read queue or the return buffer, the row-hit cap reached
      - ``cp_read_queues_both_full``, ``cp_read_queue_full_sc0`` and ``_sc1``,
-       ``cp_return_buffer_full``, ``cp_row_hit_cap_sc0`` and ``_sc1``
+       ``cp_return_buffer_full``, ``cp_read_queue_one_left_sc0`` and
+       ``_sc1``, ``cp_return_buffer_one_left``, ``cp_row_hit_cap_sc0`` and
+       ``_sc1``
    * - Each timing parameter the binding constraint of some command
      - ``cp_binding_t_rcd``, ``_t_rp``, ``_t_ras``, ``_t_rc``, ``_t_ccd_s``,
        ``_t_ccd_l``, ``_t_rrd_s``, ``_t_rrd_l``, ``_t_faw``
