@@ -831,16 +831,18 @@ the shortest rank test that kills them.
   after a rank reset that the port has not yet seen.
   ``host_chan_rank_reset_read`` resets rank 1 once a dim-16 slot shows
   complete, and ``a_free_not_held`` fires.
-* ``df_beat_error`` passes the beats after a failed one to the prefetch.
-  ``host_desc_fetch_offsets_error`` fails the second of three offset lines
-  and checks every index read against the first line. It keeps the offsets
-  in one read, because a later read moves the frontier past a failed line in
-  the clean design too (a listed known issue).
-* ``mb_pick_row``, the one waived row, counts the pick of an abort marker as
-  a row pick. At the rank ports this only adds an unused packet RAM read and
-  moves the copy counter of a closed slot, which the next first packet
-  clears. It is not proved, because at the mailbox top the term frees are
-  free inputs.
+* ``df_beat_error``, a waived row, passes the beats that follow a failed beat
+  of a head read to the prefetch. The prefetch counts fill, errors and the
+  offsets frontier only while the stream error is clear, and the failed beat
+  itself, or the pop that makes its read head, sets that error one cycle
+  before any later beat of the read. The error is cleared only by a drain,
+  which waits until every read of the tenant has retired, so the fault
+  cannot be seen at the descriptor fetch ports. This is argued, not proved,
+  because an equivalence check over matched registers does not hold the
+  invariant between the read contexts and the stream state.
+* ``mb_pick_row`` drops the marker check from the decoder's row pick of the
+  registered scheduler pick. It is expected to be killed by ``rank_abort``
+  and has not yet been run on that decoder.
 
 Synthesis
 ---------
