@@ -853,11 +853,24 @@ with OpenSTA at 1,876 ps at the slow corner, with input and output delays of
 20% of the period on every port. Each run writes ``synth_summary.txt`` under
 ``build/synth/reports/asap7/<design>/base/``.
 
-The tops are synthesized hierarchically (``SYNTH_HIERARCHICAL = 1``, keeping
-every module above 1,000 NAND2 equivalents), because a flat top is one ABC
-call that does not finish in 40 minutes on the reduction datapath alone.
-Instance caching in the slang front end maps the 32 lanes once, and the 12
-channel ports, which take their channel number on an input, once.
+The rank is synthesized in one hierarchical run (``SYNTH_HIERARCHICAL = 1``,
+keeping every module above 1,000 NAND2 equivalents), because a flat top is
+one ABC call that does not finish in 40 minutes on the reduction datapath
+alone. Instance caching in the slang front end maps the 32 lanes once.
+
+The host is built bottom-up, because it has not finished as one Yosys run on
+this machine. Each part named in ``SYNTH_HOST_PARTS`` (the channel port once,
+the descriptor fetch, the splitter, the host registers, and the merge's
+input, slot, trace, order, adder and writer units) is synthesized alone at
+its defaults in a flow run of its own, and the top is synthesized with the
+parts as black boxes (``SYNTH_BLACKBOXES``), up to ``SYNTH_JOBS`` runs at a
+time. ``syn/cnmp_stitch.py`` joins the netlists into one and fails unless
+every instantiated module is defined once and every pin of an instance is a
+port of its module. The stitched netlist takes the place of synthesis in the
+flow (``SYNTH_NETLIST_FILES``) and is timed whole by OpenSTA, so every path
+between parts is timed as in a whole run. Logic is not optimized across a
+part boundary, so the channel number on each channel port's input is not
+propagated into the port.
 
 ================= ============ =============== ====== ===================
 Top               Cells        Cell area (µm²) Macros Run
@@ -866,12 +879,13 @@ Top               Cells        Cell area (µm²) Macros Run
 ``cnmp_host_top`` not measured                        no run has finished
 ================= ============ =============== ====== ===================
 
-The slack of each top is in the README's results. Every failing endpoint of
-the rank is in the mailbox and its decoder, and 1,552 of them start at the
-mailbox's FIFO counts. The worst paths run from a count through the decoder's
-candidates into the scheduler's pick and back into the decoder's registers in
-one cycle (41 to 42 levels). Alone, the mailbox sees the pick only after an
-input delay, so this loop is timed only in the whole top.
+The slack of each top is in the README's results. The rank run was made
+before the scheduler's pick was registered. Every failing endpoint was then
+in the mailbox and its decoder, and 1,552 of them started at the mailbox's
+FIFO counts, on paths from a count through the decoder's candidates into the
+scheduler's pick and back into the decoder's registers in one cycle (41 to 42
+levels). The registered pick breaks that loop, and the whole rank has not
+been synthesized since.
 
 ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run named modules alone from
 the configuration and constraints of their top, for example
@@ -883,10 +897,13 @@ RTL has not changed.
 =========================================== ======= ======= ========== ====== ==========
 Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros Setup slack
 =========================================== ======= ======= ========== ====== ==========
-``cnmp_host_regs``                          667e08c 110,303 14,517     0      +133 ps
-``cnmp_host_mg_in``                         74a2fa3 81,871  12,517     0      +6.9 ps
-``cnmp_host_mg_det``                        6944362 161,268 19,677     0      +445.6 ps
-``cnmp_rank_mailbox``                       3e09d6d 73,665  8,818      10     +26.3 ps
+``cnmp_host_regs``                          8579a6b 112,276 14,427     0      +420.4 ps
+``cnmp_host_chan_port``                     303dadf 94,601  12,630     9      +112.0 ps
+``cnmp_host_df_rings``                      c4814eb 57,339  7,984      6      +418.4 ps
+``cnmp_host_mg_in``                         f1275ff 72,374  11,024     0      +30.0 ps
+``cnmp_host_mg_det``                        a8f0bd5 169,880 20,879     0      +442.8 ps
+``cnmp_rank_mailbox``                       7b748d9 92,160  not given  10     +109.2 ps
+``cnmp_rank_sched``                         e1a66ec 12,618  not given  0      +176.8 ps
 ``cnmp_rank_read_return``                   1d1be93 136,653 20,232     8      +281 ps
 ``cnmp_rank_regs``                          1d1be93 50,361  6,522      0      +798 ps
 ``cnmp_rank_addr_gen``                      7335e6d 15,714  1,547      0      +757 ps
@@ -896,11 +913,30 @@ Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros 
 ``cnmp_fp32_add`` (lane, fold and merge)    667e08c 2,596   309        0      +598 ps
 =========================================== ======= ======= ========== ====== ==========
 
-The channel port, the DRAM scheduler, ``cnmp_rank_acc``, ``cnmp_rank_unpack``,
-``cnmp_rank_rd_slots``, ``cnmp_rank_rd_step``, ``cnmp_rank_sched`` and
-``cnmp_rank_slots`` have changed since their last unit run and have not been
-synthesized alone on the present tree, and the descriptor fetch, the splitter
-and the merge have not been synthesized whole as units.
+Area is that of the standard cells, without macros. The DRAM scheduler,
+``cnmp_rank_acc``, ``cnmp_rank_unpack``, ``cnmp_rank_rd_slots``,
+``cnmp_rank_rd_step`` and ``cnmp_rank_slots`` have changed since their last
+unit run and have not been synthesized alone on the present tree, and the
+descriptor fetch, the splitter and the merge have not been synthesized whole
+as units.
+
+We place a table on macros where it is read and written at one index per
+cycle and is larger than the 4,096 bits that the RAM wrapper keeps in flops.
+Of the largest host units only the next descriptor of each tenant in the ring
+state qualified, which took ``cnmp_host_df_rings`` from 79,804 to 57,339
+cells. The merge input buffers hold only the header fields that the merge
+reads, which took ``cnmp_host_mg_in`` from 81,871 to 72,374 cells. The rest of
+the ring state, the host registers and the channel port are read at every
+entry at once or are smaller than 4,096 bits, so they stay in flops.
+
+The worst path of the host registers (18 levels) runs from the merge's bag
+tenant into a log counter. The channel port missed by 782 ps before its poll
+compare was registered, on a 54-level path from ``POLL_INTERVAL`` through the
+request select into the slot table, and its worst path is now 36 levels from
+a slot state into the chunk place counter. The worst path of the merge order
+unit runs from ``slots_det_cancel`` through the grant pick to a context's
+output (22 levels), and that of the mailbox from ``sched_mbx_pick_tenant`` to
+``mbx_res_credits`` (30 levels).
 
 Layout
 ------
@@ -938,8 +974,9 @@ Target                     Commit  Cells Setup WC  Hold WC   Setup BC    Hold BC
 ``pnr-cnmp_host_mg_abort`` 1c58013 561   +932.1 ps +96.1 ps  +1,032.4 ps +44.8 ps  0   PASS
 ========================== ======= ===== ========= ========= =========== ========= === ======
 
-The other units of the lists have not been laid out. ``cnmp_rank_addr_gen``
-and ``cnmp_host_sp_sel`` have more port bits than such a die has pin sites.
+The other units of the lists have not been laid out, ``cnmp_host_df_rings``
+(57,339 cells) among them. ``cnmp_rank_addr_gen`` and ``cnmp_host_sp_sel``
+have more port bits than such a die has pin sites.
 
 The units below are larger than the flow can route in a session on this
 machine, and none takes its sizes as parameters, so none can be laid out at a
@@ -951,11 +988,10 @@ Unit                                            Cells         Reason
 =============================================== ============= ==================================================
 ``cnmp_rank_acc``                               172,344       16 fakeram7_256x256 macros and their ports
 ``cnmp_rank_read_return``                       136,653       return buffer and 16 Hsiao decoders
-``cnmp_host_regs``                              110,303       register file of 16 tenants, 64 tables, interleave
-``cnmp_host_chan_port``                         90,572        one port, its channel number an input
-``cnmp_host_df_rings``                          79,804        state of the 16 rings
-``cnmp_host_mg_in``                             81,871        two-chunk port buffers
-``cnmp_host_mg_det``                            161,268       order unit with registered picks
+``cnmp_host_regs``                              112,276       register file of 16 tenants, 64 tables, interleave
+``cnmp_host_chan_port``                         94,601        one port, its channel number an input
+``cnmp_host_mg_in``                             72,374        two-chunk port buffers
+``cnmp_host_mg_det``                            169,880       order unit with registered picks
 ``cnmp_rank_res_fold``                          about 122,000 48 FP32 adders, counted as 48 laid-out adders
 ``cnmp_host_mg_add``                            not counted   64 FP32 adders and the 256 KiB slot memory
 ``cnmp_host_mg_slots``, ``cnmp_host_mg_writer`` not counted   slot table, write FIFO and 16 reciprocal tables
