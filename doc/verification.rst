@@ -1034,4 +1034,6 @@ not reset their read-hold register, so the checks show that no control output
 depends on RAM contents before they are written. For Verilator, flops come
 from ``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus
 over 20,000 random steps), and ``dv/gate/cnmp_gate_share.py`` merges repeated
-modules, because a whole netlist does not fit one Verilator model.
+modules, because a whole netlist does not fit one Verilator model. The
+netlist's C++ is compiled ``GATE_BLOCK_JOBS`` (2) files at a time whatever the
+job pool, because eight large files at once ran out of memory.
