@@ -1036,4 +1036,4 @@ from ``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus
 over 20,000 random steps), and ``dv/gate/cnmp_gate_share.py`` merges repeated
 modules, because a whole netlist does not fit one Verilator model. The
 netlist's C++ is compiled ``GATE_BLOCK_JOBS`` (2) files at a time whatever the
-job pool, because eight large files at once ran out of memory.
+job pool, to keep the compiles of a large netlist within memory.
