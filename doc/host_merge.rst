@@ -84,7 +84,10 @@ Chunk acceptance
 
 Every port writes a two-entry buffer, and ``mg_cp_chunk_ready`` is high while
 it is not full, so ready comes from flops. The bank of a chunk is computed as
-it enters, so a chunk spends at least one cycle in the buffer.
+it enters, so a chunk spends at least one cycle in the buffer. The buffers and
+lane registers hold only the header fields that the merge reads (source,
+``term_seq``, cause, error, term, chunk, generation, merge slot, tenant and
+response type), and the others read as zero on the lanes.
 
 Port ``p`` is served by lane ``p mod 4``. A port is a candidate when its
 oldest entry is valid, its address is not held by a lane in s1 or s2, and its
@@ -104,9 +107,15 @@ A chunk is accepted in s1 only if the slot is collecting, tenant and
 generation match, the response is not a term, the source is expected and not
 complete, and the chunk index equals the next index recorded for that
 source. A term is accepted instead when the slot is open or collecting,
-tenant and generation match, and it is the next chunk of the term granted for
-that bag from the granted source. Any other chunk is dropped and counted on
-``mg_regs_stale_drop``. Accepting chunk ``dim/16 - 1`` completes the source.
+tenant and generation match, it is the next chunk of the term granted for
+that bag from the granted source, and the low four bits of its ``term_seq``
+equal the number of terms already taken from that source. That count is kept
+in the source's chunk counter, which a deterministic bag does not otherwise
+use, and moves on when a term's last chunk is taken. Any other chunk is
+dropped and counted on ``mg_regs_stale_drop``, so a late repeat of a term's
+last chunk after the next grant to the same source is dropped. Only four bits
+are compared, so a repeat from a multiple of 16 terms back would pass, which
+no port sends. Accepting chunk ``dim/16 - 1`` completes the source.
 The channel port forwards the chunks of one rank slot in ascending order, so
 one 4-bit counter per slot and source rejects repeated and stale chunks
 alike.
@@ -233,10 +242,16 @@ context steps through its bag as follows:
    trace read. One read per cycle is picked over the 128 contexts by round
    robin.
 #. Each tenant offers one context that holds an entry, has no term granted
-   and is not parked. In the next cycle the entry's count is looked up in the
-   registered nonzero flags of ``cp_mg_terms``, and one tenant with a ready
-   term is granted, at most one grant per cycle. A context whose count is
-   zero is parked until a nonzero flag of its destination rises.
+   and is not parked. Where none can be offered, it offers a context whose
+   granted term is down to its last chunk, whose index (``dim/16 - 1``) comes
+   with the bag start and is copied into the context at admission. In the
+   next cycle the entry's count is looked up in the registered nonzero flags
+   of ``cp_mg_terms`` and the context is checked again with no term
+   outstanding, and one tenant with a ready term is granted, at most one grant
+   per cycle. A context whose count is zero is parked until a nonzero flag of
+   its destination rises. The early offer wins back the cycle that the port
+   buffers add, so a ready term is granted within 4 cycles of the handshake
+   of its previous term's last chunk.
 #. The next entry is read while the granted term's chunks come in, and the
    last chunk ends the term.
 #. A context that has ended and read up to ``limit`` with nothing outstanding
@@ -284,8 +299,9 @@ Checker                  Asserts
                           with the right bank, a picked chunk reaching its lane unchanged, one port
                           per lane and cycle, ready back in the cycle after a pick
 ``cnmp_host_mg_det_chk`` grants in trace order within the bag with no term open (``a_grant_in_bag``,
-                          ``a_grant_trace_order``), term chunks in order from the granted source
-                          (``a_term_chunk_in_order``), pops complete or cancelled
+                          ``a_grant_trace_order``), term chunks in order from the granted source with
+                          the term number of its grant (``a_term_chunk_in_order``), pops complete or
+                          cancelled
                           (``a_pop_done_complete``, ``a_pop_skip_cancelled``), trace freed in order
                           and never past an unread entry (``a_trace_free_in_order``,
                           ``a_trace_free_kept``), write position at most 1,024 ahead, registered
@@ -311,40 +327,54 @@ element has one or two partials. A deterministic vector is compared with
 drop and AW burst is checked as it happens, and at the end every bag must be
 written or aborted once and every slot returned.
 
-============================================ =======================================================
-Test                                         Stimulus and check
-============================================ =======================================================
-``host_merge_basic``, ``host_merge_sources`` both modes, every op, dims 16 to 256, empty bags,
-                                              special values, up to 24 sources in any order
-``host_merge_stale``, ``host_merge_repeat``  one slot reused for 42 bags (two generation wraps) with
-                                              stale chunks and reports, and repeated chunks and
-                                              partials. Each is dropped and counted
-``host_merge_flagged``, ``host_merge_stop``  flagged chunks (causes 1, 2, 3 and 13), reports,
-                                              flagged terms and abort-marked bag ends. The error is
-                                              logged after every acknowledgment, and a flagged term
-                                              of an open bag brings exactly one ``mg_sp_stop``
-``host_merge_axi_err``                       SLVERR on single-burst and 4 KiB-crossing vectors, a
-                                              deterministic vector and a completion entry
-``host_merge_teardown``, ``host_merge_cq``   teardown with collecting bags and a full ring, and
-                                              rings of 1, 2 and 16 entries with slow consumers
-``host_merge_random_a``, ``_b``, ``_c``      six tenants, every fault above at a few percent, seeds
-                                              21, 22 and 23
-``host_merge_rate``, ``host_merge_det_rate`` 16 tenants over 24 sources with every port offering
-                                              each cycle, and one tenant's deterministic call of 300
-                                              bags at dim 128
-``host_merge_det_window``                    500 deterministic bags of zero to three terms at dim 16
-                                              with late terms, so that the eight bag windows fill and
-                                              bags finish out of order (M5)
-``host_merge_det_park``                      seven of eight bags on a destination silent for 3,000
-                                              cycles. Each later term of the eighth must be granted
-                                              within 4 cycles of being ready (M7)
-============================================ =======================================================
+.. list-table::
+   :header-rows: 1
 
-The testbench leaves open what the specification leaves open: the order of
-default-mode partials, the source named in an abort for a flagged last
-chunk, and whether a repeated last chunk of a deterministic term is accepted
-(only earlier chunks are repeated). For a source handed over within 64
-cycles of an aborting event either outcome is accepted.
+   * - Test
+     - Stimulus and check
+   * - ``host_merge_basic``, ``host_merge_sources``
+     - both modes, every op, dims 16 to 256, empty bags, special values, up to
+       24 sources in any order
+   * - ``host_merge_stale``, ``host_merge_repeat``
+     - one slot reused for 42 bags (two generation wraps) with stale chunks
+       and reports, and repeated chunks and partials. Each is dropped and
+       counted
+   * - ``host_merge_det_repeat``
+     - deterministic bags at dim 16, 64 and 256 over two or three sources,
+       each term after the first at a source preceded by a repeat of the last
+       chunk of the term before with the older ``term_seq``. Each repeat is
+       dropped and counted
+   * - ``host_merge_flagged``, ``host_merge_stop``
+     - flagged chunks (causes 1, 2, 3 and 13), reports, flagged terms and
+       abort-marked bag ends. The error is logged after every acknowledgment,
+       and a flagged term of an open bag brings exactly one ``mg_sp_stop``
+   * - ``host_merge_axi_err``
+     - SLVERR on single-burst and 4 KiB-crossing vectors, a deterministic
+       vector and a completion entry
+   * - ``host_merge_teardown``, ``host_merge_cq``
+     - teardown with collecting bags and a full ring, and rings of 1, 2 and 16
+       entries with slow consumers
+   * - ``host_merge_random_a``, ``_b``, ``_c``
+     - six tenants, every fault above at a few percent, seeds 21, 22 and 23
+   * - ``host_merge_rate``, ``host_merge_det_rate``
+     - 16 tenants over 24 sources with every port offering each cycle, and one
+       tenant's deterministic call of 300 bags at dim 128
+   * - ``host_merge_det_window``
+     - 500 deterministic bags of zero to three terms at dim 16 with late
+       terms, so that the eight bag windows fill and bags finish out of order
+       (M5)
+   * - ``host_merge_det_park``
+     - seven of eight bags on a destination silent for 3,000 cycles. Each
+       later term of the eighth must be granted within 4 cycles of being ready
+       (M7)
+
+The testbench leaves open what the specification leaves open, the order of
+default-mode partials and the source named in an abort for a flagged last
+chunk. For a source handed over within 64 cycles of an aborting event either
+outcome is accepted. In ``host_merge_teardown`` the last three chunks of the
+torn-down tenant handed over at each port in the 1,024 cycles before the
+request may also be dropped, because such a chunk can still wait in its port
+buffer when the merge sees the teardown.
 
 Limits
 ------
@@ -355,6 +385,6 @@ Limits
   is taken, held back or claimed by the writer, or whose address is in s1 or
   s2. A second write buffer entry per bank would remove most hold-backs at
   8 Kbit of flops more.
-* The port buffers (24 entries of ``host_chunk_t``, about 15.5 Kbit of flops)
-  add a cycle between a port's handshake and s1, which every deterministic
-  term pays once.
+* The port buffers add a cycle between a port's handshake and s1. A
+  deterministic bag wins it back on every term after its first through the
+  early offer, as long as no other context of its tenant can be offered.
