@@ -15,8 +15,8 @@ Descriptor fetch
 ====================== =============================================================================
 Module                 Work
 ====================== =============================================================================
-``cnmp_host_df_rings`` ring heads, descriptor reads and check, two descriptor slots per tenant,
-                        ``SQ_HEAD``
+``cnmp_host_df_rings`` ring heads, descriptor reads and check, the read slot's descriptor of each
+                        tenant in flops and the next in a RAM, ``SQ_HEAD``
 ``cnmp_host_df_axi``   weighted AR arbitration, 32 read IDs, R path into the buffer
 ``cnmp_host_df_pf``    offset, index and weight streams, reservations, drains and restarts
 ``cnmp_host_df_items`` item builder and the per-tenant head item queues
@@ -94,6 +94,17 @@ region). ``SQ_HEAD`` counts descriptors whose data has arrived, in ring
 order, so software may reuse every ring entry below it. ``desc_index`` is the
 ring position.
 
+Each tenant has two descriptor slots. The descriptor of the read slot is held
+in flops, because the items and prefetch units read those of every tenant in
+the same cycle. The other slot is kept in a RAM of one word per tenant
+(16 x 362 bits, six ``fakeregfile_64x64`` macros). When the items unit retires
+a descriptor and the next one is already in, the RAM is read in the retire
+cycle and the word moves into the flops in the next cycle, so the next
+descriptor is offered one cycle later than it would be from flops. A
+descriptor checked in the retire cycle into the slot that becomes current
+goes straight to the flops, because the RAM read of that cycle returns the
+old word.
+
 .. list-table::
    :header-rows: 1
 
@@ -164,7 +175,11 @@ tenant within ``AXI_RD_CAP`` and the sum equal to the IDs in use, no R beat
 without a reserved read, ``rlast`` on the counted last beat, every buffer
 write inside its read's ring, AR stable while stalled, INCR bursts inside a
 4 KiB page, ``m_axi_rready`` high, pops only of valid and stable heads, and 1
-to 4 pairs per clean ``ITEM_IDX``. ``cnmp_host_regs_chk`` asserts the APB and
+to 4 pairs per clean ``ITEM_IDX``. ``cnmp_host_df_rings_chk`` keeps both slots of every tenant as
+written and asserts that the offered descriptor is that of the read slot,
+that a moved descriptor is offered in the next cycle, that a check never lands
+on a held slot, and that no retire or check of the same tenant meets a move.
+``cnmp_host_regs_chk`` asserts the APB and
 doorbell handshakes, OKAY responses, ``irq``, the interrupt bit of every error
 and completion, and the rank access request, issued only from idle with busy
 held until done.
@@ -178,40 +193,45 @@ descriptor announced before a completion fails the test. Indices and weights
 are compared as one sequence per bag, because item boundaries are free.
 Every test runs on seeds 1 and 7.
 
-======================================================= ============================================
-Test                                                    Stimulus
-======================================================= ============================================
-``host_desc_fetch_basic``                               2 tenants, 12 descriptors of short bags
-``host_desc_fetch_random``                              16 tenants with random weights, caps, rings
-                                                         and regions, long bags, misaligned arrays,
-                                                         60% AR ready, 70% R valid, 50% pops
-``host_desc_fetch_errors``                              every refusal rule, decreasing offsets, bags
-                                                         past 65,535, AXI errors on descriptors,
-                                                         offsets and indices
-``host_desc_fetch_offsets_error``                       six descriptors of 40 bags, the second of
-                                                         three offset lines failing, every index read
-                                                         checked against the end that the first line
-                                                         covers
-``host_desc_fetch_teardown``, ``host_desc_fetch_reset`` teardown of one tenant of four inside
-                                                         3,000-index bags, and reset under traffic
-``host_desc_fetch_rate``                                one tenant, four bags of 4,000 indices,
-                                                         latency 30, pops every cycle. At least 3.6
-                                                         indices per cycle for SUM and 3.0 for WSUM
-                                                         with weights misaligned against the indices
-``host_regs_directed``                                  reset values, unmapped reads, masks and
-                                                         strobes, read-only registers, log,
-                                                         interrupts, counters, link up, teardown,
-                                                         rank access, doorbell bursts with
-                                                         backpressure
-``host_regs_errlog``, ``host_regs_irq``                 errors of one and two tenants in one cycle,
-                                                         clear against set, then random events, masks
-                                                         and clears against a log model, with ``irq``
-                                                         compared on every cycle
-``host_regs_rank_access``                               88 accesses to every destination answered
-                                                         after 1 to 40 cycles, writes and a done of
-                                                         another channel while busy, absent ranks
-``host_regs_header``                                    every macro and enumerator of
-                                                         ``include/cnmp_regs.h``, through DPI-C,
-                                                         against ``cnmp_host_regs_pkg`` and the
-                                                         ``cnmp_pkg`` codes and layouts
-======================================================= ============================================
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``host_desc_fetch_basic``
+     - 2 tenants, 12 descriptors of short bags
+   * - ``host_desc_fetch_random``
+     - 16 tenants with random weights, caps, rings and regions, long bags,
+       misaligned arrays, 60% AR ready, 70% R valid, 50% pops
+   * - ``host_desc_fetch_errors``
+     - every refusal rule, decreasing offsets, bags past 65,535, AXI errors on
+       descriptors, offsets and indices
+   * - ``host_desc_fetch_offsets_error``
+     - six descriptors of 40 bags, the second of three offset lines failing,
+       every index read checked against the end that the first line covers
+   * - ``host_desc_fetch_offsets_split``
+     - offsets starting two lines before a 4 KiB boundary, so their three
+       lines take two reads, with the second line failing. Whichever read
+       returns first, the index stream must not pass the offsets of the
+       first line
+   * - ``host_desc_fetch_teardown``, ``host_desc_fetch_reset``
+     - teardown of one tenant of four inside 3,000-index bags, and reset under
+       traffic
+   * - ``host_desc_fetch_rate``
+     - one tenant, four bags of 4,000 indices, latency 30, pops every cycle.
+       At least 3.6 indices per cycle for SUM and 3.0 for WSUM with weights
+       misaligned against the indices
+   * - ``host_regs_directed``
+     - reset values, unmapped reads, masks and strobes, read-only registers,
+       log, interrupts, counters, link up, teardown, rank access, doorbell
+       bursts with backpressure
+   * - ``host_regs_errlog``, ``host_regs_irq``
+     - errors of one and two tenants in one cycle, clear against set, then
+       random events, masks and clears against a log model, with ``irq``
+       compared on every cycle
+   * - ``host_regs_rank_access``
+     - 88 accesses to every destination answered after 1 to 40 cycles, writes
+       and a done of another channel while busy, absent ranks
+   * - ``host_regs_header``
+     - every macro and enumerator of ``include/cnmp_regs.h``, through DPI-C,
+       against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg`` codes and layouts
