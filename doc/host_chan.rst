@@ -48,10 +48,17 @@ cycle into the request register, which is held stable while not ready.
 We keep at most 8 reads in flight per rank, one of them a status read. A chunk
 read is issued only while a place in the 16-entry chunk buffer is free, and
 the place is held until the merge takes the chunk or the response is
-dropped, so responses are never backpressured. While a rank has work (a slot
-in use, credits outstanding, a register read or a teardown), a status read is
-issued ``POLL_INTERVAL`` cycles after the previous one. A changed credit
-counter is passed to the splitter as the difference, one tenant per cycle.
+dropped, so responses are never backpressured. A kept chunk is written into
+the buffer one cycle after its response is decoded, which keeps the slot
+lookup off the write enables of the buffer macros.
+
+While a rank has work (a slot in use, credits outstanding, a register read or
+a teardown), a status read is issued ``POLL_INTERVAL`` cycles after the
+previous one. The compare with ``POLL_INTERVAL`` is made one cycle ahead on
+the next count and registered, so it stays off the request select. A new
+``POLL_INTERVAL`` therefore takes effect one cycle later, and a counter held
+at its maximum still polls. A changed credit counter is passed to the
+splitter as the difference, one tenant per cycle.
 
 Slots
 -----
@@ -104,7 +111,8 @@ Link up waits until every link report has gone and the packet queue is empty.
 Reset rank frees the fenced slots, and the splitter refills its pool when
 link up rises. When the oldest read of a rank has waited 256 cycles, the port
 gives up its reads, releases their chunk places and restarts link start from
-the drain step.
+the drain step. No read or status poll is issued to that rank in the cycle
+its reads are given up.
 
 Timeouts, aborts and teardown
 -----------------------------
