@@ -117,6 +117,10 @@ Memories
      - 13.4 KiB
      - 12 channel ports x 16 x 573 bits
      - 1R1W
+   * - Host next descriptors
+     - 724 bytes
+     - 16 tenants x 362 bits
+     - 1R1W
    * - Rank accumulators
      - 128 KiB
      - 4 banks, each two halves of 256 x 512 bits

@@ -50,6 +50,7 @@ Rank mailbox                   1r1w 128 x 640     10 x ``fakeregfile_128x64``
 Host order trace               1r1w 2048 x 80     32 x ``fakeregfile_128x64`` (16 deep, 2 wide)
 Host prefetch bank (2)         1r1w 256 x 512     16 x ``fakeregfile_128x64`` (2 deep, 8 wide)
 Channel port chunk buffer (12) 1r1w 16 x 573      9 x ``fakeregfile_64x64``
+Descriptor fetch next slot     1r1w 16 x 362      6 x ``fakeregfile_64x64``
 ============================== ==== ============= =============================================
 
 The register-file macros are written with the mask at all ones. ``syn/asap7/ram.f`` lists the

@@ -190,6 +190,9 @@ counts of 0 to 16 (0 to 8 weighted) with count 0 only on a last packet, no
 instruction before link up, consistent packet marks, and stable requests,
 chunks and reports while they wait for ready. It rebuilds from the channel
 which rank slots the ranks hold and asserts that no slot is reported free
-while its rank holds it (``a_free_not_held``). At every free report the
+while its rank holds it (``a_free_not_held``). It also asserts that every
+chunk in the buffer or its write stage holds a place (``a_place_held``) and
+that no read goes to a rank in the cycle its reads are given up
+(``a_no_read_at_loss``). At every free report the
 testbench also checks the rank's own slot table, which catches a rank that
 shows a slot free too early.
