@@ -55,7 +55,7 @@ Each feature below runs in the tests named with it, on the present tree.
   timeouts and teardown, and the merge with its deterministic index-order
   chain. Each has a unit testbench (`host_desc_fetch_`, `host_regs_`,
   `host_splitter_`, `host_chan_` and `host_merge_` tests), and every one of
-  these tests passes except `host_merge_det_park`.
+  these tests passes.
 - End to end from doorbell to completion entry with two rank engines on one
   channel, against the reference model: the example WSUM call of 1,024 BF16
   bags (`sys_example`), every op and format in both modes
@@ -75,30 +75,32 @@ Each feature below runs in the tests named with it, on the present tree.
 
 ## Measured results
 
-Each figure is one run of its make target on a fixed seed. The test figures
-come from the last complete `.ci/run`. The synthesis, layout and gate figures
-come from runs on copies of the tree whose RTL of the unit measured has not
-changed since, except where the row says otherwise.
+Each figure is one run of its make target on a fixed seed. The rank figures
+were measured with the registered scheduler pick and the merge figures on
+the present merge. The coverage, planted-bug and mutant figures come from the
+last complete `.ci/run`, which was made before those changes. The synthesis,
+layout and gate figures come from runs on trees whose RTL of the unit measured
+has not changed since, except where the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Data bus busy, random BF16 256-byte rows over 16 tables, 200,000 cycles | 70% per subchannel | 81.4% and 81.6% | `make test-rank_bus_busy` |
+| Data bus busy, random BF16 256-byte rows over 16 tables, 200,000 cycles | 70% per subchannel | 81.65% and 80.63% | `make test-rank_bus_busy` |
 | Burst share error at weights 1:2:4:8, 193 windows of 65,536 cycles sliding by 1,024 | 3 points | 0.02 points | `make test-rank_fairness_sliding` |
-| First burst of a newly active tenant, 15 backlogged | 1,500 cycles | 121 cycles at most | `make test-rank_first_burst` and its `_int4`, `_one_bank`, `_all_one_bank`, `_large_rows` variants |
+| First burst of a newly active tenant, 15 backlogged | 1,500 cycles | 131 cycles at most | `make test-rank_first_burst` and its `_int4`, `_one_bank`, `_all_one_bank`, `_large_rows` variants |
 | Close request to last command, 1 KiB rows, 60 closes | 48 cycles | 17 cycles, no bank open at release | `make test-rank_window_close` |
 | Default-mode error over the bound (n+1)·2^-24·Σ\|w·x\|, worst element | at most 1 | 0.0065 | `make test-sys_accuracy` |
 | Splitter indices per cycle, long bags over 24 ranks | 4 (design point) | 3.56 | `make test-host_splitter_rate` |
 | Merge chunks per cycle, 16 tenants over 24 sources, 22,000 cycles | 4 (design point) | 3.931 | `make test-host_merge_rate` |
-| Deterministic call at dim 128, merge alone, cycles per term | none | 3.76 | `make test-host_merge_det_rate` |
+| Deterministic call at dim 128, merge alone, cycles per term | none | 3.74 | `make test-host_merge_det_rate` |
 | Deterministic example call, one channel, cycles per index | none | 14.3 | `make test-sys_det_rate` |
 | Deterministic 3,007-index bag over two ranks, cycles per index | none | 26.1 | `make test-sys_det_long_spread` |
-| All 12 channels, index words and chunks per cycle | 4 and 4 (design points) | not measured on the present tree | `make TEST_TIMEOUT=3600 test-sys_all_channels` |
+| All 12 channels, 96-index SUM bags, index words and chunks per cycle | 4 and 4 (design points) | not measured | `make TEST_TIMEOUT=3600 test-sys_all_channels_rate` |
 | Deterministic example call over all 24 ranks, cycles per index | none | not measured on the present tree | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
 | Rank top line and branch coverage | 90% each | 99.8% and 99.7% | `make coverage` |
 | Host top line and branch coverage | 90% each | 99.4% and 98.9% | `make coverage` |
 | Planted bugs caught | every one | 23 of 24 | `make planted` |
-| Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived | `make mutants` |
-| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing | `make synth-rank` |
+| Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived, before `df_beat_error` was waived and `mb_pick_row` re-drawn | `make mutants` |
+| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing, before the registered pick | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, no run has finished | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass, 3.8 min, 7.9 GB peak | `make test-gate_rank_reset` |
@@ -109,15 +111,18 @@ The unit synthesis and layout figures are in the verification plan.
 ## Testing
 
 The checks run from the repository root with Verilator 5.052, slang 11,
-Yosys 0.69 (with `read_slang`) and SymbiYosys on PATH. `bash .ci/run`
-installs numpy, softfloatpy and ml-dtypes if they are missing, then runs
+Yosys 0.69 (with `read_slang`) and SymbiYosys on PATH. `bash .ci/run` runs
 
     jobs=$(nproc)
-    make --no-print-directory -k -j"$jobs" lint test elab formal mutants
+    make --no-print-directory -k -j"$jobs" lint test elab formal
+    make --no-print-directory -k -j"$jobs" mutants
     make --no-print-directory coverage
 
-and prints each target's count, the ten longest checks and the summed count
-as its last line.
+It installs numpy, softfloatpy, ml-dtypes and Debian's ccache where they are
+missing, and prints each target's count, the ten longest checks, the summed
+CPU-seconds of the checks and of the whole run, and the summed count as its
+last line. The mutants run once the testbenches of `make test` are built,
+because each mutant copy compiles against their ccache.
 
 - `make lint` runs Verilator `-Wall` (waivers with reasons in `rtl/lint/verilator.vlt`) and slang on each top.
 - `make test` runs every test on `JOBS` jobs, `make test-<name>` one test, and `TESTS_FILTER` a pattern. A test passes when it exits 0 within `TEST_TIMEOUT` (600 s) with a `TEST PASSED` line and no error. The all-channel tests need their own build and run only by name.
@@ -130,24 +135,19 @@ as its last line.
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_rank_top` misses 533 MHz whole by 420.6 ps (`make synth-rank`) on a loop from the mailbox's FIFO counts through the decoder and the scheduler's pick back into the decoder.
+- `cnmp_rank_top` has not been shown to meet 533 MHz whole. The last whole run (`make synth-rank`) missed by 420.6 ps on the loop through the scheduler's pick, which is now registered, and the whole rank has not been run since.
 - `cnmp_host_top` has no whole synthesis, netlist or gate-level check, because every whole host run so far was stopped in ABC mapping (up to 3 h 38 min and 11.4 GB).
 - `rank_full_rate` reaches 37.4% and 37.2% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
-- `host_merge_det_park` fails, because a ready term waits up to 5 cycles for its grant behind the port buffers, against the test's bound of 4.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
 - The splitter takes 3.56 indices per cycle against 4, mostly because of the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
 - A long deterministic bag runs at 26.1 cycles per index (`sys_det_long_spread`), because it has one term in flight at a time.
-- The merge input unit meets the clock alone by only 6.9 ps and its port buffers take about 15.5 kbit of flops, because the unused header bits of the buffered chunks are not pruned.
-- The all-channel tests have not run on the present tree and `sys_det_teardown_all` has never run, because no all-channel build of the present tree has been made.
+- The all-channel tests have not run on the present tree and `sys_det_teardown_all` and `sys_all_channels_rate` have never run, because no all-channel build of the present tree could be made in time. By the splitter's bag start and end cycles, `sys_all_channels_rate` is bounded at 3.69 index words per cycle.
 - Five cover points are unreached at the top level (`cp_axi_b_backpressure`, `cp_read_queues_both_full`, `cp_two_chunks_one_merge_chunk`, `cp_bag_ranks_24`, `cp_cause_abort_logged`), each with its reason in `dv/coverage/cover_known.tsv`.
-- An uncorrectable error in a parameter burst has no cover point, although `rank_ecc_double` runs the case.
 - The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction converged on them.
-- The mailbox's refill of the entry after the head is proved only for regions within the 128 entries, and the rule that a queued packet's slot never opens or frees in the cycle of its flags is argued, not asserted.
-- The waived mutant `mb_pick_row` is equivalent at the rank ports by reasoning only, because eqy at the mailbox top cannot close on free term frees.
-- The descriptor fetch can read indices past an offsets line that failed, because a later offsets read moves the frontier past it. The extra reads stay inside the index array and are dropped.
-- A repeat of a deterministic term's last chunk that arrives after the next grant is taken as the next term's chunk, because term acceptance does not check `term_seq`. No port sends such a repeat.
+- The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the invariant between the read contexts and the stream state.
+- The re-drawn mutant `mb_pick_row` has not been run on the registered pick.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, because it cannot see which the merge handles first.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI takes 38 minutes on 8 cores against its aim of 30, and its 11,495 CPU-seconds have not been timed on two cores.
 - `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites.
-- `gate_rank_smoke` has not passed, because its build ran out of memory.
+- `gate_rank_smoke` has not passed. Its earlier build ran out of memory, and with the netlist compiles now limited to two at a time it has not been run on a rank netlist.
