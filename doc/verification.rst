@@ -696,9 +696,8 @@ The small configurations leave out the following:
   two turns of others, because a tenant chosen as next in the cycle before
   the newcomer was marked new takes its turn first.
 * The mailbox proofs cover two tenants and four rank slots. The refill of
-  the entry after the head holds only while a tenant's region lies within
-  the 128 entries, and the rule that a queued packet's slot is never opened
-  or freed in the cycle of its flags is argued, not asserted.
+  the entries after the head holds only while a tenant's region lies within
+  the 128 entries, as the specification requires.
 * The release proof has no INT rows and no default-mode release, and its
   depth reaches an entry reuse but not a wrap of the 3-bit allocation
   numbers.
@@ -902,8 +901,8 @@ Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros 
 ``cnmp_host_df_rings``                      c4814eb 57,339  7,984      6      +418.4 ps
 ``cnmp_host_mg_in``                         f1275ff 72,374  11,024     0      +30.0 ps
 ``cnmp_host_mg_det``                        a8f0bd5 169,880 20,879     0      +442.8 ps
-``cnmp_rank_mailbox``                       7b748d9 92,160  not given  10     +109.2 ps
-``cnmp_rank_sched``                         e1a66ec 12,618  not given  0      +176.8 ps
+``cnmp_rank_mailbox``                       7b748d9 92,160  10,790     10     +109.2 ps
+``cnmp_rank_sched``                         e1a66ec 12,618  1,612      0      +176.8 ps
 ``cnmp_rank_read_return``                   1d1be93 136,653 20,232     8      +281 ps
 ``cnmp_rank_regs``                          1d1be93 50,361  6,522      0      +798 ps
 ``cnmp_rank_addr_gen``                      7335e6d 15,714  1,547      0      +757 ps
@@ -935,8 +934,10 @@ compare was registered, on a 54-level path from ``POLL_INTERVAL`` through the
 request select into the slot table, and its worst path is now 36 levels from
 a slot state into the chunk place counter. The worst path of the merge order
 unit runs from ``slots_det_cancel`` through the grant pick to a context's
-output (22 levels), and that of the mailbox from ``sched_mbx_pick_tenant`` to
-``mbx_res_credits`` (30 levels).
+output (22 levels). The worst paths of the mailbox (30 levels, from
+``sched_mbx_pick_tenant`` to ``mbx_res_credits``) and of the scheduler start
+at the other unit's outputs after the 20% input delay, although in the whole
+top the pick comes from a flop.
 
 Layout
 ------
