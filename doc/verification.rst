@@ -622,10 +622,16 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
    * - ``rank_mailbox_flags``
      - The decoder's registered head flags (slot aborted, term fits, marker
        on offer) and ``mbx_sched_ready`` equal a lookup of the slot table and
-       term rings in every cycle.
+       term rings in every cycle. The slot of a queued packet neither opens
+       nor frees in the cycle of its flags. The pick in flight is carried out
+       only for a tenant with a queued packet, at the cost that was offered,
+       an offered marker is still live, and no term ring passes its 64
+       halves.
      - as above, term places given back in any pattern
      - bounded, depth 8
-     - ``a_marker_flags``, ``a_aborted_flags``, ``a_ready_flags``
+     - ``a_marker_flags``, ``a_aborted_flags``, ``a_ready_flags``,
+       ``a_head_slot_stable``, ``a_pick_has_row``, ``a_pick_cost``,
+       ``a_marker_live``, ``a_ring_bound``
    * - ``rank_rr_release_order``
      - The bursts of each deterministic slot go to the reduction in
        allocation order, each once, and a poisoned, uncorrectable or
