@@ -148,6 +148,6 @@ Each test named here stays in the suite and does not fail CI.
 - The re-drawn mutant `mb_pick_row` has not been run on the registered pick.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, because it cannot see which the merge handles first.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
-- CI takes 38 minutes on 8 cores against its aim of 30, and its 11,495 CPU-seconds have not been timed on two cores.
+- CI stays above its aim of 5,400 CPU-seconds (11,495 in the last run, which the compiler cache lowers by an estimated 550), because of the testbench builds, the host elaboration and the two mailbox proofs, and its two-core wall time has not been measured.
 - `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites.
 - `gate_rank_smoke` has not passed. Its earlier build ran out of memory, and with the netlist compiles now limited to two at a time it has not been run on a rank netlist.
