@@ -1043,4 +1043,13 @@ from ``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus
 over 20,000 random steps), and ``dv/gate/cnmp_gate_share.py`` merges repeated
 modules, because a whole netlist does not fit one Verilator model. The
 netlist's C++ is compiled ``GATE_BLOCK_JOBS`` (2) files at a time whatever the
-job pool, to keep the compiles of a large netlist within memory.
+job pool, to keep the compiles of a large netlist within memory. The
+hierarchical build was run on the channel port's netlist (93,085 cells) under
+a small testbench, taking 0.64 GB to verilate and 0.47 GB per compile.
+
+Icarus takes about 7 kB a cell to compile a netlist (666 MB for the channel
+port), most of it for the inlined combinational cells, so ``gate_host_reset``
+on the whole host (an estimated 1.8 million cells) needs about 13 GB.
+``gate_host_reset`` and ``gate_sys_smoke`` have not been run, because no host
+netlist exists yet, and ``gate_rank_smoke`` has not been run on a rank
+netlist of the present tree.

@@ -101,7 +101,7 @@ has not changed since, except where the row says otherwise.
 | Planted bugs caught | every one | 23 of 24 | `make planted` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived, before `df_beat_error` was waived and `mb_pick_row` re-drawn | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing, before the registered pick | `make synth-rank` |
-| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, no run has finished | `make synth-host` |
+| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, the bottom-up run has not finished | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass, 3.8 min, 7.9 GB peak | `make test-gate_rank_reset` |
 | CI on 8 cores, clean clone, wall time | 30 min | 38 min (make 2,269 s), 450 checks passed | `bash .ci/run` |
@@ -136,7 +136,7 @@ because each mutant copy compiles against their ccache.
 Each test named here stays in the suite and does not fail CI.
 
 - `cnmp_rank_top` has not been shown to meet 533 MHz whole. The last whole run (`make synth-rank`) missed by 420.6 ps on the loop through the scheduler's pick, which is now registered, and the whole rank has not been run since.
-- `cnmp_host_top` has no whole synthesis, netlist or gate-level check, because every whole host run so far was stopped in ABC mapping (up to 3 h 38 min and 11.4 GB).
+- `cnmp_host_top` has no whole-top timing, netlist or gate-level check yet, because single Yosys runs did not finish and the bottom-up `make synth-host` had mapped five of its eleven flow runs after 2 h 15 min on a loaded machine.
 - `rank_full_rate` reaches 37.4% and 37.2% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
 - The splitter takes 3.56 indices per cycle against 4, mostly because of the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
