@@ -877,12 +877,12 @@ between parts is timed as in a whole run. Logic is not optimized across a
 part boundary, so the channel number on each channel port's input is not
 propagated into the port.
 
-================= ============ =============== ====== ===================
+================= ============ =============== ====== ==========================
 Top               Cells        Cell area (µm²) Macros Run
-================= ============ =============== ====== ===================
+================= ============ =============== ====== ==========================
 ``cnmp_rank_top`` 1,216,828    156,060         34     54 min, 5.9 GB peak
-``cnmp_host_top`` not measured                        no run has finished
-================= ============ =============== ====== ===================
+``cnmp_host_top`` not measured                        bottom-up run not finished
+================= ============ =============== ====== ==========================
 
 The slack of each top is in the README's results. The rank run was made
 before the scheduler's pick was registered. Every failing endpoint was then
