@@ -64,8 +64,9 @@ Each feature below runs in the tests named with it, on the present tree.
   registers (`sys_reg_`), error isolation (`sys_err_`), resets, window
   closes mid-row, teardown and quotas (`sys_rst_`, `sys_window_mid_row`,
   `sys_teardown`, `sys_rank_quota`).
-- The rank netlist from `make synth` leaves reset with every control output
-  known, started from X in Icarus (`make test-gate_rank_reset`, outside CI).
+- The rank netlist from `make synth`, made before the registered pick, leaves
+  reset with every control output known, started from X in Icarus
+  (`make test-gate_rank_reset`, outside CI).
 - Checks on the checks: planted bugs (`make planted`), 30 mutants
   (`make mutants`), SymbiYosys proofs with each property also a bound
   assertion (`make formal`), and line, branch and cover point coverage
@@ -103,7 +104,7 @@ has not changed since, except where the row says otherwise.
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing, before the registered pick | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, the bottom-up run has not finished | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
-| Rank netlist from X, control outputs known after reset | every cycle | pass, 3.8 min, 7.9 GB peak | `make test-gate_rank_reset` |
+| Rank netlist from X, control outputs known after reset | every cycle | pass before the registered pick, 3.8 min, 7.9 GB peak | `make test-gate_rank_reset` |
 | CI on 8 cores, clean clone, wall time | 30 min | 38 min (make 2,269 s), 450 checks passed | `bash .ci/run` |
 
 The unit synthesis and layout figures are in the verification plan.
