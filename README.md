@@ -150,5 +150,5 @@ Each test named here stays in the suite and does not fail CI.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, because it cannot see which the merge handles first.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI stays above its aim of 5,400 CPU-seconds (11,495 in the last run, which the compiler cache lowers by an estimated 550), because of the testbench builds, the host elaboration and the two mailbox proofs, and its two-core wall time has not been measured.
-- `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites.
+- `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites. The runs of `cnmp_rank_rd_step` (2,768 router violations at its last count) and `cnmp_host_sp_queue` were stopped part way.
 - `gate_rank_smoke` has not passed. Its earlier build ran out of memory, and with the netlist compiles now limited to two at a time it has not been run on a rank netlist.
