@@ -846,8 +846,8 @@ the shortest rank test that kills them.
   because an equivalence check over matched registers does not hold the
   invariant between the read contexts and the stream state.
 * ``mb_pick_row`` drops the marker check from the decoder's row pick of the
-  registered scheduler pick. It is expected to be killed by ``rank_abort``
-  and has not yet been run on that decoder.
+  registered scheduler pick, and ``rank_abort`` kills it on
+  ``a_pick_outcome``.
 
 Synthesis
 ---------

@@ -100,7 +100,7 @@ has not changed since, except where the row says otherwise.
 | Rank top line and branch coverage | 90% each | 99.8% and 99.7% | `make coverage` |
 | Host top line and branch coverage | 90% each | 99.4% and 98.9% | `make coverage` |
 | Planted bugs caught | every one | 23 of 24 | `make planted` |
-| Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived, before `df_beat_error` was waived and `mb_pick_row` re-drawn | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`), from the last run and reruns of the two changed rows | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing, before the registered pick | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, the bottom-up run has not finished | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
@@ -146,7 +146,6 @@ Each test named here stays in the suite and does not fail CI.
 - Five cover points are unreached at the top level (`cp_axi_b_backpressure`, `cp_read_queues_both_full`, `cp_two_chunks_one_merge_chunk`, `cp_bag_ranks_24`, `cp_cause_abort_logged`), each with its reason in `dv/coverage/cover_known.tsv`.
 - The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction converged on them.
 - The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the invariant between the read contexts and the stream state.
-- The re-drawn mutant `mb_pick_row` has not been run on the registered pick.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, because it cannot see which the merge handles first.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI stays above its aim of 5,400 CPU-seconds (11,495 in the last run, which the compiler cache lowers by an estimated 550), because of the testbench builds, the host elaboration and the two mailbox proofs, and its two-core wall time has not been measured.
