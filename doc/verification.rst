@@ -908,6 +908,7 @@ Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros 
 ``cnmp_host_mg_in``                         f1275ff 72,374  11,024     0      +30.0 ps
 ``cnmp_host_mg_det``                        a8f0bd5 169,880 20,879     0      +442.8 ps
 ``cnmp_rank_mailbox``                       7b748d9 92,160  10,790     10     +109.2 ps
+``cnmp_rank_decoder``                       7b748d9 48,739  not given  0      +244.6 ps
 ``cnmp_rank_sched``                         e1a66ec 12,618  1,612      0      +176.8 ps
 ``cnmp_rank_read_return``                   1d1be93 136,653 20,232     8      +281 ps
 ``cnmp_rank_regs``                          1d1be93 50,361  6,522      0      +798 ps

@@ -138,7 +138,7 @@ Each test named here stays in the suite and does not fail CI.
 
 - `cnmp_rank_top` has not been shown to meet 533 MHz whole. The last whole run (`make synth-rank`) missed by 420.6 ps on the loop through the scheduler's pick, which is now registered, and the whole rank has not been run since.
 - `cnmp_host_top` has no whole-top timing, netlist or gate-level check yet, because single Yosys runs did not finish and the bottom-up `make synth-host` had mapped seven of its eleven flow runs after 2 h 29 min on a loaded machine.
-- `rank_full_rate` reaches 37.4% and 37.2% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
+- `rank_full_rate` reaches 37.24% and 37.31% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
 - The splitter takes 3.56 indices per cycle against 4, mostly because of the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
 - A long deterministic bag runs at 26.1 cycles per index (`sys_det_long_spread`), because it has one term in flight at a time.
