@@ -195,45 +195,37 @@ against the model.
        dim's term FIFO filled to ``1024/dim`` terms
    * - ``rank_fp_specials``, ``rank_epoch_wrap``, ``rank_shared_rows``
      - special values and overflow in every format, link tags 254, 255 and 1,
-       and two tenants' tables over the same rows
+       two tenants' tables over the same rows
    * - ``rank_pick_rate``
      - a tenant of 64-byte rows at weight 15 and one of 1 KiB rows at weight
-       1, every RD a row hit, so that the bus stays busy only if the first
-       tenant is picked back to back. Rows per cycle (0.941 with a pick in
-       every cycle) and each data bus busy at least 0.70. The same shapes
-       then run at equal weight on random rows, where bank timing bounds the
-       rate, and their figures are reported only
-   * - ``rank_pick_next_packet``, ``rank_pick_alternate``,
-       ``rank_pick_end_only``
-     - packets in consecutive cycles or a few cycles apart behind a head of
-       one or two 64-byte rows, two tenants whose packets alternate cycle by
-       cycle, and end-only packets, abort-marked bag ends and empty bags
-       followed at once by the next bag
-   * - ``rank_pick_term_ring``, ``rank_pick_quota``,
-       ``rank_pick_mailbox_limit``
-     - one row more than the term places left (one or two) in consecutive
-       cycles for a deterministic slot at dim 16, 128 and 256, first packets
-       past the slot quota right after the last slot opened, and mailbox
-       FIFOs of depth 1 to 3 kept full
-   * - ``rank_pick_abort``, ``rank_pick_abort_tenant``,
-       ``rank_pick_flush_first_burst``
-     - abort slot and abort tenant in the cycle after the slot's or tenant's
-       packets or a few cycles later, while its rows are picked and another
-       tenant streams. In the third, a weight-1 tenant of 1 KiB rows is
-       flushed at its first pick with 15 tenants backlogged, and its next
-       bag, sent as soon as it is idle, must get its first burst within
-       1,500 cycles
+       1, every RD a row hit, so the bus stays busy only if the first tenant
+       is picked back to back. Rows per cycle (0.941 with a pick in every
+       cycle) and each data bus busy at least 0.70. The same shapes then run
+       at equal weight on random rows, reported only
+   * - ``rank_pick_next_packet``, ``rank_pick_alternate``, ``rank_pick_end_only``
+     - packets in consecutive cycles or a few apart behind a head of one or
+       two 64-byte rows, two tenants alternating cycle by cycle, and
+       end-only packets, abort-marked ends and empty bags followed at once by
+       the next bag
+   * - ``rank_pick_term_ring``, ``rank_pick_quota``, ``rank_pick_mailbox_limit``
+     - one row more than the one or two term places left, in consecutive
+       cycles, at dim 16, 128 and 256, first packets past the slot quota
+       right after the last slot opened, and mailbox FIFOs of depth 1 to 3
+       kept full
+   * - ``rank_pick_abort``, ``rank_pick_abort_tenant``, ``rank_pick_flush_first_burst``
+     - abort slot and abort tenant in the cycle after the packets or a few
+       cycles later, while rows are picked and another tenant streams, and a
+       weight-1 tenant of 1 KiB rows flushed at its first pick with 15
+       backlogged, whose next bag must get its first burst within 1,500
+       cycles
    * - ``rank_pick_queue_room``, ``rank_pick_buffer_room``
-     - tenants that keep both read queues full (misses on one bank of each
-       subchannel) or the return buffer full (INT4 row hits) while three
-       others stay backlogged. Every tenant gets bursts in a span of 16,384
+     - tenants that keep both read queues or the return buffer full while
+       three others stay backlogged. Every tenant gets bursts within 16,384
        cycles
    * - ``rank_ecc_param_burst``
      - double-bit errors in the parameter burst of INT8 and INT4 rows of two
-       and three bursts, in a scale or bias beat and in another beat, first,
-       in the middle or last in bags of both modes, while another tenant
-       streams clean rows. Every chunk of a default bag and every term from
-       the poisoned row on carries cause 3
+       and three bursts, in both modes, beside a clean tenant. Every chunk of
+       a default bag and every term from the poisoned row on carries cause 3
    * - ``rank_bus_busy``, ``rank_fairness``, ``rank_fairness_sliding``, ``rank_first_burst`` and its variants
      - the targets
 
@@ -241,8 +233,8 @@ System level
 ~~~~~~~~~~~~
 
 The CI build has one channel with both ranks. The all-channel build has 12
-channels, and its tests (``sys_all_channels`` and the ``_all`` tests) run by
-name only. Every system test starts from random initial state and has two
+channels, and its tests (``sys_all_channels``, ``sys_all_channels_rate`` and
+the ``_all`` tests) run by name only. Every system test starts from random initial state and has two
 cycle watchdogs, which name the step, the missing completion entries and the
 reads in flight:
 
@@ -285,18 +277,15 @@ its last read or, after an abort, until a status shows it free.
      - an index past the table in a default and a deterministic bag. Only
        those bags abort
    * - ``sys_all_channels``
-     - 12 channels of two ranks, 16 tenants, every format and op, random AXI
-       backpressure. Reports the rates at the host ports and per rank, over
-       the run and in its busiest 1,024 cycles (R5)
+     - 12 channels, 16 tenants, every format and op, AXI backpressure, rates
+       over the run and its busiest 1,024 cycles
    * - ``sys_all_channels_rate``
-     - 12 channels of two ranks, eight tenants of SUM bags with four 128-byte
-       BF16 rows on every rank, so that each bag brings 96 index words and 96
-       chunks, with AXI and every controller ready at once. Reports both
-       rates against the design points of four per cycle, with the port
-       counts that hold them back. The splitter spends a cycle on each bag's
-       start and end, which bounds these bags at 96/26 = 3.69 index words
-       per cycle, so the design points are reported and not checked. It has
-       not been run yet
+     - 12 channels, eight tenants of SUM bags with four 128-byte BF16 rows on
+       every rank (96 index words and 96 chunks a bag), AXI and every
+       controller ready at once. Both rates are reported against the design
+       points with the port counts that hold them back, and not checked,
+       because the splitter's bag start and end cycles bound these bags at
+       96/26 = 3.69 index words per cycle
    * - ``sys_det_r1``
      - the R1 bag on one rank and over both, next to two reorderings.
        Element 0 must be 0x3F800000 and the model's fold must differ
@@ -633,10 +622,16 @@ UNKNOWN or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
    * - ``rank_mailbox_flags``
      - The decoder's registered head flags (slot aborted, term fits, marker
        on offer) and ``mbx_sched_ready`` equal a lookup of the slot table and
-       term rings in every cycle.
+       term rings in every cycle. The slot of a queued packet neither opens
+       nor frees in the cycle of its flags. The pick in flight is carried out
+       only for a tenant with a queued packet, at the cost that was offered,
+       an offered marker is still live, and no term ring passes its 64
+       halves.
      - as above, term places given back in any pattern
      - bounded, depth 8
-     - ``a_marker_flags``, ``a_aborted_flags``, ``a_ready_flags``
+     - ``a_marker_flags``, ``a_aborted_flags``, ``a_ready_flags``,
+       ``a_head_slot_stable``, ``a_pick_has_row``, ``a_pick_cost``,
+       ``a_marker_live``, ``a_ring_bound``
    * - ``rank_rr_release_order``
      - The bursts of each deterministic slot go to the reduction in
        allocation order, each once, and a poisoned, uncorrectable or
@@ -707,9 +702,8 @@ The small configurations leave out the following:
   two turns of others, because a tenant chosen as next in the cycle before
   the newcomer was marked new takes its turn first.
 * The mailbox proofs cover two tenants and four rank slots. The refill of
-  the entry after the head holds only while a tenant's region lies within
-  the 128 entries, and the rule that a queued packet's slot is never opened
-  or freed in the cycle of its flags is argued, not asserted.
+  the entries after the head holds only while a tenant's region lies within
+  the 128 entries, as the specification requires.
 * The release proof has no INT rows and no default-mode release, and its
   depth reaches an entry reuse but not a wrap of the 3-bit allocation
   numbers.
@@ -842,16 +836,18 @@ the shortest rank test that kills them.
   after a rank reset that the port has not yet seen.
   ``host_chan_rank_reset_read`` resets rank 1 once a dim-16 slot shows
   complete, and ``a_free_not_held`` fires.
-* ``df_beat_error`` passes the beats after a failed one to the prefetch.
-  ``host_desc_fetch_offsets_error`` fails the second of three offset lines
-  and checks every index read against the first line. It keeps the offsets
-  in one read, because a later read moves the frontier past a failed line in
-  the clean design too (a listed known issue).
-* ``mb_pick_row``, the one waived row, counts the pick of an abort marker as
-  a row pick. At the rank ports this only adds an unused packet RAM read and
-  moves the copy counter of a closed slot, which the next first packet
-  clears. It is not proved, because at the mailbox top the term frees are
-  free inputs.
+* ``df_beat_error``, a waived row, passes the beats that follow a failed beat
+  of a head read to the prefetch. The prefetch counts fill, errors and the
+  offsets frontier only while the stream error is clear, and the failed beat
+  itself, or the pop that makes its read head, sets that error one cycle
+  before any later beat of the read. The error is cleared only by a drain,
+  which waits until every read of the tenant has retired, so the fault
+  cannot be seen at the descriptor fetch ports. This is argued, not proved,
+  because an equivalence check over matched registers does not hold the
+  invariant between the read contexts and the stream state.
+* ``mb_pick_row`` drops the marker check from the decoder's row pick of the
+  registered scheduler pick, and ``rank_abort`` kills it on
+  ``a_pick_outcome``.
 
 Synthesis
 ---------
@@ -862,25 +858,39 @@ with OpenSTA at 1,876 ps at the slow corner, with input and output delays of
 20% of the period on every port. Each run writes ``synth_summary.txt`` under
 ``build/synth/reports/asap7/<design>/base/``.
 
-The tops are synthesized hierarchically (``SYNTH_HIERARCHICAL = 1``, keeping
-every module above 1,000 NAND2 equivalents), because a flat top is one ABC
-call that does not finish in 40 minutes on the reduction datapath alone.
-Instance caching in the slang front end maps the 32 lanes once, and the 12
-channel ports, which take their channel number on an input, once.
+The rank is synthesized in one hierarchical run (``SYNTH_HIERARCHICAL = 1``,
+keeping every module above 1,000 NAND2 equivalents), because a flat top is
+one ABC call that does not finish in 40 minutes on the reduction datapath
+alone. Instance caching in the slang front end maps the 32 lanes once.
 
-================= ============ =============== ====== ===================
+The host is built bottom-up, because it has not finished as one Yosys run on
+this machine. Each part named in ``SYNTH_HOST_PARTS`` (the channel port once,
+the descriptor fetch, the splitter, the host registers, and the merge's
+input, slot, trace, order, adder and writer units) is synthesized alone at
+its defaults in a flow run of its own, and the top is synthesized with the
+parts as black boxes (``SYNTH_BLACKBOXES``), up to ``SYNTH_JOBS`` runs at a
+time. ``syn/cnmp_stitch.py`` joins the netlists into one and fails unless
+every instantiated module is defined once and every pin of an instance is a
+port of its module. The stitched netlist takes the place of synthesis in the
+flow (``SYNTH_NETLIST_FILES``) and is timed whole by OpenSTA, so every path
+between parts is timed as in a whole run. Logic is not optimized across a
+part boundary, so the channel number on each channel port's input is not
+propagated into the port.
+
+================= ============ =============== ====== ==========================
 Top               Cells        Cell area (µm²) Macros Run
-================= ============ =============== ====== ===================
+================= ============ =============== ====== ==========================
 ``cnmp_rank_top`` 1,216,828    156,060         34     54 min, 5.9 GB peak
-``cnmp_host_top`` not measured                        no run has finished
-================= ============ =============== ====== ===================
+``cnmp_host_top`` not measured                        bottom-up run not finished
+================= ============ =============== ====== ==========================
 
-The slack of each top is in the README's results. Every failing endpoint of
-the rank is in the mailbox and its decoder, and 1,552 of them start at the
-mailbox's FIFO counts. The worst paths run from a count through the decoder's
-candidates into the scheduler's pick and back into the decoder's registers in
-one cycle (41 to 42 levels). Alone, the mailbox sees the pick only after an
-input delay, so this loop is timed only in the whole top.
+The slack of each top is in the README's results. The rank run was made
+before the scheduler's pick was registered. Every failing endpoint was then
+in the mailbox and its decoder, and 1,552 of them started at the mailbox's
+FIFO counts, on paths from a count through the decoder's candidates into the
+scheduler's pick and back into the decoder's registers in one cycle (41 to 42
+levels). The registered pick breaks that loop, and the whole rank has not
+been synthesized since.
 
 ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run named modules alone from
 the configuration and constraints of their top, for example
@@ -892,10 +902,14 @@ RTL has not changed.
 =========================================== ======= ======= ========== ====== ==========
 Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros Setup slack
 =========================================== ======= ======= ========== ====== ==========
-``cnmp_host_regs``                          667e08c 110,303 14,517     0      +133 ps
-``cnmp_host_mg_in``                         74a2fa3 81,871  12,517     0      +6.9 ps
-``cnmp_host_mg_det``                        6944362 161,268 19,677     0      +445.6 ps
-``cnmp_rank_mailbox``                       3e09d6d 73,665  8,818      10     +26.3 ps
+``cnmp_host_regs``                          8579a6b 112,276 14,427     0      +420.4 ps
+``cnmp_host_chan_port``                     303dadf 94,601  12,630     9      +112.0 ps
+``cnmp_host_df_rings``                      c4814eb 57,339  7,984      6      +418.4 ps
+``cnmp_host_mg_in``                         f1275ff 72,374  11,024     0      +30.0 ps
+``cnmp_host_mg_det``                        a8f0bd5 169,880 20,879     0      +442.8 ps
+``cnmp_rank_mailbox``                       7b748d9 92,160  10,790     10     +109.2 ps
+``cnmp_rank_decoder``                       7b748d9 48,739  not given  0      +244.6 ps
+``cnmp_rank_sched``                         e1a66ec 12,618  1,612      0      +176.8 ps
 ``cnmp_rank_read_return``                   1d1be93 136,653 20,232     8      +281 ps
 ``cnmp_rank_regs``                          1d1be93 50,361  6,522      0      +798 ps
 ``cnmp_rank_addr_gen``                      7335e6d 15,714  1,547      0      +757 ps
@@ -905,11 +919,32 @@ Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros 
 ``cnmp_fp32_add`` (lane, fold and merge)    667e08c 2,596   309        0      +598 ps
 =========================================== ======= ======= ========== ====== ==========
 
-The channel port, the DRAM scheduler, ``cnmp_rank_acc``, ``cnmp_rank_unpack``,
-``cnmp_rank_rd_slots``, ``cnmp_rank_rd_step``, ``cnmp_rank_sched`` and
-``cnmp_rank_slots`` have changed since their last unit run and have not been
-synthesized alone on the present tree, and the descriptor fetch, the splitter
-and the merge have not been synthesized whole as units.
+Area is that of the standard cells, without macros. The DRAM scheduler,
+``cnmp_rank_acc``, ``cnmp_rank_unpack``, ``cnmp_rank_rd_slots``,
+``cnmp_rank_rd_step`` and ``cnmp_rank_slots`` have changed since their last
+unit run and have not been synthesized alone on the present tree, and the
+descriptor fetch, the splitter and the merge have not been synthesized whole
+as units.
+
+We place a table on macros where it is read and written at one index per
+cycle and is larger than the 4,096 bits that the RAM wrapper keeps in flops.
+Of the largest host units only the next descriptor of each tenant in the ring
+state qualified, which took ``cnmp_host_df_rings`` from 79,804 to 57,339
+cells. The merge input buffers hold only the header fields that the merge
+reads, which took ``cnmp_host_mg_in`` from 81,871 to 72,374 cells. The rest of
+the ring state, the host registers and the channel port are read at every
+entry at once or are smaller than 4,096 bits, so they stay in flops.
+
+The worst path of the host registers (18 levels) runs from the merge's bag
+tenant into a log counter. The channel port missed by 782 ps before its poll
+compare was registered, on a 54-level path from ``POLL_INTERVAL`` through the
+request select into the slot table, and its worst path is now 36 levels from
+a slot state into the chunk place counter. The worst path of the merge order
+unit runs from ``slots_det_cancel`` through the grant pick to a context's
+output (22 levels). The worst paths of the mailbox (30 levels, from
+``sched_mbx_pick_tenant`` to ``mbx_res_credits``) and of the scheduler start
+at the other unit's outputs after the 20% input delay, although in the whole
+top the pick comes from a flop.
 
 Layout
 ------
@@ -947,8 +982,9 @@ Target                     Commit  Cells Setup WC  Hold WC   Setup BC    Hold BC
 ``pnr-cnmp_host_mg_abort`` 1c58013 561   +932.1 ps +96.1 ps  +1,032.4 ps +44.8 ps  0   PASS
 ========================== ======= ===== ========= ========= =========== ========= === ======
 
-The other units of the lists have not been laid out. ``cnmp_rank_addr_gen``
-and ``cnmp_host_sp_sel`` have more port bits than such a die has pin sites.
+The other units of the lists have not been laid out, ``cnmp_host_df_rings``
+(57,339 cells) among them. ``cnmp_rank_addr_gen`` and ``cnmp_host_sp_sel``
+have more port bits than such a die has pin sites.
 
 The units below are larger than the flow can route in a session on this
 machine, and none takes its sizes as parameters, so none can be laid out at a
@@ -960,11 +996,10 @@ Unit                                            Cells         Reason
 =============================================== ============= ==================================================
 ``cnmp_rank_acc``                               172,344       16 fakeram7_256x256 macros and their ports
 ``cnmp_rank_read_return``                       136,653       return buffer and 16 Hsiao decoders
-``cnmp_host_regs``                              110,303       register file of 16 tenants, 64 tables, interleave
-``cnmp_host_chan_port``                         90,572        one port, its channel number an input
-``cnmp_host_df_rings``                          79,804        state of the 16 rings
-``cnmp_host_mg_in``                             81,871        two-chunk port buffers
-``cnmp_host_mg_det``                            161,268       order unit with registered picks
+``cnmp_host_regs``                              112,276       register file of 16 tenants, 64 tables, interleave
+``cnmp_host_chan_port``                         94,601        one port, its channel number an input
+``cnmp_host_mg_in``                             72,374        two-chunk port buffers
+``cnmp_host_mg_det``                            169,880       order unit with registered picks
 ``cnmp_rank_res_fold``                          about 122,000 48 FP32 adders, counted as 48 laid-out adders
 ``cnmp_host_mg_add``                            not counted   64 FP32 adders and the 256 KiB slot memory
 ``cnmp_host_mg_slots``, ``cnmp_host_mg_writer`` not counted   slot table, write FIFO and 16 reciprocal tables
@@ -1007,4 +1042,15 @@ not reset their read-hold register, so the checks show that no control output
 depends on RAM contents before they are written. For Verilator, flops come
 from ``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus
 over 20,000 random steps), and ``dv/gate/cnmp_gate_share.py`` merges repeated
-modules, because a whole netlist does not fit one Verilator model.
+modules, because a whole netlist does not fit one Verilator model. The
+netlist's C++ is compiled ``GATE_BLOCK_JOBS`` (2) files at a time whatever the
+job pool, to keep the compiles of a large netlist within memory. The
+hierarchical build was run on the channel port's netlist (93,085 cells) under
+a small testbench, taking 0.64 GB to verilate and 0.47 GB per compile.
+
+Icarus takes about 7 kB a cell to compile a netlist (666 MB for the channel
+port), most of it for the inlined combinational cells, so ``gate_host_reset``
+on the whole host (an estimated 1.8 million cells) needs about 13 GB.
+``gate_host_reset`` and ``gate_sys_smoke`` have not been run, because no host
+netlist exists yet, and ``gate_rank_smoke`` has not been run on a rank
+netlist of the present tree.
