@@ -248,9 +248,10 @@ A row pick of the tenant carried out in the cycle adds its term to the ring
 of its head's slot in both outcomes. The tenant's pop selects the outcome at
 the end of the cycle. The pick reaches the flags only through its own
 tenant's pop and term place, and never through the mailbox's copy registers
-or a lookup by a slot that the pick chose. Before this split, the mailbox
-alone missed the clock by 589.5 ps on the path from the pick through the pop
-and the next copies into a second slot and ring lookup
+or a lookup by a slot that the pick chose. With the flags taken from the
+mailbox's next copies instead, the mailbox alone missed the clock by
+589.5 ps on the path from the pick through the pop and the next copies into
+a second slot and ring lookup. With the split it meets the clock by 109.2 ps
 (``make synth-rank_mailbox SYNTH_RANK_UNITS=cnmp_rank_mailbox``).
 
 A slot named by a queued packet can change in the cycle only by an abort. It
@@ -521,6 +522,11 @@ reduction, and computes its expected figures from the rules above.
    * - ``rank_sched_first_pick_refill``
      - the same with the other tenants emptying for 2 to 40 cycles now and
        then, so that they come back new
+   * - ``rank_sched_first_pick_drop``
+     - a weight-1 newcomer of 16-burst rows next to 15 tenants at weight 15,
+       whose first pick is dropped (``mbx_sched_cancel``) and which is
+       backlogged again 1 to 50 cycles later, first pick within 1,500 cycles
+       and the same burst bound
    * - ``rank_sched_rate``
      - one tenant of one-burst rows is picked in at least 95% of cycles
    * - ``rank_sched_rate_turns``

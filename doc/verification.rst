@@ -1265,8 +1265,7 @@ wrong operand or bit, a stuck value or enable, or a dropped term.
 Every row runs against one test of its unit's own testbench where the unit
 has one. The rows of the rank mailbox, address generator and result and
 registers name rank tests, because no smaller testbench holds those units,
-and each names the shortest rank test that kills it or, for the waived row,
-that reaches its line.
+and each names the shortest rank test that kills it or is expected to.
 
 Rows that needed more than their first test:
 
@@ -1286,12 +1285,12 @@ Rows that needed more than their first test:
   failed line in the clean design too (a listed known issue). If the prefetch
   gated the frontier on the stream error, this mutant would become equivalent
   and would need another test or a proof.
-* ``mb_pick_row``, the one waived row, counts the pick of an abort marker as
-  a row pick. At the rank ports this only adds an unused packet RAM read and
-  moves the copy counter of a closed slot, which the next first packet
-  clears, so no test can see it. It is not proved: eqy at the mailbox top
-  cannot close, because there the term frees are free inputs and a free of
-  the reopened slot shows the fault in the scheduler ready flags.
+* ``mb_pick_row`` counts the pick of an abort marker as a row pick. On the
+  decoder before the registered pick this only added an unused packet RAM
+  read and moved the copy counter of a closed slot, so the row was waived.
+  It is drawn again on the present decoder, where the same fault also moves
+  the row index and can pop the tenant's FIFO, and ``a_pick_outcome`` of the
+  mailbox checker sees two outcomes for one pick. It has not been run there.
 
 Unit synthesis
 --------------
@@ -1320,20 +1319,26 @@ Unit, synthesized alone                     Tree    Cells   Area (µm²) Macros 
 ``cnmp_fp32_mul`` (per lane)                667e08c 5,607   672        none                   +367 ps
 ``cnmp_fp32_add`` (lane, fold and merge)    667e08c 2,596   309        none                   +598 ps
 ``cnmp_rank_read_return``                   earlier 136,653 20,232     8                      +281 ps
-``cnmp_rank_mailbox``                       3e09d6d 73,665  8,818      10                     +26.3 ps
+``cnmp_rank_mailbox``                       7b748d9 92,160  10,790     10                     +109.2 ps
+``cnmp_rank_decoder`` (in the mailbox)      7b748d9 48,739  5,071      none                   +244.6 ps
 ``cnmp_host_mg_in``                         74a2fa3 81,871  12,517     none                   +6.9 ps
 ``cnmp_rank_dram_sched`` (2 in the rank)    earlier 63,029  8,436      none                   +508 ps
 ``cnmp_rank_regs``                          earlier 50,361  6,522      none                   +798 ps
 ``cnmp_rank_addr_gen``                      earlier 15,714  1,547      none                   +757 ps
-``cnmp_rank_sched``                         earlier 9,317   1,173      none                   +417 ps
+``cnmp_rank_sched``                         e1a66ec 12,618  1,612      none                   +176.8 ps
 ``cnmp_rank_slots``                         earlier 4,083   563        none                   +875 ps
 ``cnmp_rank_window``                        earlier 113     19         none                   +1,082 ps
 =========================================== ======= ======= ========== ====================== ==========
 
-The mailbox row is the tree with the entry after each head in a register,
-and the merge input row the tree with its two-chunk port buffers (before
-the buffers the unit took 13,687 cells and missed by 254 ps). The worst
-paths of the host registers (28 to 31 levels) run from the merge's
+The mailbox, decoder and scheduler rows are the trees with the registered
+pick. The mailbox on the tree before it, with the entry after each head in a
+register, met the clock by 26.3 ps (73,665 cells). The worst paths of the
+mailbox and the scheduler start at the other unit's outputs, and those of the
+decoder at the reduction's term frees, all after the 20% input delay. In the
+whole top the pick comes from a flop, and the scheduler's flags come a few
+gates after flops. The merge input row is the tree with its two-chunk port
+buffers (before the buffers the unit took 13,687 cells and missed by
+254 ps). The worst paths of the host registers (28 to 31 levels) run from the merge's
 unsent-bag inputs into the error log. Of the other host parts,
 ``cnmp_host_mg_abort`` (401 cells) and ``cnmp_host_sp_queue`` (8,386) have
 been synthesized alone at the settings of ``make pnr``. The descriptor

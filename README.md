@@ -108,8 +108,9 @@ This list names only what runs in the tests listed under Testing.
 - The rank netlist from `make synth` leaves reset with every control output
   known, started from X in Icarus (`make test-gate_rank_reset`, outside CI).
 - Checks on the checks: `make planted` (24 deliberate one-line bugs, 23
-  caught), `make mutants` (all 30 one-line mutants run in CI, 29 killed and
-  1 waived as equivalent by reasoning), `make formal` (SymbiYosys proofs of
+  caught), `make mutants` (30 one-line mutants run in CI, 29 killed at their
+  last run and `mb_pick_row` drawn again and not yet run on the registered
+  pick), `make formal` (SymbiYosys proofs of
   the scheduler, mailbox order, head flags and head entries, release order,
   DRAM scheduler, merge slots and channel port credits, each property also a concurrent assertion in a bound
   checker) and `make coverage` (line, branch and cover point coverage of
@@ -171,7 +172,7 @@ number on an input, are one. The speed script of ABC is used.
 
 | Top | Tree | Cells | Cell area (µm²) | Macros | Worst setup slack | Failing endpoints | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cnmp_rank_top` | present | 1,216,828 | 156,060 | 34 | -420.6 ps | 1,568 | 54 min, 5.9 GB peak |
+| `cnmp_rank_top` | before the registered pick | 1,216,828 | 156,060 | 34 | -420.6 ps | 1,568 | 54 min, 5.9 GB peak |
 | `cnmp_rank_top` | before the mailbox entry registers | 1,218,912 | 155,856 | 34 | -543.9 ps | 977 | 45 min, 5.8 GB peak |
 | `cnmp_rank_top` | first whole run | 1,238,293 | 157,964 | 34 | -868 ps | 8,310 | 3 h 24 min, without instance caching |
 | `cnmp_host_top` | present | not finished | | | | | see below |
@@ -186,16 +187,17 @@ the second run every failing endpoint was in the mailbox and its decoder,
 with the worst paths from a mailbox abort register into the decoder's head
 flags. The mailbox now keeps the entry after each tenant's head in a
 register, so no head flag waits on the entry RAM or the arrival checks, and
-it meets the clock alone (+26.3 ps,
-`make synth-rank_mailbox SYNTH_RANK_UNITS=cnmp_rank_mailbox`). In the
-present whole run every failing endpoint is again in the mailbox and its
-decoder, and 1,552 of the 1,568 start at the mailbox's FIFO counts. The
-worst paths run from a count through the decoder's candidates into the
-scheduler's pick and back into the decoder's copy, marker and slot
-registers in one cycle (41 to 42 levels). Alone, the mailbox sees the
-scheduler's pick only after an input delay, so this loop across the two
-units is timed only in the whole top. It remains to be broken and is a
-listed known issue.
+it met the clock alone (+26.3 ps,
+`make synth-rank_mailbox SYNTH_RANK_UNITS=cnmp_rank_mailbox`). In the third
+whole run every failing endpoint was again in the mailbox and its decoder,
+and 1,552 of the 1,568 started at the mailbox's FIFO counts. The worst paths
+ran from a count through the decoder's candidates into the scheduler's pick
+and back into the decoder's copy, marker and slot registers in one cycle
+(41 to 42 levels). The scheduler's pick is now registered and carried out by
+the decoder one cycle later (see the rank control notes), which breaks that
+loop. Alone, the mailbox now meets the clock by 109.2 ps and the scheduler
+by 176.8 ps, each with the 20% input delay on the other's outputs. The whole
+top has not been synthesized since.
 
 The host has been run four times, and no run has finished. The first two
 stopped at the flow's memory check (the merge slot table, write FIFO and
@@ -293,12 +295,13 @@ port and the rank (about 230 to 310 each).
 Each line is a listed known issue. A test named here stays in the suite and
 does not fail CI.
 
-- `cnmp_rank_top` misses 533 MHz when synthesized whole, by 420.6 ps on
-  1,568 endpoints (`make synth-rank`), after two rounds of RTL changes
-  (whole runs at -868, -543.9 and -420.6 ps). Every failing endpoint is in
-  the mailbox and its decoder, on the loop from the mailbox's FIFO counts
-  through the decoder's candidates and the scheduler's pick back into the
-  decoder in one cycle (see Synthesis and layout).
+- `cnmp_rank_top` has not been shown to meet 533 MHz whole. The last whole
+  run (`make synth-rank`) missed by 420.6 ps on 1,568 endpoints, all on the
+  loop from the mailbox's FIFO counts through the decoder and the
+  scheduler's pick back into the decoder in one cycle (whole runs at -868,
+  -543.9 and -420.6 ps). The pick is now registered, which breaks that loop,
+  and the mailbox and scheduler meet the clock alone, but the whole top has
+  not been run on that tree (see Synthesis and layout).
 - `cnmp_host_top` has not been synthesized whole. Four runs were made. Two
   stopped at the flow's memory check, and the third (3 h 38 min, 11.4 GB,
   432 modules mapped) and the fourth (with instance caching, 2 h 26 min,
@@ -361,9 +364,11 @@ does not fail CI.
   before a newcomer. The rule that a queued packet's slot is never opened
   or freed in the cycle of its flags is asserted in the mailbox checker and
   in the head flag proof, which is bounded at depth 8.
-- The waived mutant `mb_pick_row` is equivalent at the rank ports by
-  reasoning only. An eqy run on the earlier decoder was stopped after 4
-  minutes without a verdict, and none was run on the present one.
+- The mutant `mb_pick_row` was drawn again on the decoder of the registered
+  pick, where its old line no longer exists, and has not been run on it. Its
+  waiver is withdrawn, because on this decoder a marker pick taken as a row
+  pick also moves the row index and can pop the FIFO, which
+  `a_pick_outcome` of the mailbox checker reports on the first marker pick.
 - The descriptor fetch lets a second read of the offsets stream move the
   offsets frontier past a line that failed, so the index stream can read
   past the offsets that arrived in order. The extra reads stay inside the
