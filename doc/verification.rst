@@ -1265,7 +1265,7 @@ wrong operand or bit, a stuck value or enable, or a dropped term.
 Every row runs against one test of its unit's own testbench where the unit
 has one. The rows of the rank mailbox, address generator and result and
 registers name rank tests, because no smaller testbench holds those units,
-and each names the shortest rank test that kills it or is expected to.
+and each names the shortest rank test that kills it.
 
 Rows that needed more than their first test:
 
@@ -1289,8 +1289,9 @@ Rows that needed more than their first test:
   decoder before the registered pick this only added an unused packet RAM
   read and moved the copy counter of a closed slot, so the row was waived.
   It is drawn again on the present decoder, where the same fault also moves
-  the row index and can pop the tenant's FIFO, and ``a_pick_outcome`` of the
-  mailbox checker sees two outcomes for one pick. It has not been run there.
+  the row index and can pop the tenant's FIFO. ``rank_abort`` kills it,
+  because ``a_pick_outcome`` of the mailbox checker sees two outcomes for the
+  first marker pick.
 
 Unit synthesis
 --------------

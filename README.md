@@ -108,9 +108,8 @@ This list names only what runs in the tests listed under Testing.
 - The rank netlist from `make synth` leaves reset with every control output
   known, started from X in Icarus (`make test-gate_rank_reset`, outside CI).
 - Checks on the checks: `make planted` (24 deliberate one-line bugs, 23
-  caught), `make mutants` (30 one-line mutants run in CI, 29 killed at their
-  last run and `mb_pick_row` drawn again and not yet run on the registered
-  pick), `make formal` (SymbiYosys proofs of
+  caught), `make mutants` (all 30 one-line mutants run in CI, all 30 killed
+  at their last run), `make formal` (SymbiYosys proofs of
   the scheduler, mailbox order, head flags and head entries, release order,
   DRAM scheduler, merge slots and channel port credits, each property also a concurrent assertion in a bound
   checker) and `make coverage` (line, branch and cover point coverage of
@@ -364,11 +363,6 @@ does not fail CI.
   before a newcomer. The rule that a queued packet's slot is never opened
   or freed in the cycle of its flags is asserted in the mailbox checker and
   in the head flag proof, which is bounded at depth 8.
-- The mutant `mb_pick_row` was drawn again on the decoder of the registered
-  pick, where its old line no longer exists, and has not been run on it. Its
-  waiver is withdrawn, because on this decoder a marker pick taken as a row
-  pick also moves the row index and can pop the FIFO, which
-  `a_pick_outcome` of the mailbox checker reports on the first marker pick.
 - The descriptor fetch lets a second read of the offsets stream move the
   offsets frontier past a line that failed, so the index stream can read
   past the offsets that arrived in order. The extra reads stay inside the
