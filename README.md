@@ -146,7 +146,8 @@ Each test named here stays in the suite and does not fail CI.
 - Five cover points are unreached at the top level (`cp_axi_b_backpressure`, `cp_read_queues_both_full`, `cp_two_chunks_one_merge_chunk`, `cp_bag_ranks_24`, `cp_cause_abort_logged`), each with its reason in `dv/coverage/cover_known.tsv`.
 - The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction converged on them.
 - The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the invariant between the read contexts and the stream state.
-- The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, because it cannot see which the merge handles first.
+- The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops for a tenant's last chunks at each port, because the testbench cannot see which the merge handles first.
+- The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI stays above its aim of 5,400 CPU-seconds (11,495 in the last run, which the compiler cache lowers by an estimated 550), because of the testbench builds, the host elaboration and the two mailbox proofs, and its two-core wall time has not been measured.
 - `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites. The runs of `cnmp_rank_rd_step` (2,768 router violations at its last count) and `cnmp_host_sp_queue` were stopped part way.
