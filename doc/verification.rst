@@ -880,17 +880,20 @@ propagated into the port.
 ================= ============ =============== ====== ==========================
 Top               Cells        Cell area (µm²) Macros Run
 ================= ============ =============== ====== ==========================
-``cnmp_rank_top`` 1,216,828    156,060         34     54 min, 5.9 GB peak
+``cnmp_rank_top`` 1,227,101    157,575         34     79 min on a loaded machine
 ``cnmp_host_top`` not measured                        bottom-up run not finished
 ================= ============ =============== ====== ==========================
 
 The slack of each top is in the README's results. The rank run was made
-before the scheduler's pick was registered. Every failing endpoint was then
-in the mailbox and its decoder, and 1,552 of them started at the mailbox's
-FIFO counts, on paths from a count through the decoder's candidates into the
-scheduler's pick and back into the decoder's registers in one cycle (41 to 42
-levels). The registered pick breaks that loop, and the whole rank has not
-been synthesized since.
+with the registered pick. Its 399 failing endpoints all start at the
+mailbox's FIFO counts and end in the scheduler's deficit, read queue and
+return buffer credit registers (43 to 44 levels). A count bit reaches the
+decoder's flags for the scheduler through six fanout buffers, and the flags
+leave the decoder at about 810 ps, which leaves the scheduler's charge and
+credit update too little of the period. Before the registered pick the
+whole rank missed by 420.6 ps on 1,568 endpoints, on the loop from a count
+through the pick back into the decoder (41 to 42 levels), and that loop is
+gone.
 
 ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run named modules alone from
 the configuration and constraints of their top, for example

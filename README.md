@@ -101,7 +101,7 @@ has not changed since, except where the row says otherwise.
 | Host top line and branch coverage | 90% each | 99.4% and 98.9% | `make coverage` |
 | Planted bugs caught | every one | 23 of 24 | `make planted` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`), from the last run and reruns of the two changed rows | `make mutants` |
-| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -420.6 ps, 1,568 endpoints failing, before the registered pick | `make synth-rank` |
+| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -271.3 ps, 399 endpoints failing, with the registered pick | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, the bottom-up run has not finished | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass before the registered pick, 3.8 min, 7.9 GB peak | `make test-gate_rank_reset` |
@@ -136,7 +136,7 @@ because each mutant copy compiles against their ccache.
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_rank_top` has not been shown to meet 533 MHz whole. The last whole run (`make synth-rank`) missed by 420.6 ps on the loop through the scheduler's pick, which is now registered, and the whole rank has not been run since.
+- `cnmp_rank_top` misses 533 MHz whole by 271.3 ps on 399 endpoints (`make synth-rank`, the first whole run with the registered pick, against -420.6 ps before it). Every failing path starts at a mailbox FIFO count, runs through the decoder's flags for the scheduler (about 810 ps with the fanout buffers of the count) and ends in the scheduler's deficit and credit registers (43 to 44 levels). The loop back into the decoder is gone.
 - `cnmp_host_top` has no whole-top timing, netlist or gate-level check yet, because single Yosys runs did not finish and the bottom-up `make synth-host` had mapped seven of its eleven flow runs after 2 h 29 min on a loaded machine.
 - `rank_full_rate` reaches 37.24% and 37.31% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
