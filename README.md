@@ -64,7 +64,7 @@ Each feature below runs in the tests named with it, on the present tree.
   registers (`sys_reg_`), error isolation (`sys_err_`), resets, window
   closes mid-row, teardown and quotas (`sys_rst_`, `sys_window_mid_row`,
   `sys_teardown`, `sys_rank_quota`).
-- The rank netlist from `make synth`, made before the registered pick, leaves
+- The rank netlist from `make synth` leaves
   reset with every control output known, started from X in Icarus
   (`make test-gate_rank_reset`, outside CI).
 - Checks on the checks: planted bugs (`make planted`), 30 mutants
@@ -78,8 +78,9 @@ Each feature below runs in the tests named with it, on the present tree.
 
 Each figure is one run of its make target on a fixed seed. The rank figures
 were measured with the registered scheduler pick and the merge figures on
-the present merge. The coverage, planted-bug and mutant figures come from the
-last complete `.ci/run`, which was made before those changes. The synthesis,
+the present merge. The coverage, mutant and CI figures come from a
+`.ci/run` of the present tree, and the planted-bug figure from an earlier
+tree, as `make planted` has not been run since. The synthesis,
 layout and gate figures come from runs on trees whose RTL of the unit measured
 has not changed since, except where the row says otherwise.
 
@@ -98,14 +99,14 @@ has not changed since, except where the row says otherwise.
 | All 12 channels, 96-index SUM bags, index words and chunks per cycle | 4 and 4 (design points) | not measured | `make TEST_TIMEOUT=3600 test-sys_all_channels_rate` |
 | Deterministic example call over all 24 ranks, cycles per index | none | not measured on the present tree | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
 | Rank top line and branch coverage | 90% each | 99.8% and 99.7% | `make coverage` |
-| Host top line and branch coverage | 90% each | 99.4% and 98.9% | `make coverage` |
+| Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
 | Planted bugs caught | every one | 23 of 24 | `make planted` |
-| Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`), from the last run and reruns of the two changed rows | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -271.3 ps, 399 endpoints failing, with the registered pick | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, the bottom-up run has not finished | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
-| Rank netlist from X, control outputs known after reset | every cycle | pass before the registered pick, 3.8 min, 7.9 GB peak | `make test-gate_rank_reset` |
-| CI on 8 cores, clean clone, wall time | 30 min | 38 min (make 2,269 s), 450 checks passed | `bash .ci/run` |
+| Rank netlist from X, control outputs known after reset | every cycle | pass on the netlist of the registered pick | `make test-gate_rank_reset` |
+| CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 38 min (make 2,278 s) beside two synthesis runs, 473 checks passed, 11,341 CPU-seconds | `bash .ci/run` |
 
 The unit synthesis and layout figures are in the verification plan.
 
@@ -150,6 +151,6 @@ Each test named here stays in the suite and does not fail CI.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops for a tenant's last chunks at each port, because the testbench cannot see which the merge handles first.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
-- CI stays above its aim of 5,400 CPU-seconds (11,495 in the last run, which the compiler cache lowers by an estimated 550), because of the testbench builds, the host elaboration and the two mailbox proofs, and its two-core wall time has not been measured.
+- CI takes 11,341 CPU-seconds (6,494 of them in the checks' own processes) against its aim of 5,400, mostly in testbench builds, the host elaboration, the mailbox proofs and the two mutants whose faults change a generated header, so a two-core machine would need over 90 minutes of its 120. The two-core wall time has not been measured.
 - `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites. The runs of `cnmp_rank_rd_step` (2,768 router violations at its last count) and `cnmp_host_sp_queue` were stopped part way.
 - `gate_rank_smoke` has not passed. Its earlier build ran out of memory, and with the netlist compiles now limited to two at a time it has not been run on a rank netlist.
