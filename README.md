@@ -138,7 +138,7 @@ because each mutant copy compiles against their ccache.
 Each test named here stays in the suite and does not fail CI.
 
 - `cnmp_rank_top` misses 533 MHz whole by 271.3 ps on 399 endpoints (`make synth-rank`, the first whole run with the registered pick, against -420.6 ps before it). Every failing path starts at a mailbox FIFO count, runs through the decoder's flags for the scheduler (about 810 ps with the fanout buffers of the count) and ends in the scheduler's deficit and credit registers (43 to 44 levels). The loop back into the decoder is gone.
-- `cnmp_host_top` has no whole-top timing, netlist or gate-level check yet, because single Yosys runs did not finish and the bottom-up `make synth-host` had mapped seven of its eleven flow runs after 2 h 29 min on a loaded machine.
+- `cnmp_host_top` has no whole-top timing, netlist or gate-level check yet, because single Yosys runs did not finish and the bottom-up `make synth-host` had finished ten of its eleven flow runs after 3 h 40 min on a machine at a load of about 20 on 8 cores, with `cnmp_host_mg_slots` still in one ABC call of 56 minutes and the stitched netlist not yet timed.
 - With the registered pick, `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.893 before the change, and the cause of the loss has not been measured.
 - `rank_full_rate` reaches 37.24% and 37.31% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
