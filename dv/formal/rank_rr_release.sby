@@ -10,7 +10,7 @@ order: depth 10
 
 [engines]
 reach: smtbmc yices
-order: smtbmc yices
+order: smtbmc bitwuzla
 
 [script]
 ! sed -e 's/RANK_SLOTS = 32;/RANK_SLOTS = 4;/' -e 's/RSLOT_W = 5;/RSLOT_W = 2;/' -e 's/RB_ENTRIES = 128;/RB_ENTRIES = 4;/' -e 's/RB_IDX_W = 7;/RB_IDX_W = 2;/' cnmp_pkg.sv > cnmp_pkg_small.sv
