@@ -89,10 +89,12 @@ sim_dir = $(BUILD_DIR)/sim/$(or $(3),$(1))
 # A test program is an initial block with every task it calls inlined, one coroutine of up
 # to 70,000 lines, and -O1 takes six times as long as -O0 on it. A file that holds nothing
 # but initial blocks is therefore compiled like the initialization code, with its header.
+# Verilator also splits an initial block into plain functions beside its coroutines, so every
+# function named after an initial block counts.
 # The awk script writes the make rules for each such file.
 initial_only_rules = awk 'FNR == 1 { initial_only(); file = FILENAME; defs = 0; initials = 0 } \
 	/^[A-Za-z_][^;]*$$/ && /\(/ { defs++ } \
-	/^VlCoroutine [A-Za-z0-9_]*___eval_initial__[^;]*$$/ { initials++ } \
+	/^[A-Za-z_][^;]*$$/ && /\(/ && /___eval_initial__/ { initials++ } \
 	function initial_only() { if (defs > 0 && defs == initials) { sub(/\.cpp$$/, ".o", file); \
 	print file ": $$(VK_PCH_H).slow.gch"; \
 	print file ": override private OPT_FAST = $$(OPT_SLOW)"; \
@@ -255,8 +257,8 @@ planted:
 # passes when that test fails on a check, when eqy proves it equivalent or when its row waives
 # it. Each copy builds only its one testbench, alone in one job of the pool, with the flags of
 # make test and its compiler cache. The testbench of make test is built first, so that a copy
-# compiles only the few generated files that its fault changes. A fault that changes a
-# generated header, or much of the code, is compiled at -O0 instead (dv/mutants/objcache.sh).
+# compiles only the few generated files that its fault changes, and it compiles them at -O0.
+# A fault that changes a generated header compiles the whole copy at -O0 (dv/mutants/objcache.sh).
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # Units whose rows are left out of the run and counted as still to come
 MUTANT_UNITS_LATER ?=
