@@ -48,6 +48,7 @@ test_timeout=${MUTANT_TEST_TIMEOUT:-600}
 cxx_flags=${MUTANT_CXX_FLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
 ccache_dir=${MUTANT_CCACHE_DIR:-$out/ccache}
 parent_sim=${MUTANT_PARENT_SIM:-}
+formal_timeout=${MUTANT_FORMAL_TIMEOUT:-900}
 
 # The verdict line must not look like a failed check to run_tests.sh, so tool prefixes are dropped.
 verdict() {
@@ -114,47 +115,80 @@ if [[ $test == eqy ]]; then
   exit 1
 fi
 
+# PROOF
+# A row whose test names a proof of make formal, as formal-<proof>, runs that proof on the copy.
+# A failed assertion with its counterexample is a kill, as a failed check of a test is. A
+# proof that ends without a verdict or at the time limit is no kill.
+run_proof() {
+  local proof=${test#formal-} entry sby_file task failed
+  entry=$(grep -o -E "(^|[[:space:]])$proof:[a-z0-9_]+:[a-z0-9_]+" "$root/dv/formal/formal.mk" | head -n 1)
+  if [[ -z $entry ]]; then
+    verdict "NOT RUN: no proof $proof in dv/formal/formal.mk"
+    exit 1
+  fi
+  IFS=: read -r _ sby_file task <<< "${entry//[[:space:]]/}"
+  (cd "$copy/tree" && timeout --kill-after=10 "$formal_timeout" \
+    sby -f -d "$copy/formal" "dv/formal/$sby_file.sby" "$task") < /dev/null > "$copy/formal.log" 2>&1
+  failed=$(grep -m1 -o 'failed assertion [^ ]*' "$copy/formal.log")
+  if grep -q 'DONE (FAIL' "$copy/formal.log" && [[ -n $failed ]]; then
+    verdict "KILLED by $test: $failed"
+    exit 0
+  elif ! grep -q 'DONE (PASS' "$copy/formal.log"; then
+    verdict "NOT RUN: $test gave no verdict, see $copy/formal.log"
+    exit 1
+  fi
+  result="SURVIVED: $test passed"
+}
+
 # TEST
 # The copy builds alone at the given jobs, outside the calling make's job pool. Its compiles
 # go through the given compiler cache, which the unchanged files of the copy hit, and with a
 # parent build named, objcache.sh picks the flags per copy.
-objcache=()
-if [[ -n $parent_sim ]] && command -v ccache > /dev/null; then
-  objcache=(OBJCACHE="$copy/tree/dv/mutants/objcache.sh")
-fi
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL MUTANT_PARENT_SIM="$parent_sim" make -C "$copy/tree" \
-  --no-print-directory BUILD_DIR=build JOBS="$jobs" TEST_TIMEOUT="$test_timeout" \
-  SIM_CXX_FLAGS="$cxx_flags" SIM_CCACHE_DIR="$ccache_dir" "${objcache[@]}" \
-  "test-$test" < /dev/null > "$copy/make.log" 2>&1
-log=$copy/tree/build/results/$test.log
-status=$(cat "$copy/tree/build/results/$test.status" 2> /dev/null)
-message=$(grep -m1 -E '%Error|%Fatal|^ERROR|TEST FAILED|Assertion failed|watchdog' "$log" 2> /dev/null)
+run_test() {
+  objcache=()
+  if [[ -n $parent_sim ]] && command -v ccache > /dev/null; then
+    objcache=(OBJCACHE="$copy/tree/dv/mutants/objcache.sh")
+  fi
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL MUTANT_PARENT_SIM="$parent_sim" make -C "$copy/tree" \
+    --no-print-directory BUILD_DIR=build JOBS="$jobs" TEST_TIMEOUT="$test_timeout" \
+    SIM_CXX_FLAGS="$cxx_flags" SIM_CCACHE_DIR="$ccache_dir" "${objcache[@]}" \
+    "test-$test" < /dev/null > "$copy/make.log" 2>&1
+  log=$copy/tree/build/results/$test.log
+  status=$(cat "$copy/tree/build/results/$test.status" 2> /dev/null)
+  message=$(grep -m1 -E '%Error|%Fatal|^ERROR|TEST FAILED|Assertion failed|watchdog' "$log" 2> /dev/null)
 
-# The logs stay and the objects go, as every copy holds a whole testbench build. A survivor
-# keeps its build, so that other tests can be run on it by hand.
-if [[ $status != PASS ]]; then
-  rm -rf "$copy/tree/build/sim"
-fi
+  # The logs stay and the objects go, as every copy holds a whole testbench build. A survivor
+  # keeps its build, so that other tests can be run on it by hand.
+  if [[ $status != PASS ]]; then
+    rm -rf "$copy/tree/build/sim"
+  fi
 
-# VERDICT
-# A build failure or the wall-clock limit is never a kill. A kill is a failed check, an
-# assertion or the cycle watchdog of the test.
-if [[ -z $status ]] || grep -q 'missing prerequisite' "$log" 2> /dev/null; then
-  verdict "NOT RUN: the copy did not build, see $copy/make.log"
-  exit 1
-elif [[ $status == KNOWN-* ]]; then
-  verdict "NOT RUN: $test is a known issue"
-  exit 1
-elif grep -q 'timed out after' "$log"; then
-  result="SURVIVED: $test reached the wall-clock limit, which is no kill"
-elif [[ $status == FAIL && -n $message ]]; then
-  verdict "KILLED by $test: $message"
-  exit 0
-elif [[ $status == FAIL ]]; then
-  verdict "NOT RUN: $test failed without a check message, see $log"
-  exit 1
+  # VERDICT
+  # A build failure or the wall-clock limit is never a kill. A kill is a failed check, an
+  # assertion or the cycle watchdog of the test.
+  if [[ -z $status ]] || grep -q 'missing prerequisite' "$log" 2> /dev/null; then
+    verdict "NOT RUN: the copy did not build, see $copy/make.log"
+    exit 1
+  elif [[ $status == KNOWN-* ]]; then
+    verdict "NOT RUN: $test is a known issue"
+    exit 1
+  elif grep -q 'timed out after' "$log"; then
+    result="SURVIVED: $test reached the wall-clock limit, which is no kill"
+  elif [[ $status == FAIL && -n $message ]]; then
+    verdict "KILLED by $test: $message"
+    exit 0
+  elif [[ $status == FAIL ]]; then
+    verdict "NOT RUN: $test failed without a check message, see $log"
+    exit 1
+  else
+    result="SURVIVED: $test passed"
+  fi
+}
+
+if [[ $test == formal-* ]]; then
+  run_proof
 else
-  result="SURVIVED: $test passed"
+  run_test
 fi
 
 waivers=$(awk -F'\t' '$1 !~ /^#/ && $1 != "id" && NF >= 9 && $9 != "-" && $9 != ""' "$table" | wc -l)
