@@ -10,7 +10,7 @@ credits: depth 3
 
 [engines]
 reach: smtbmc yices
-credits: smtbmc yices
+credits: smtbmc bitwuzla
 
 [script]
 ! sed -e 's/PKT_RD_LATENCY_MAX = 32;/PKT_RD_LATENCY_MAX = 2;/' cnmp_pkg.sv > cnmp_pkg_small.sv
