@@ -63,9 +63,11 @@ LIB_SRCS := $(COMMON_SRCS) $(COMMON_CHK_SRCS)
 # The generated C++ is compiled by a sub-make that joins the job pool, one unit per generated
 # file, so that a compiler cache can reuse every file that a change leaves alone. It is
 # compiled at -O1, which builds twice as fast as the default -Os and runs faster too. The
-# initialization code runs once, so it is compiled at -O0.
+# initialization code runs once, so it is compiled at -O0. Functions are split at 2,000
+# statements, because gcc takes a sixth longer on the larger ones that Verilator writes by
+# default.
 SIM_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --verilate-jobs 1 --output-groups 0
+	--x-assign unique --x-initial unique -O2 --verilate-jobs 1 --output-groups 0 --output-split-cfuncs 2000
 SIM_CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # COMPILER CACHE
