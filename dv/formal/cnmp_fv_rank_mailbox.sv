@@ -406,13 +406,22 @@ module cnmp_fv_rank_mailbox
         next_used
       );
       ref_ready[t] = u_dut.u_decoder.marker_ready_q[t] ||
-          (u_dut.nonempty[t] && !ref_head_aborted[t] && ref_head_fits[t]);
+          (u_dut.nonempty_q[t] && !ref_head_aborted[t] && ref_head_fits[t]);
     end
   end
 
   for (genvar t = 0; t < ActiveTenants; t++) begin : g_flags
     always_comb begin
-      if (rst_n && u_dut.nonempty[t]) begin
+      if (rst_n) begin
+        a_count_flags :
+        assert ((u_dut.empty_q[t] == (u_dut.count_q[t] == '0)) &&
+                (u_dut.nonempty_q[t] == (u_dut.count_q[t] != '0)) &&
+                (u_dut.several_q[t] == (u_dut.count_q[t] > MBX_DEPTH_W'(1))) &&
+                (u_dut.count_one_q[t] == (u_dut.count_q[t] == MBX_DEPTH_W'(1))) &&
+                (u_dut.count_two_q[t] == (u_dut.count_q[t] == MBX_DEPTH_W'(2))) &&
+                (u_dut.count_three_q[t] == (u_dut.count_q[t] == MBX_DEPTH_W'(3))));
+      end
+      if (rst_n && u_dut.nonempty_q[t]) begin
         a_head_aborted_flag : assert (u_dut.u_decoder.head_aborted_q[t] == ref_head_aborted[t]);
         a_head_fits_flag : assert (u_dut.u_decoder.head_fits_q[t] == ref_head_fits[t]);
         a_head_fits2_flag : assert (u_dut.u_decoder.head_fits2_q[t] == ref_head_fits2[t]);
@@ -421,7 +430,7 @@ module cnmp_fv_rank_mailbox
         assert (slots_next_state[u_dut.head_entry_q[t].rank_slot].active &&
                 !(u_dut.wr_open && (u_dut.wr_slot == u_dut.head_entry_q[t].rank_slot)));
       end
-      if (rst_n && u_dut.nonempty[t] && !u_dut.count_one[t]) begin
+      if (rst_n && u_dut.several_q[t]) begin
         a_next_aborted_flag : assert (u_dut.u_decoder.next_aborted_q[t] == ref_next_aborted[t]);
         a_next_fits_flag : assert (u_dut.u_decoder.next_fits_q[t] == ref_next_fits[t]);
         a_next_slot_stable :
@@ -447,7 +456,7 @@ module cnmp_fv_rank_mailbox
       // No row is carried out for a tenant without a queued packet, an offered marker is
       // still live, and no ring passes its 64 halves.
       if (u_dut.u_decoder.pick_row) begin
-        a_pick_has_row : assert (u_dut.nonempty[sched_mbx_pick_tenant]);
+        a_pick_has_row : assert (u_dut.count_q[sched_mbx_pick_tenant] != '0);
       end
       // The row or marker carried out costs what was offered when it was picked.
       if (u_dut.u_decoder.pick_row || u_dut.u_decoder.pick_marker) begin
@@ -472,7 +481,7 @@ module cnmp_fv_rank_mailbox
       c_marker_pick : cover (u_dut.u_decoder.pick_marker);
       c_discard : cover (u_dut.u_decoder.dec_mbx_discard_valid);
       c_term_refused :
-      cover (u_dut.nonempty[0] && !u_dut.u_decoder.head_aborted_q[0] &&
+      cover (u_dut.nonempty_q[0] && !u_dut.u_decoder.head_aborted_q[0] &&
                               !u_dut.u_decoder.head_fits_q[0]);
       c_second_pick :
       cover (sched_mbx_pick_valid && pick_valid && (pick_tenant == sched_mbx_pick_tenant));

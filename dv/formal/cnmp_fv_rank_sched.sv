@@ -278,32 +278,60 @@ module cnmp_fv_rank_sched
       end
       if (u_dut.turn_valid_q && u_dut.cur_credit_q && offered[u_dut.cur_q] &&
           (offered_cost[u_dut.cur_q].rq_cost != '0)) begin
-        assert ($signed(u_dut.deficit_q[u_dut.cur_q]) >= -16);
+        assert ($signed(u_dut.deficit[u_dut.cur_q]) >= -16);
       end
       if (u_dut.nxt_valid_q && u_dut.nxt_new_q && offered[u_dut.nxt_q] &&
           (offered_cost[u_dut.nxt_q].rq_cost != '0)) begin
-        assert ($signed(u_dut.deficit_q[u_dut.nxt_q]) >= -16);
+        assert ($signed(u_dut.deficit[u_dut.nxt_q]) >= -16);
       end
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (!u_dut.turn_valid_q || (u_dut.cur_q != TENANT_W'(t)) || u_dut.cur_early_q ||
             u_dut.new_q[t]) begin
-          assert ($signed(u_dut.deficit_q[t]) <= 15);
+          assert ($signed(u_dut.deficit[t]) <= 15);
         end
         if (u_dut.new_q[t] && offered[t] && (offered_cost[t].rq_cost != '0)) begin
-          assert ($signed(u_dut.deficit_q[t]) >= -16);
+          assert ($signed(u_dut.deficit[t]) >= -16);
         end
-        assert (($signed(u_dut.deficit_q[t]) <= 45) && ($signed(u_dut.deficit_q[t]) >= -32));
+        assert (($signed(u_dut.deficit[t]) <= 45) && ($signed(u_dut.deficit[t]) >= -32));
+        // The stored deficit lacks exactly the charge of the pick in flight, with no wrap.
+        if (sched_mbx_pick_valid) begin
+          assert (($signed(u_dut.pick_charge_q) >= 0) &&
+                  ($signed(u_dut.pick_charge_q) <= MaxRowCost));
+        end
+        if (sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t))) begin
+          assert (int'($signed(u_dut.deficit_q[t])) ==
+                  int'($signed(u_dut.deficit[t])) + int'($signed(u_dut.pick_charge_q)));
+        end else begin
+          assert (u_dut.deficit_q[t] == u_dut.deficit[t]);
+        end
       end
     end
   end
 `else
   // CREDITS AND PICKS
+  // The free counts that the pick sees are the stored counts less the pick in flight. They
+  // balance against every entry held, the pick in flight included, and a new pick never takes
+  // the holdings past capacity.
+  logic [RqFreeWidth-1:0] rq_flight;
+  logic [RbFreeWidth-1:0] rb_flight;
+
+  assign rq_flight = sched_mbx_pick_valid ? RqFreeWidth'(u_dut.pick_cost_q.rq_cost) : '0;
+  assign rb_flight = sched_mbx_pick_valid ? RbFreeWidth'(u_dut.pick_cost_q.rb_cost) : '0;
+
   always_comb begin
     if (rst_n) begin
       for (int q = 0; q < NUM_SUBCH; q++) begin
-        assert (u_dut.rq_free_q[q] + rq_held_q[q] == RqFreeWidth'(RQ_ENTRIES));
+        assert (int'(u_dut.rq_free[q]) + int'(rq_held_q[q]) == RQ_ENTRIES);
+        assert (int'(u_dut.rq_free_q[q]) == int'(u_dut.rq_free[q]) + int'(rq_flight));
+        if (pick_valid) begin
+          assert (int'(rq_held_q[q]) + int'(pick_cost.rq_cost) <= RQ_ENTRIES);
+        end
       end
-      a_rb_ledger : assert (u_dut.rb_free_q + rb_held_q == RbFreeWidth'(RB_ENTRIES));
+      a_rb_ledger : assert (int'(u_dut.rb_free) + int'(rb_held_q) == RB_ENTRIES);
+      a_rb_charge_in_flight : assert (int'(u_dut.rb_free_q) == int'(u_dut.rb_free) + int'(rb_flight));
+      if (pick_valid) begin
+        a_rb_pick_fits : assert (int'(rb_held_q) + int'(pick_cost.rb_cost) <= RB_ENTRIES);
+      end
       if (pick_valid) begin
         a_pick_backlogged : assert (offered[pick_tenant] && mbx_sched_room);
       end

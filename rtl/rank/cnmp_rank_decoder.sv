@@ -7,7 +7,9 @@ module cnmp_rank_decoder
     input logic rst_n,
 
     // FIFO HEADS
+    input logic       [NUM_TENANTS-1:0]                mbx_dec_empty,
     input logic       [NUM_TENANTS-1:0]                mbx_dec_nonempty,
+    input logic       [NUM_TENANTS-1:0]                mbx_dec_several,
     input logic       [NUM_TENANTS-1:0][MBX_IDX_W-1:0] mbx_dec_head_ptr,
     input mbx_entry_t [NUM_TENANTS-1:0]                mbx_dec_head,
     input logic       [NUM_TENANTS-1:0]                mbx_dec_flush,
@@ -227,8 +229,7 @@ module cnmp_rank_decoder
           (COUNT_W'(row_idx_q[t]) == mbx_dec_head[t].count - 1'b1);
       fifo_ready[t] = mbx_dec_nonempty[t] && !head_aborted_q[t] && head_fits_q[t];
       if (last_row[t]) begin
-        row_after[t] = mbx_dec_nonempty[t] && !mbx_dec_count_one[t] && !next_aborted_q[t] &&
-            next_fits_q[t];
+        row_after[t] = mbx_dec_several[t] && !next_aborted_q[t] && next_fits_q[t];
       end else begin
         row_after[t] = mbx_dec_nonempty[t] && !head_aborted_q[t] && head_fits2_q[t];
       end
@@ -426,7 +427,7 @@ module cnmp_rank_decoder
       end
     end
 
-    assign head_sel[0] = !mbx_dec_nonempty[t] ? 2'(CandPush) : 2'(CandHead);
+    assign head_sel[0] = mbx_dec_empty[t] ? 2'(CandPush) : 2'(CandHead);
     assign next_sel[0] = mbx_dec_count_one[t] ? 2'(CandPush) : 2'(CandNext);
     assign head_sel[1] = mbx_dec_count_one[t] ? 2'(CandPush) : 2'(CandNext);
     assign next_sel[1] = mbx_dec_count_two[t] ? 2'(CandPush) : 2'(CandThird);

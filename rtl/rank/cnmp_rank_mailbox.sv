@@ -115,7 +115,12 @@ module cnmp_rank_mailbox
   mbx_entry_t [NUM_TENANTS-1:0] next_entry_d;
   mbx_entry_t [NUM_TENANTS-1:0] third_entry_d;
   mbx_entry_t entry_q[MBX_ENTRIES];
-  logic [NUM_TENANTS-1:0] nonempty;
+  logic [NUM_TENANTS-1:0] empty_q;
+  logic [NUM_TENANTS-1:0] count_one_q;
+  logic [NUM_TENANTS-1:0] count_two_q;
+  logic [NUM_TENANTS-1:0] count_three_q;
+  logic [NUM_TENANTS-1:0] nonempty_q;  // copy for the scheduler flags only
+  logic [NUM_TENANTS-1:0] several_q;  // two or more queued, for the scheduler flags only
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] base;
   logic [NUM_TENANTS-1:0][LimitWidth-1:0] limit;
   logic [NUM_TENANTS-1:0][MBX_IDX_W-1:0] head_next_ptr;
@@ -137,7 +142,6 @@ module cnmp_rank_mailbox
     assign base[t] = regs_tenant_cfg[t].mbx_base;
     assign limit[t] = LimitWidth'(regs_tenant_cfg[t].mbx_base) +
         LimitWidth'(regs_tenant_cfg[t].mbx_depth);
-    assign nonempty[t] = (count_q[t] != '0);
     assign head_step = LimitWidth'(head_ptr_q[t]) + 1'b1;
     assign tail_step = LimitWidth'(tail_ptr_q[t]) + 1'b1;
     assign head_next_ptr[t] = (head_step == limit[t]) ? base[t] : head_step[MBX_IDX_W-1:0];
@@ -248,9 +252,6 @@ module cnmp_rank_mailbox
   logic [NUM_TENANTS-1:0] pop;
   logic [NUM_TENANTS-1:0] flush;
   logic [NUM_TENANTS-1:0] drop;
-  logic [NUM_TENANTS-1:0] count_one;
-  logic [NUM_TENANTS-1:0] count_two;
-  logic [NUM_TENANTS-1:0] count_three;
   logic [NUM_TENANTS-1:0] flushed_q;  // flushed in the last cycle, so a pick in flight is dropped
   mbx_entry_t pop_fetch_entry;
   mbx_entry_t discard_fetch_entry;
@@ -263,9 +264,6 @@ module cnmp_rank_mailbox
       discard_pop[t] = dec_mbx_discard_valid && (dec_mbx_discard_tenant == TENANT_W'(t));
       pop[t] = pick_pop[t] || discard_pop[t];
       flush[t] = is_reset || (is_abort_tenant && (wr_tenant == TENANT_W'(t)));
-      count_one[t] = (count_q[t] == MBX_DEPTH_W'(1));
-      count_two[t] = (count_q[t] == MBX_DEPTH_W'(2));
-      count_three[t] = (count_q[t] == MBX_DEPTH_W'(3));
     end
   end
 
@@ -297,6 +295,7 @@ module cnmp_rank_mailbox
     logic [MBX_IDX_W-1:0] tail_stay;
     logic [MBX_IDX_W-1:0] tail_pop;
     logic [MBX_IDX_W-1:0] tail_pushed;
+    logic [MBX_DEPTH_W-1:0] count_next;
 
     // The push selects between counts stepped from the flops, as it is decided late.
     assign count_up = count_q[t] + 1'b1;
@@ -337,22 +336,54 @@ module cnmp_rank_mailbox
       end
     end
 
+    // COUNT FLAGS
+    // The count compares are kept in flops, loaded from the next count, because they select
+    // the copy muxes of the mailbox and the decoder and are buffered widely. The scheduler
+    // flags take their own pair of flops, so that they never wait behind that buffering.
+    always_comb begin
+      if (flush[t]) begin
+        count_next = '0;
+      end else if (pop[t]) begin
+        count_next = count_pop;
+      end else begin
+        count_next = count_stay;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        empty_q[t] <= 1'b1;
+        count_one_q[t] <= 1'b0;
+        count_two_q[t] <= 1'b0;
+        count_three_q[t] <= 1'b0;
+        nonempty_q[t] <= 1'b0;
+        several_q[t] <= 1'b0;
+      end else begin
+        empty_q[t] <= (count_next == '0);
+        count_one_q[t] <= (count_next == MBX_DEPTH_W'(1));
+        count_two_q[t] <= (count_next == MBX_DEPTH_W'(2));
+        count_three_q[t] <= (count_next == MBX_DEPTH_W'(3));
+        nonempty_q[t] <= (count_next != '0);
+        several_q[t] <= (count_next > MBX_DEPTH_W'(1));
+      end
+    end
+
     // The packet in the input register is loaded into the place it would take whether or not
     // it is accepted, so that no entry register waits for the arrival checks. A refused
     // packet leaves the count unchanged, and a register beyond the count is never read.
     always_comb begin
       if (pop[t]) begin
-        head_entry_d[t] = count_one[t] ? wr_entry : next_entry_q[t];
-        next_entry_d[t] = count_two[t] ? wr_entry : third_entry_q[t];
-        if (count_three[t]) begin
+        head_entry_d[t] = count_one_q[t] ? wr_entry : next_entry_q[t];
+        next_entry_d[t] = count_two_q[t] ? wr_entry : third_entry_q[t];
+        if (count_three_q[t]) begin
           third_entry_d[t] = wr_entry;
         end else begin
           third_entry_d[t] = pick_pop[t] ? pop_fetch_entry : discard_fetch_entry;
         end
       end else begin
-        head_entry_d[t]  = (count_q[t] == '0) ? wr_entry : head_entry_q[t];
-        next_entry_d[t]  = count_one[t] ? wr_entry : next_entry_q[t];
-        third_entry_d[t] = count_two[t] ? wr_entry : third_entry_q[t];
+        head_entry_d[t]  = empty_q[t] ? wr_entry : head_entry_q[t];
+        next_entry_d[t]  = count_one_q[t] ? wr_entry : next_entry_q[t];
+        third_entry_d[t] = count_two_q[t] ? wr_entry : third_entry_q[t];
       end
     end
 
@@ -498,7 +529,9 @@ module cnmp_rank_mailbox
   cnmp_rank_decoder u_decoder (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .mbx_dec_nonempty      (nonempty),
+      .mbx_dec_empty         (empty_q),
+      .mbx_dec_nonempty      (nonempty_q),
+      .mbx_dec_several       (several_q),
       .mbx_dec_head_ptr      (head_ptr_q),
       .mbx_dec_head          (head_entry_q),
       .mbx_dec_flush         (flush),
@@ -512,8 +545,8 @@ module cnmp_rank_mailbox
       .mbx_dec_push_entry    (wr_entry),
       .mbx_dec_push_first    (wr_hdr_q.first),
       .mbx_dec_push_det      (wr_hdr_q.det),
-      .mbx_dec_count_one     (count_one),
-      .mbx_dec_count_two     (count_two),
+      .mbx_dec_count_one     (count_one_q),
+      .mbx_dec_count_two     (count_two_q),
       .mbx_dec_flushed       (flushed_q),
       .slots_state           (slots_state),
       .slots_next_state      (slots_next_state),
@@ -562,10 +595,10 @@ module cnmp_rank_mailbox
   assign mbx_slots_abort_all_valid = is_reset;
   assign mbx_slots_abort_slot = wr_slot;
   assign mbx_slots_abort_tenant = wr_tenant;
-  assign mbx_slots_fifo_empty = ~nonempty & ~push;
+  assign mbx_slots_fifo_empty = empty_q & ~push;
 
   assign mbx_res_credits = credits_q;
-  assign mbx_res_fifo_empty = ~nonempty & ~push;
+  assign mbx_res_fifo_empty = empty_q & ~push;
   assign mbx_res_epoch = epoch_q;
 
 endmodule

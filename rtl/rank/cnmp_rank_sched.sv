@@ -48,6 +48,8 @@ module cnmp_rank_sched
   localparam int CountWidth = TENANT_W + 1;
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
+  typedef logic signed [RqFreeWidth:0] rq_room_t;
+  typedef logic signed [RbFreeWidth:0] rb_room_t;
 
   function automatic deficit_t as_deficit(logic [ROW_BURSTS_W-1:0] bursts);
     return deficit_t'({{(DeficitWidth - ROW_BURSTS_W) {1'b0}}, bursts});
@@ -82,22 +84,19 @@ module cnmp_rank_sched
 
   // Each read queue keeps one entry for every other backlogged tenant that holds none there,
   // and the return buffer one for every other backlogged tenant. The turn holder also leaves
-  // room for the first row of a new tenant that waits next in line (ahead).
-  function automatic logic fits(row_cost_t cost, logic [NUM_SUBCH-1:0][RqFreeWidth-1:0] rq_free,
-                                logic [RbFreeWidth-1:0] rb_free,
-                                logic [NUM_SUBCH-1:0][ReserveWidth-1:0] rq_reserve,
-                                logic [ReserveWidth-1:0] rb_reserve, row_cost_t ahead);
-    logic [RqFreeWidth:0] rq_need;
-    logic [RbFreeWidth:0] rb_need;
+  // room for the first row of a new tenant that waits next in line (ahead). The reserves are
+  // taken off the free counts from flops, so only the costs arrive late.
+  function automatic logic fits(row_cost_t cost, rq_room_t [NUM_SUBCH-1:0] rq_space,
+                                rb_room_t rb_space, row_cost_t ahead);
+    logic [ROW_BURSTS_W:0] rq_need;
+    logic [ROW_BURSTS_W:0] rb_need;
     logic ok;
 
-    rb_need = (RbFreeWidth + 1)'(cost.rb_cost) + (RbFreeWidth + 1)'(rb_reserve) +
-        (RbFreeWidth + 1)'(ahead.rb_cost);
-    ok = ({1'b0, rb_free} >= rb_need);
+    rb_need = (ROW_BURSTS_W + 1)'(cost.rb_cost) + (ROW_BURSTS_W + 1)'(ahead.rb_cost);
+    rq_need = (ROW_BURSTS_W + 1)'(cost.rq_cost) + (ROW_BURSTS_W + 1)'(ahead.rq_cost);
+    ok = !rb_space[RbFreeWidth] && (RbFreeWidth'(rb_need) <= RbFreeWidth'(rb_space));
     for (int q = 0; q < NUM_SUBCH; q++) begin
-      rq_need = (RqFreeWidth + 1)'(cost.rq_cost) + (RqFreeWidth + 1)'(rq_reserve[q]) +
-          (RqFreeWidth + 1)'(ahead.rq_cost);
-      ok = ok && ({1'b0, rq_free[q]} >= rq_need);
+      ok = ok && !rq_space[q][RqFreeWidth] && (RqFreeWidth'(rq_need) <= RqFreeWidth'(rq_space[q]));
     end
     return ok;
   endfunction
@@ -136,18 +135,52 @@ module cnmp_rank_sched
   logic [NUM_TENANTS-1:0] ready_prev_q;
   logic cur_early_q;  // the turn is an early turn, which takes one row
   logic cur_credit_q;  // early turn that has not yet taken its row
-  deficit_t [NUM_TENANTS-1:0] deficit_q;
+  deficit_t [NUM_TENANTS-1:0] deficit_q;  // without the charge of the pick in flight
 
-  // RESERVES OF THE TWO CANDIDATES
+  // CHARGE IN FLIGHT
+  // The counts and the deficit take the charge of a pick one cycle late, from the pick
+  // register, so that no flag reaches them through the pick and a subtract. Every decision
+  // uses the values less the charge in flight, which are the charged values, from flops.
+  logic [ROW_BURSTS_W-1:0] flight_rq_cost;
+  logic [ROW_BURSTS_W-1:0] flight_rb_cost;
+  logic [NUM_SUBCH-1:0][RqFreeWidth-1:0] rq_free;
+  logic [RbFreeWidth-1:0] rb_free;
+  deficit_t [NUM_TENANTS-1:0] deficit;
+
+  assign flight_rq_cost = pick_valid_q ? pick_cost_q.rq_cost : '0;
+  assign flight_rb_cost = pick_valid_q ? pick_cost_q.rb_cost : '0;
+  assign rb_free = rb_free_q - RbFreeWidth'(flight_rb_cost);
+
+  always_comb begin
+    for (int q = 0; q < NUM_SUBCH; q++) begin
+      rq_free[q] = rq_free_q[q] - RqFreeWidth'(flight_rq_cost);
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (pick_valid_q && (pick_tenant_q == TENANT_W'(t))) begin
+        deficit[t] = deficit_q[t] - pick_charge_q;
+      end else begin
+        deficit[t] = deficit_q[t];
+      end
+    end
+  end
+
+  // ROOM OF THE TWO CANDIDATES
   logic [NUM_SUBCH-1:0][ReserveWidth-1:0] cur_rq_reserve;
   logic [NUM_SUBCH-1:0][ReserveWidth-1:0] nxt_rq_reserve;
+  rq_room_t [NUM_SUBCH-1:0] cur_rq_room;
+  rq_room_t [NUM_SUBCH-1:0] nxt_rq_room;
+  rb_room_t rb_room;
 
   always_comb begin
     for (int q = 0; q < NUM_SUBCH; q++) begin
       cur_rq_reserve[q] = rq_reserve_q[q] - ReserveWidth'(holds_none_q[cur_q][q]);
       nxt_rq_reserve[q] = rq_reserve_q[q] - ReserveWidth'(holds_none_q[nxt_q][q]);
+      cur_rq_room[q] = rq_room_t'({1'b0, rq_free[q]}) - rq_room_t'({1'b0, cur_rq_reserve[q]});
+      nxt_rq_room[q] = rq_room_t'({1'b0, rq_free[q]}) - rq_room_t'({1'b0, nxt_rq_reserve[q]});
     end
   end
+
+  assign rb_room = rb_room_t'({1'b0, rb_free}) - rb_room_t'({1'b0, rb_reserve_q});
 
   // PICK
   // An early turn takes one row on credit and adds no quantum. The debt is repaid from later
@@ -181,13 +214,13 @@ module cnmp_rank_sched
   assign cost_cur = tenant_cost[cur_q];
   assign cost_nxt = tenant_cost[nxt_q];
   assign nxt_gain = nxt_new_q ? '0 : quantum_q[nxt_q];
-  assign nxt_deficit = deficit_q[nxt_q] + deficit_t'({2'b00, nxt_gain});
+  assign nxt_deficit = deficit[nxt_q] + deficit_t'({2'b00, nxt_gain});
   assign nxt_covered = nxt_new_q || (nxt_deficit >= as_deficit(cost_nxt.rb_cost));
 
   // The turn holder keeps its turn while its head row waits for room, so the burst shares
   // follow the weights when the queues are the bottleneck.
   assign cur_go = turn_valid_q && tenant_ready[cur_q] &&
-      (cur_credit_q || (!cur_early_q && (deficit_q[cur_q] >= as_deficit(cost_cur.rb_cost))));
+      (cur_credit_q || (!cur_early_q && (deficit[cur_q] >= as_deficit(cost_cur.rb_cost))));
   assign switch_turn = !cur_go && nxt_valid_q && tenant_ready[nxt_q];
 
   // A new tenant next in line may take its row out of an ordinary turn while the holder's row
@@ -200,12 +233,11 @@ module cnmp_rank_sched
   // reuse the slot as soon as it has read the last term.
   assign nxt_marker = (cost_nxt.rq_cost == '0);
   // A marker needs its own return entry only, so that no reserve of others can hold it back.
-  assign nxt_fits = nxt_marker ? (rb_free_q != '0) :
-      fits(cost_nxt, rq_free_q, rb_free_q, nxt_rq_reserve, rb_reserve_q, '0);
+  assign nxt_fits = nxt_marker ? (rb_free != '0) : fits(cost_nxt, nxt_rq_room, rb_room, '0);
   assign first_wait = nxt_valid_q && nxt_new_q && (nxt_q != cur_q) && tenant_ready[nxt_q] &&
       (!cur_early_q || nxt_marker);
   assign first_ahead = first_wait ? cost_nxt : '0;
-  assign cur_fits = fits(cost_cur, rq_free_q, rb_free_q, cur_rq_reserve, rb_reserve_q, first_ahead);
+  assign cur_fits = fits(cost_cur, cur_rq_room, rb_room, first_ahead);
   assign marker_first = first_wait && nxt_marker && nxt_fits;
 
   assign pick_cur = cur_go && mbx_sched_room && cur_fits && !marker_first;
@@ -341,16 +373,17 @@ module cnmp_rank_sched
   // early turn or out of turn. A tenant deeper in debt waits for its place in the round, so
   // tenants that empty and refill often cannot keep going ahead of the others. A tenant whose
   // head is a marker is new as well, unless it holds the turn.
+  logic [NUM_TENANTS-1:0] new_arm;  // would become new, before the pick of the cycle
   logic [NUM_TENANTS-1:0] new_set;
   logic [NUM_TENANTS-1:0] head_marker;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       head_marker[t] = tenant_ready[t] && (tenant_cost[t].rq_cost == '0);
-      new_set[t] = tenant_ready[t] && !new_q[t] &&
-          ((!ready_prev_q[t] && (deficit_q[t] >= deficit_t'(NewFloor))) ||
-           (head_marker[t] && !(turn_valid_q && (cur_q == TENANT_W'(t))))) &&
-          !((switch_turn || pick_first) && (nxt_q == TENANT_W'(t)));
+      new_arm[t] = tenant_ready[t] && !new_q[t] &&
+          ((!ready_prev_q[t] && (deficit[t] >= deficit_t'(NewFloor))) ||
+           (head_marker[t] && !(turn_valid_q && (cur_q == TENANT_W'(t)))));
+      new_set[t] = new_arm[t] && !((switch_turn || pick_first) && (nxt_q == TENANT_W'(t)));
     end
   end
 
@@ -371,16 +404,19 @@ module cnmp_rank_sched
   end
 
   // A tenant that becomes new is younger than every tenant already new, and of two that
-  // become new together the lower number goes first.
+  // become new together the lower number goes first. The matrix is written from the marks
+  // before the pick of the cycle, to keep the pick off its 256 flops. A tenant picked as it
+  // would become new only leaves bits in its own row and column, which are read while it is
+  // new and are all written again when it becomes new.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_older_q <= '0;
     end else begin
       for (int i = 0; i < NUM_TENANTS; i++) begin
         for (int j = 0; j < NUM_TENANTS; j++) begin
-          if (new_set[i]) begin
-            new_older_q[i][j] <= (new_q[j] && tenant_ready[j]) || (new_set[j] && (j < i));
-          end else if (new_set[j]) begin
+          if (new_arm[i]) begin
+            new_older_q[i][j] <= (new_q[j] && tenant_ready[j]) || (new_arm[j] && (j < i));
+          end else if (new_arm[j]) begin
             new_older_q[i][j] <= 1'b0;
           end
         end
@@ -393,16 +429,17 @@ module cnmp_rank_sched
   // repaid by one quantum, up to zero, each time an ordinary turn change passes over it.
   // A dropped pick gives its charge back, but only to a tenant without a head row, so that
   // the deficit stays between its old value and zero and the turn decisions of the cycle,
-  // which were made without it, still hold.
+  // which were made without it, still hold. The charge of a dropped pick is still in flight,
+  // so giving it back means keeping the stored value.
   logic [NUM_TENANTS-1:0] repay;
   deficit_t [NUM_TENANTS-1:0] idle_deficit;
   deficit_t [NUM_TENANTS-1:0] repaid;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      idle_deficit[t] = deficit_q[t];
+      idle_deficit[t] = deficit[t];
       if (mbx_sched_cancel && (pick_tenant_q == TENANT_W'(t))) begin
-        idle_deficit[t] = deficit_q[t] + pick_charge_q;
+        idle_deficit[t] = deficit_q[t];
       end
       repay[t] = switch_turn && !nxt_new_q && passed[t] && (nxt_q != TENANT_W'(t)) &&
           (idle_deficit[t] < 0);
@@ -427,21 +464,9 @@ module cnmp_rank_sched
             deficit_q[t] <= idle_deficit[t];
           end
         end else if (switch_turn && (nxt_q == TENANT_W'(t))) begin
-          if (!pick_nxt) begin
-            deficit_q[t] <= nxt_deficit;
-          end else if (nxt_new_q) begin
-            deficit_q[t] <= nxt_deficit - early_charge(cost_nxt);
-          end else begin
-            deficit_q[t] <= nxt_deficit - as_deficit(cost_nxt.rb_cost);
-          end
-        end else if (pick_cur && (cur_q == TENANT_W'(t))) begin
-          if (cur_early_q) begin
-            deficit_q[t] <= deficit_q[t] - early_charge(cost_cur);
-          end else begin
-            deficit_q[t] <= deficit_q[t] - as_deficit(cost_cur.rb_cost);
-          end
-        end else if (pick_first && (nxt_q == TENANT_W'(t))) begin
-          deficit_q[t] <= deficit_q[t] - early_charge(cost_nxt);
+          deficit_q[t] <= nxt_deficit;
+        end else begin
+          deficit_q[t] <= deficit[t];
         end
       end
     end
@@ -527,39 +552,40 @@ module cnmp_rank_sched
   end
 
   // FREE COUNTS
+  // The pick in flight is charged here unless the mailbox dropped it.
+  logic charge_valid;
+
+  assign charge_valid = pick_valid_q && !mbx_sched_cancel;
+
   for (genvar q = 0; q < NUM_SUBCH; q++) begin : g_rq_credit
     logic [ROW_BURSTS_W-1:0] returned;
-    logic [ROW_BURSTS_W-1:0] cancelled;
     logic [ROW_BURSTS_W-1:0] taken;
 
     assign returned = !ag_sched_ret_valid ? '0 : (q == 0) ? ag_sched_ret.rq0 : ag_sched_ret.rq1;
-    assign cancelled = mbx_sched_cancel ? pick_cost_q.rq_cost : '0;
-    assign taken = pick_valid ? pick_cost.rq_cost : '0;
+    assign taken = charge_valid ? pick_cost_q.rq_cost : '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rq_free_q[q] <= RqFreeWidth'(RQ_ENTRIES);
       end else begin
         rq_free_q[q] <= rq_free_q[q] + RqFreeWidth'(ds_sched_rq_free[q]) +
-            RqFreeWidth'(returned) + RqFreeWidth'(cancelled) - RqFreeWidth'(taken);
+            RqFreeWidth'(returned) - RqFreeWidth'(taken);
       end
     end
   end
 
   logic [ROW_BURSTS_W-1:0] rb_returned;
-  logic [ROW_BURSTS_W-1:0] rb_cancelled;
   logic [ROW_BURSTS_W-1:0] rb_taken;
 
   assign rb_returned = ag_sched_ret_valid ? ag_sched_ret.rb : '0;
-  assign rb_cancelled = mbx_sched_cancel ? pick_cost_q.rb_cost : '0;
-  assign rb_taken = pick_valid ? pick_cost.rb_cost : '0;
+  assign rb_taken = charge_valid ? pick_cost_q.rb_cost : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rb_free_q <= RbFreeWidth'(RB_ENTRIES);
     end else begin
-      rb_free_q <= rb_free_q + RbFreeWidth'(rr_sched_rb_free) + RbFreeWidth'(rb_returned) +
-          RbFreeWidth'(rb_cancelled) - RbFreeWidth'(rb_taken);
+      rb_free_q <= rb_free_q + RbFreeWidth'(rr_sched_rb_free) + RbFreeWidth'(rb_returned) -
+          RbFreeWidth'(rb_taken);
     end
   end
 

@@ -4,6 +4,12 @@ bind cnmp_rank_mailbox cnmp_rank_mailbox_chk u_mailbox_chk (
     .rst_n                (rst_n),
     .regs_tenant_cfg      (regs_tenant_cfg),
     .count_q              (count_q),
+    .empty_q              (empty_q),
+    .count_one_q          (count_one_q),
+    .count_two_q          (count_two_q),
+    .count_three_q        (count_three_q),
+    .nonempty_q           (nonempty_q),
+    .several_q            (several_q),
     .head_ptr_q           (head_ptr_q),
     .head_next_ptr        (head_next_ptr),
     .head_entry_q         (head_entry_q),
@@ -49,9 +55,14 @@ bind cnmp_rank_sched cnmp_rank_sched_chk u_sched_chk (
     .pick_nxt             (pick_nxt),
     .pick_first           (pick_first),
     .pick_cost            (pick_cost),
+    .pick_cost_q          (pick_cost_q),
+    .pick_charge_q        (pick_charge_q),
     .rq_free_q            (rq_free_q),
     .rb_free_q            (rb_free_q),
-    .deficit_q            (deficit_q)
+    .deficit_q            (deficit_q),
+    .rq_free              (rq_free),
+    .rb_free              (rb_free),
+    .deficit              (deficit)
 );
 
 bind cnmp_rank_slots cnmp_rank_slots_chk u_slots_chk (

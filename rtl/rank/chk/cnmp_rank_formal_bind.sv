@@ -7,7 +7,7 @@ bind cnmp_rank_sched cnmp_rank_sched_formal_chk u_sched_formal_chk (
     .sched_mbx_pick_tenant(pick_tenant),
     .pick_cost            (pick_cost),
     .ready_prev_q         (ready_prev_q),
-    .deficit_q            (deficit_q)
+    .deficit              (deficit)
 );
 
 bind cnmp_rank_mailbox cnmp_rank_mailbox_formal_chk u_mailbox_formal_chk (

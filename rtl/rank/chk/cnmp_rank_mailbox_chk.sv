@@ -7,6 +7,12 @@ module cnmp_rank_mailbox_chk
     input logic                                                rst_n,
     input rank_tenant_cfg_t [NUM_TENANTS-1:0]                  regs_tenant_cfg,
     input logic             [NUM_TENANTS-1:0][MBX_DEPTH_W-1:0] count_q,
+    input logic             [NUM_TENANTS-1:0]                  empty_q,
+    input logic             [NUM_TENANTS-1:0]                  count_one_q,
+    input logic             [NUM_TENANTS-1:0]                  count_two_q,
+    input logic             [NUM_TENANTS-1:0]                  count_three_q,
+    input logic             [NUM_TENANTS-1:0]                  nonempty_q,
+    input logic             [NUM_TENANTS-1:0]                  several_q,
     input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] head_ptr_q,
     input logic             [NUM_TENANTS-1:0][  MBX_IDX_W-1:0] head_next_ptr,
     input mbx_entry_t       [NUM_TENANTS-1:0]                  head_entry_q,
@@ -56,6 +62,13 @@ module cnmp_rank_mailbox_chk
 
     assign depth = regs_tenant_cfg[t].mbx_depth;
     assign limit = LimitWidth'(regs_tenant_cfg[t].mbx_base) + LimitWidth'(depth);
+
+    a_count_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (empty_q[t] == (count_q[t] == '0)) && (count_one_q[t] == (count_q[t] == MBX_DEPTH_W'(1))) &&
+        (count_two_q[t] == (count_q[t] == MBX_DEPTH_W'(2))) &&
+        (count_three_q[t] == (count_q[t] == MBX_DEPTH_W'(3))) &&
+        (nonempty_q[t] == (count_q[t] != '0)) && (several_q[t] == (count_q[t] > MBX_DEPTH_W'(1))));
 
     a_count_range :
     assert property (@(posedge clk) disable iff (!rst_n) count_q[t] <= depth);

@@ -14,7 +14,7 @@ module cnmp_rank_sched_formal_chk
     input row_cost_t                                     pick_cost,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_TENANTS-1:0]                   ready_prev_q,
-    input logic      [NUM_TENANTS-1:0][DeficitWidth-1:0] deficit_q
+    input logic      [NUM_TENANTS-1:0][DeficitWidth-1:0] deficit
 );
 
   // Rows of other tenants picked while one waits for the first row of a backlog it started
@@ -31,7 +31,7 @@ module cnmp_rank_sched_formal_chk
     logic picked;
     logic other_row;
 
-    assign starts = mbx_sched_ready[t] && !ready_prev_q[t] && ($signed(deficit_q[t]) >= -16);
+    assign starts = mbx_sched_ready[t] && !ready_prev_q[t] && ($signed(deficit[t]) >= -16);
     assign picked = sched_mbx_pick_valid && (sched_mbx_pick_tenant == TENANT_W'(t));
     assign other_row = sched_mbx_pick_valid && (pick_cost.rq_cost != '0);
 
