@@ -144,9 +144,8 @@ pick of the tenant in that cycle is offered only through ``head_fits2`` or
   dropped, because a flush leaves an aborted slot active until its marker is
   through.
 
-A pick reaches ``mbx_ag_row`` 3 cycles after it is made. A backlogged set
-gives one row per cycle, and one tenant is picked back to back while it has
-two rows queued (in one packet or across two).
+A backlogged set gives one row per cycle, and one tenant is picked back to
+back while it has two rows queued (in one packet or across two).
 
 Head flags
 ~~~~~~~~~~
@@ -336,7 +335,7 @@ Checkers
   with its slot active and aborted.
 * Scheduler: each pick is offered, has room and fits the charged counts, at
   most one of the three picks is made, counts stay within capacity, a drop
-  has a pick in flight, and charged deficits stay from -32 to 45. Stored
+  has a pick in flight, and charged deficits stay in their range. Stored
   values exceed the charged ones by exactly the charge in flight (0 to 16).
 * Slot table: each open count equals the tenant's active slots within its
   quota, and an active or opening slot never shows free.
@@ -346,8 +345,8 @@ Verification
 ~~~~~~~~~~~~
 
 The scheduler testbench (``dv/unit/rank_sched``) models the tenants, address
-generator, read queues and reduction. Every test checks that no pick lacks a
-row or room and that the model's reserved entries stay within capacity.
+generator, read queues and reduction. Every test also checks that no pick
+lacks a row or room and that no reserve passes a capacity.
 
 .. list-table::
    :header-rows: 1
@@ -396,7 +395,7 @@ Signals between the three modules
    * - ``mbx_sched_ready_after``, ``mbx_sched_cost_after``
      - 16, 16 x ``row_cost_t``
      - mbx, sched
-     - the same after one more row from the head
+     - the same after one more row
    * - ``mbx_sched_room``
      - 1
      - mbx, sched

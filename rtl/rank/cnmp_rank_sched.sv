@@ -140,7 +140,8 @@ module cnmp_rank_sched
   // CHARGE IN FLIGHT
   // The counts and the deficit take the charge of a pick one cycle late, from the pick
   // register, so that no flag reaches them through the pick and a subtract. Every decision
-  // uses the values less the charge in flight, which are the charged values, from flops.
+  // uses the stored values less the charge in flight, which equal what a charge in the pick
+  // cycle would have stored.
   logic [ROW_BURSTS_W-1:0] flight_rq_cost;
   logic [ROW_BURSTS_W-1:0] flight_rb_cost;
   logic [NUM_SUBCH-1:0][RqFreeWidth-1:0] rq_free;
