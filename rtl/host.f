@@ -1,6 +1,7 @@
 // Host merge reducer sources (cnmp_host_top), after rtl/common.f and rtl/ram_model.f
 rtl/host/cnmp_host_mg_pkg.sv
 rtl/host/cnmp_host_mg_in.sv
+rtl/host/cnmp_host_mg_slot.sv
 rtl/host/cnmp_host_mg_slots.sv
 rtl/host/cnmp_host_mg_add.sv
 rtl/host/cnmp_host_mg_writer.sv

@@ -218,13 +218,24 @@ module cnmp_fv_host_mg_slots
     end
   end
 
+  // SLOT TABLE VIEW
+  mg_phase_e slot_phase[MERGE_SLOTS];
+  logic [GEN_W-1:0] slot_gen[MERGE_SLOTS];
+  logic [TENANT_W-1:0] slot_tenant[MERGE_SLOTS];
+
+  for (genvar s = 0; s < MERGE_SLOTS; s++) begin : g_view
+    assign slot_phase[s] = u_dut.g_slot[s].u_slot.phase_q;
+    assign slot_gen[s] = u_dut.g_slot[s].u_slot.gen_q;
+    assign slot_tenant[s] = u_dut.g_slot[s].u_slot.info_q.tenant;
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
       // An offered slot is free, and a started slot is one that no bag holds.
       if (mg_sp_slot_valid) begin
         a_offer_free :
-        assert (!held_q[mg_sp_slot] && (u_dut.phase_q[mg_sp_slot] == PH_IDLE) &&
+        assert (!held_q[mg_sp_slot] && (slot_phase[mg_sp_slot] == PH_IDLE) &&
                 (mg_sp_gen == uses_q[mg_sp_slot][GEN_W-1:0]));
       end
 
@@ -270,20 +281,20 @@ module cnmp_fv_host_mg_slots
 
     always_comb begin
       if (rst_n) begin
-        a_phase_known : assert (u_dut.phase_q[s] <= PH_FENCE);
-        a_held_phase : assert (held_q[s] == (u_dut.phase_q[s] != PH_IDLE));
-        a_open_phase : assert ((held_q[s] && !ended_q[s]) == (u_dut.phase_q[s] == PH_OPEN));
-        a_gen_uses : assert (u_dut.gen_q[s] == uses_q[s][GEN_W-1:0]);
-        a_write_phase : assert ((u_dut.phase_q[s] == PH_WRITE) == (with_writer_q[s] || picked));
+        a_phase_known : assert (slot_phase[s] <= PH_FENCE);
+        a_held_phase : assert (held_q[s] == (slot_phase[s] != PH_IDLE));
+        a_open_phase : assert ((held_q[s] && !ended_q[s]) == (slot_phase[s] == PH_OPEN));
+        a_gen_uses : assert (slot_gen[s] == uses_q[s][GEN_W-1:0]);
+        a_write_phase : assert ((slot_phase[s] == PH_WRITE) == (with_writer_q[s] || picked));
         a_write_once : assert (!(with_writer_q[s] && picked));
-        a_fence_phase : assert ((u_dut.phase_q[s] == PH_FENCE) == (with_abort_q[s] || aborting));
+        a_fence_phase : assert ((slot_phase[s] == PH_FENCE) == (with_abort_q[s] || aborting));
         a_fence_once : assert (!(with_abort_q[s] && aborting));
         a_writer_slot :
         assert (!with_writer_q[s] || (writer_busy_q && (writer_slot_q == MSLOT_W'(s))));
         a_abort_slot :
         assert (!with_abort_q[s] || (abort_busy_q && (abort_slot_q == MSLOT_W'(s))));
-        a_free_idle : assert (!u_dut.free_q[s] || ((u_dut.phase_q[s] == PH_IDLE) && !offered));
-        a_tenant_info : assert (!held_q[s] || (u_dut.info_q[s].tenant == tenant_q[s]));
+        a_free_idle : assert (!u_dut.free_q[s] || ((slot_phase[s] == PH_IDLE) && !offered));
+        a_tenant_info : assert (!held_q[s] || (slot_tenant[s] == tenant_q[s]));
       end
     end
   end

@@ -66,6 +66,29 @@ package cnmp_host_mg_pkg;
     logic [MG_BANK_W-1:0] bank;
   } mg_lane_t;
 
+  // SLOT LOOKUPS
+  // Lane and report fields are sent to every slot, which checks its own tag.
+  typedef struct packed {
+    logic check;  // valid chunk response from a known source
+    logic [DEST_W-1:0] source;
+    logic [TENANT_W-1:0] tenant;
+    logic [GEN_W-1:0] gen;
+    logic term;
+    logic [CHUNK_W-1:0] chunk;
+    logic [CHUNK_W-1:0] term_seq;  // low bits of the term number
+    logic det_match;
+    logic error;
+    cause_e cause;
+  } mg_slot_lane_t;
+
+  typedef struct packed {
+    logic check;  // report held and from a known source
+    logic [DEST_W-1:0] source;
+    logic [TENANT_W-1:0] tenant;
+    logic [GEN_W-1:0] gen;
+    cause_e cause;
+  } mg_slot_report_t;
+
   // Input buffer word: the chunk header fields that the merge reads, the rest rebuilt as zero
   typedef struct packed {
     logic [DEST_W-1:0] source;

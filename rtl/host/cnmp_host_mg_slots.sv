@@ -3,9 +3,8 @@ module cnmp_host_mg_slots
   import cnmp_pkg::*;
   import cnmp_host_mg_pkg::*;
 #(
-    localparam int ChunksMax = MAX_DIM / CHUNK_FP32,
     localparam int ChanIdxWidth = $clog2(NUM_CHANNELS),
-    localparam int InUseWidth = MSLOT_W + 1
+    localparam int InUseWidth   = MSLOT_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -79,48 +78,113 @@ module cnmp_host_mg_slots
     input  logic           [MSLOT_W-1:0] ab_slots_free_slot
 );
 
-  // SLOT STATE
-  mg_phase_e phase_q[MERGE_SLOTS];
-  logic [GEN_W-1:0] gen_q[MERGE_SLOTS];
-  mg_slot_info_t [MERGE_SLOTS-1:0] info_q;
-  logic [NUM_DEST-1:0] expected_q[MERGE_SLOTS];
-  logic [NUM_DEST-1:0] complete_q[MERGE_SLOTS];  // every chunk of the source added
-  logic [NUM_DEST-1:0][CHUNK_W-1:0] next_chunk_q[MERGE_SLOTS];  // terms taken, if deterministic
-  logic [ChunksMax-1:0] written_q[MERGE_SLOTS];  // chunk holds a partial
-  cause_e cause_q[MERGE_SLOTS];
-  logic [MERGE_SLOTS-1:0] cause_dest_valid_q;  // the cause came from a known rank
-  logic [DEST_W-1:0] cause_dest_q[MERGE_SLOTS];
-  logic [MERGE_SLOTS-1:0] free_q;
-  logic [MERGE_SLOTS-1:0] stop_q;  // deterministic bag aborted before its end, splitter asked
-  logic [MERGE_SLOTS-1:0] stop_send_q;  // stop request still to send
-  logic [MERGE_SLOTS-1:0] det_hold_q;  // deterministic bag still listed in the order unit
-  logic [MERGE_SLOTS-1:0] det_done_q;  // every term of the bag added
-  logic [NUM_TENANTS-1:0] teardown_q;
-  logic [NUM_TENANTS-1:0][InUseWidth-1:0] in_use_q;
-
-  // Per-slot events of this cycle.
+  // SLOT TABLE
+  // Events and lookups reach a slot through one-hot selects, and every read port is the OR of
+  // the gated outputs of all slots.
   logic [MERGE_SLOTS-1:0] start_hit;
   logic [MERGE_SLOTS-1:0] end_hit;
-  logic [MERGE_SLOTS-1:0] flag_hit;
-  logic [MERGE_SLOTS-1:0] report_hit;
-  logic [MERGE_SLOTS-1:0] teardown_hit;
-  logic [MERGE_SLOTS-1:0] pick_hit;
-  logic [MERGE_SLOTS-1:0] abort_pick_hit;
+  logic [MERGE_SLOTS-1:0] end_select;
+  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] lane_select;
+  logic [MERGE_SLOTS-1:0] report_select;
   logic [MERGE_SLOTS-1:0] free_hit;
-  cause_e flag_cause[MERGE_SLOTS];
-  logic [DEST_W-1:0] flag_dest[MERGE_SLOTS];
-  logic [MERGE_SLOTS-1:0] write_req;
-  logic [MERGE_SLOTS-1:0] abort_req;
+  logic [MERGE_SLOTS-1:0] freed_select;
+  logic [MERGE_SLOTS-1:0] pick_hit;
+  logic [MERGE_SLOTS-1:0] job_select;
+  logic [MERGE_SLOTS-1:0] abort_pick_hit;
+  logic [MERGE_SLOTS-1:0] abort_select;
+  logic [MERGE_SLOTS-1:0] pop_hit;
+  mg_slot_info_t start_info;
+  mg_slot_lane_t [MG_LANES-1:0] lane;
+  mg_slot_report_t report;
+  logic [NUM_TENANTS-1:0] teardown_q;
+
+  logic [MERGE_SLOTS-1:0] slot_end_det;
+  logic [MERGE_SLOTS-1:0][TENANT_W-1:0] slot_end_tenant;
+  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_take;
+  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_det;
+  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_last;
+  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_written;
+  logic [MERGE_SLOTS-1:0][GEN_W-1:0] slot_offer_gen;
+  logic [MERGE_SLOTS-1:0][TENANT_W-1:0] slot_freed_tenant;
+  logic [MERGE_SLOTS-1:0] slot_write_req;
+  logic [MERGE_SLOTS-1:0] slot_job_empty;
+  mg_slot_info_t [MERGE_SLOTS-1:0] slot_job_info;
+  logic [MERGE_SLOTS-1:0] slot_aborting;
+  logic [MERGE_SLOTS-1:0][GEN_W-1:0] slot_abort_gen;
+  logic [MERGE_SLOTS-1:0][NUM_DEST-1:0] slot_abort_unread;
+  cause_e [MERGE_SLOTS-1:0] slot_abort_cause;
+  logic [MERGE_SLOTS-1:0] slot_abort_dest_valid;
+  logic [MERGE_SLOTS-1:0][DEST_W-1:0] slot_abort_dest;
+  mg_slot_info_t [MERGE_SLOTS-1:0] slot_abort_info;
+  logic [MERGE_SLOTS-1:0] slot_stop;
+  logic [MERGE_SLOTS-1:0] slot_stop_send;
+  logic [MERGE_SLOTS-1:0][TENANT_W-1:0] slot_stop_tenant;
+  logic [MERGE_SLOTS-1:0] slot_det_hold;
+
+  logic [MERGE_SLOTS-1:0] free_grant;
+  logic [MERGE_SLOTS-1:0] write_grant;
+  logic [MERGE_SLOTS-1:0] abort_grant;
+  logic [MERGE_SLOTS-1:0] stop_grant;
+
+  for (genvar s = 0; s < MERGE_SLOTS; s++) begin : g_slot
+    cnmp_host_mg_slot u_slot (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .in_start            (start_hit[s]),
+        .in_start_info       (start_info),
+        .in_end              (end_hit[s]),
+        .in_end_select       (end_select[s]),
+        .in_end_record       (sp_mg_bag_end),
+        .out_end_det         (slot_end_det[s]),
+        .out_end_tenant      (slot_end_tenant[s]),
+        .in_lane_select      (lane_select[s]),
+        .in_lane             (lane),
+        .out_lane_take       (slot_lane_take[s]),
+        .out_lane_det        (slot_lane_det[s]),
+        .out_lane_last       (slot_lane_last[s]),
+        .out_lane_written    (slot_lane_written[s]),
+        .in_report_select    (report_select[s]),
+        .in_report           (report),
+        .in_teardown         (teardown_q),
+        .in_offer_select     (free_grant[s]),
+        .out_offer_gen       (slot_offer_gen[s]),
+        .in_free             (free_hit[s]),
+        .in_freed_select     (freed_select[s]),
+        .out_freed_tenant    (slot_freed_tenant[s]),
+        .out_write_req       (slot_write_req[s]),
+        .in_write_pick       (pick_hit[s]),
+        .in_job_select       (job_select[s]),
+        .out_job_empty       (slot_job_empty[s]),
+        .out_job_info        (slot_job_info[s]),
+        .out_aborting        (slot_aborting[s]),
+        .in_abort_pick       (abort_pick_hit[s]),
+        .in_abort_select     (abort_select[s]),
+        .out_abort_gen       (slot_abort_gen[s]),
+        .out_abort_unread    (slot_abort_unread[s]),
+        .out_abort_cause     (slot_abort_cause[s]),
+        .out_abort_dest_valid(slot_abort_dest_valid[s]),
+        .out_abort_dest      (slot_abort_dest[s]),
+        .out_abort_info      (slot_abort_info[s]),
+        .out_stop            (slot_stop[s]),
+        .out_stop_send       (slot_stop_send[s]),
+        .in_stop_grant       (stop_grant[s]),
+        .out_stop_tenant     (slot_stop_tenant[s]),
+        .out_det_hold        (slot_det_hold[s]),
+        .in_pop              (pop_hit[s]),
+        .in_pop_done         (det_slots_pop_done)
+    );
+  end
 
   // FREE LIST
   // The offered slot is held out of free_q, so a take loads the next offer in the same cycle.
-  logic [MERGE_SLOTS-1:0] free_grant;
+  logic [MERGE_SLOTS-1:0] free_q;
   logic [MSLOT_W-1:0] free_idx;
   logic free_any;
   logic offer_load;
   logic offer_valid_q;
   logic [MSLOT_W-1:0] offer_slot_q;
   logic [GEN_W-1:0] offer_gen_q;
+  logic [GEN_W-1:0] offer_gen;
 
   cnmp_arb_rr #(
       .N(MERGE_SLOTS)
@@ -136,6 +200,13 @@ module cnmp_host_mg_slots
 
   assign offer_load = (!offer_valid_q || sp_mg_slot_take) && free_any;
 
+  always_comb begin
+    offer_gen = '0;
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      offer_gen = offer_gen | slot_offer_gen[s];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid_q <= 1'b0;
@@ -147,7 +218,7 @@ module cnmp_host_mg_slots
   always_ff @(posedge clk) begin
     if (offer_load) begin
       offer_slot_q <= free_idx;
-      offer_gen_q  <= gen_q[free_idx];
+      offer_gen_q  <= offer_gen;
     end
   end
 
@@ -166,50 +237,49 @@ module cnmp_host_mg_slots
 
   // LANE TAG CHECK, s1
   logic [MG_LANES-1:0] lane_take;
-  logic [MG_LANES-1:0] lane_last;
   logic [MG_LANES-1:0] lane_det;
-  logic [MG_LANES-1:0][MSLOT_W-1:0] lane_slot;
-  logic [MG_LANES-1:0][DEST_W-1:0] lane_source;
-  logic [MG_LANES-1:0][CHUNK_W-1:0] lane_chunk;
+  logic [MG_LANES-1:0] lane_last;
+  logic [MG_LANES-1:0] lane_written;
 
-  // A deterministic chunk must be the next chunk of the term granted for the bag, which the
-  // order unit matches. It is taken while the bag is still open too. Its term number must also
-  // match the count of terms taken from the source, kept in the source's chunk counter, or a
-  // late repeat of the previous term's last chunk would pass for the granted term's chunk.
+  always_comb begin
+    for (int l = 0; l < MG_LANES; l++) begin
+      logic source_ok;
+      source_ok = in_slots_source_s1[l] < DEST_W'(NUM_DEST);
+      lane[l] = '{
+          check: in_lane_valid_s1[l] && source_ok && in_slots_hdr_s1[l].rsp_type == RSP_CHUNK,
+          source: source_ok ? in_slots_source_s1[l] : '0,
+          tenant: in_slots_hdr_s1[l].tenant,
+          gen: in_slots_hdr_s1[l].gen,
+          term: in_slots_hdr_s1[l].term,
+          chunk: in_slots_hdr_s1[l].chunk,
+          term_seq: in_slots_hdr_s1[l].term_seq[CHUNK_W-1:0],
+          det_match: det_slots_match_s1[l],
+          error: in_slots_hdr_s1[l].error,
+          cause: cause_e'(in_slots_hdr_s1[l].cause)
+      };
+    end
+  end
+
+  always_comb begin
+    lane_take = '0;
+    lane_det = '0;
+    lane_last = '0;
+    lane_written = '0;
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      lane_take = lane_take | slot_lane_take[s];
+      lane_det = lane_det | slot_lane_det[s];
+      lane_last = lane_last | slot_lane_last[s];
+      lane_written = lane_written | slot_lane_written[s];
+    end
+  end
+
   always_comb begin
     slots_stale_drop_s1 = '0;
     for (int l = 0; l < MG_LANES; l++) begin
-      logic source_ok;
-      logic tag_ok;
-      logic default_ok;
-      logic det_ok;
-      mg_phase_e slot_phase;
-      logic [TENANT_W-1:0] slot_tenant;
-      logic [CHUNK_W-1:0] slot_last_chunk;
-      lane_slot[l] = in_slots_hdr_s1[l].merge_slot;
-      lane_chunk[l] = in_slots_hdr_s1[l].chunk;
-      source_ok = in_slots_source_s1[l] < DEST_W'(NUM_DEST);
-      lane_source[l] = source_ok ? in_slots_source_s1[l] : '0;
-      slot_phase = phase_q[lane_slot[l]];
-      slot_tenant = info_q[lane_slot[l]].tenant;
-      slot_last_chunk = info_q[lane_slot[l]].last_chunk;
-      tag_ok = in_lane_valid_s1[l] && source_ok && slot_tenant == in_slots_hdr_s1[l].tenant &&
-          gen_q[lane_slot[l]] == in_slots_hdr_s1[l].gen &&
-          in_slots_hdr_s1[l].rsp_type == RSP_CHUNK;
-      default_ok = !info_q[lane_slot[l]].det && slot_phase == PH_WAIT &&
-          !in_slots_hdr_s1[l].term && expected_q[lane_slot[l]][lane_source[l]] &&
-          !complete_q[lane_slot[l]][lane_source[l]] &&
-          next_chunk_q[lane_slot[l]][lane_source[l]] == lane_chunk[l];
-      det_ok = info_q[lane_slot[l]].det && (slot_phase == PH_OPEN || slot_phase == PH_WAIT) &&
-          !stop_q[lane_slot[l]] && det_slots_match_s1[l] &&
-          next_chunk_q[lane_slot[l]][lane_source[l]] == in_slots_hdr_s1[l].term_seq[CHUNK_W-1:0];
-      lane_det[l] = tag_ok && det_ok;
-      lane_take[l] = tag_ok && (default_ok || det_ok);
-      lane_last[l] = lane_chunk[l] == slot_last_chunk;
       slots_det_take_s1[l] = lane_det[l];
       slots_det_last_s1[l] = lane_last[l];
       slots_add_accept_s1[l] = lane_take[l] && !in_slots_hdr_s1[l].error;
-      slots_add_written_s1[l] = written_q[lane_slot[l]][lane_chunk[l]];
+      slots_add_written_s1[l] = lane_written[l];
       if (in_lane_valid_s1[l] && !lane_take[l]) begin
         slots_stale_drop_s1 = slots_stale_drop_s1 + 1'b1;
       end
@@ -223,7 +293,6 @@ module cnmp_host_mg_slots
   logic report_any;
   logic report_valid_q;
   host_abort_report_t report_q;
-  logic report_match;
 
   cnmp_arb_rr #(
       .N(NUM_CHANNELS)
@@ -253,51 +322,39 @@ module cnmp_host_mg_slots
     end
   end
 
-  // A deterministic bag has no per-source completion, so any report of its tag counts.
   always_comb begin
-    logic [DEST_W-1:0] source;
-    logic tag_ok;
-    logic default_ok;
-    logic det_ok;
-    source = (report_q.source < DEST_W'(NUM_DEST)) ? report_q.source : '0;
-    tag_ok = report_valid_q && report_q.source < DEST_W'(NUM_DEST) &&
-        info_q[report_q.merge_slot].tenant == report_q.tenant &&
-        gen_q[report_q.merge_slot] == report_q.gen;
-    default_ok = !info_q[report_q.merge_slot].det && phase_q[report_q.merge_slot] == PH_WAIT &&
-        expected_q[report_q.merge_slot][source] && !complete_q[report_q.merge_slot][source];
-    det_ok = info_q[report_q.merge_slot].det && !stop_q[report_q.merge_slot] &&
-        (phase_q[report_q.merge_slot] == PH_OPEN || phase_q[report_q.merge_slot] == PH_WAIT);
-    report_match = tag_ok && (default_ok || det_ok);
+    logic source_ok;
+    source_ok = report_q.source < DEST_W'(NUM_DEST);
+    report = '{
+        check: report_valid_q && source_ok,
+        source: source_ok ? report_q.source : '0,
+        tenant: report_q.tenant,
+        gen: report_q.gen,
+        cause: report_q.cause
+    };
   end
 
   // WRITER AND ABORT PICKS
-  logic [MERGE_SLOTS-1:0] write_grant;
   logic [MSLOT_W-1:0] write_idx;
   logic write_any;
   logic pick_load;
   logic pick_valid_q;
   logic [MSLOT_W-1:0] pick_slot_q;
-  logic [MERGE_SLOTS-1:0] abort_grant;
+  logic [MERGE_SLOTS-1:0] abort_req;
   logic [MSLOT_W-1:0] abort_idx;
   logic abort_any;
   logic abort_load;
   logic abort_valid_q;
   logic [MSLOT_W-1:0] abort_slot_q;
 
-  always_comb begin
-    for (int s = 0; s < MERGE_SLOTS; s++) begin
-      write_req[s] = phase_q[s] == PH_WAIT &&
-          (info_q[s].det ? det_done_q[s] : (expected_q[s] & ~complete_q[s]) == '0);
-      abort_req[s] = phase_q[s] == PH_ABORT && !det_hold_q[s];
-    end
-  end
+  assign abort_req = slot_aborting & ~slot_det_hold;
 
   cnmp_arb_rr #(
       .N(MERGE_SLOTS)
   ) u_write_arb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_req       (write_req),
+      .in_req       (slot_write_req),
       .in_advance   (pick_load),
       .out_grant    (write_grant),
       .out_grant_idx(write_idx),
@@ -342,25 +399,59 @@ module cnmp_host_mg_slots
     end
   end
 
+  // Job and abort records
+  logic job_empty;
+  mg_slot_info_t job_info;
+  logic [GEN_W-1:0] abort_gen;
+  logic [NUM_DEST-1:0] abort_unread;
+  logic [CAUSE_W-1:0] abort_cause;
+  logic abort_dest_valid;
+  logic [DEST_W-1:0] abort_dest;
+  mg_slot_info_t abort_info;
+
+  always_comb begin
+    job_empty = 1'b0;
+    job_info = '0;
+    abort_gen = '0;
+    abort_unread = '0;
+    abort_cause = '0;
+    abort_dest_valid = 1'b0;
+    abort_dest = '0;
+    abort_info = '0;
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      job_empty = job_empty | slot_job_empty[s];
+      job_info = job_info | slot_job_info[s];
+      abort_gen = abort_gen | slot_abort_gen[s];
+      abort_unread = abort_unread | slot_abort_unread[s];
+      abort_cause = abort_cause | slot_abort_cause[s];
+      abort_dest_valid = abort_dest_valid | slot_abort_dest_valid[s];
+      abort_dest = abort_dest | slot_abort_dest[s];
+      abort_info = abort_info | slot_abort_info[s];
+    end
+  end
+
   assign slots_wr_job_valid = pick_valid_q;
-  assign slots_wr_job = '{
-          slot: pick_slot_q,
-          empty: expected_q[pick_slot_q] == '0,
-          info: info_q[pick_slot_q]
-      };
+  assign slots_wr_job = '{slot: pick_slot_q, empty: job_empty, info: job_info};
 
   assign slots_ab_valid = abort_valid_q;
   assign slots_ab_info = '{
           slot: abort_slot_q,
-          gen: gen_q[abort_slot_q],
-          unread: expected_q[abort_slot_q] & ~complete_q[abort_slot_q],
-          cause: cause_q[abort_slot_q],
-          dest_valid: cause_dest_valid_q[abort_slot_q],
-          dest: cause_dest_q[abort_slot_q],
-          info: info_q[abort_slot_q]
+          gen: abort_gen,
+          unread: abort_unread,
+          cause: cause_e'(abort_cause),
+          dest_valid: abort_dest_valid,
+          dest: abort_dest,
+          info: abort_info
       };
 
   // EVENTS
+  // The abort unit yields to a writer free, so at most one slot is freed per cycle.
+  logic [MSLOT_W-1:0] freed_slot;
+  logic freed;
+
+  assign freed = wr_slots_free_valid || ab_slots_free_valid;
+  assign freed_slot = wr_slots_free_valid ? wr_slots_free_slot : ab_slots_free_slot;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       teardown_q <= '0;
@@ -372,123 +463,25 @@ module cnmp_host_mg_slots
   always_comb begin
     for (int s = 0; s < MERGE_SLOTS; s++) begin
       start_hit[s] = sp_mg_bag_start_valid && int'(sp_mg_bag_start.merge_slot) == s;
-      end_hit[s] = sp_mg_bag_end_valid && int'(sp_mg_bag_end.merge_slot) == s;
-      report_hit[s] = report_match && int'(report_q.merge_slot) == s;
-      teardown_hit[s] = phase_q[s] == PH_WAIT && teardown_q[info_q[s].tenant];
-      pick_hit[s] = pick_load && write_grant[s];
-      abort_pick_hit[s] = abort_load && abort_grant[s];
+      end_select[s] = int'(sp_mg_bag_end.merge_slot) == s;
+      end_hit[s] = sp_mg_bag_end_valid && end_select[s];
+      for (int l = 0; l < MG_LANES; l++) begin
+        lane_select[s][l] = int'(in_slots_hdr_s1[l].merge_slot) == s;
+      end
+      report_select[s] = int'(report_q.merge_slot) == s;
       free_hit[s] = (wr_slots_free_valid && int'(wr_slots_free_slot) == s) ||
           (ab_slots_free_valid && int'(ab_slots_free_slot) == s);
-      flag_hit[s] = 1'b0;
-      flag_cause[s] = CAUSE_NONE;
-      flag_dest[s] = '0;
-      for (int l = MG_LANES - 1; l >= 0; l--) begin
-        if (lane_take[l] && in_slots_hdr_s1[l].error && int'(lane_slot[l]) == s) begin
-          flag_hit[s]   = 1'b1;
-          flag_cause[s] = cause_e'(in_slots_hdr_s1[l].cause);
-          flag_dest[s]  = lane_source[l];
-        end
-      end
-    end
-  end
-
-  // PHASE, CAUSE AND GENERATION
-  // In a collecting slot the writer pick wins over an abort of the same cycle, so the bag is
-  // counted once. A flagged chunk, a timeout report and a teardown abort in that order.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < MERGE_SLOTS; s++) begin
-        phase_q[s] <= PH_IDLE;
-        cause_q[s] <= CAUSE_NONE;
-        cause_dest_valid_q[s] <= 1'b0;
-        cause_dest_q[s] <= '0;
-        gen_q[s] <= '0;
-      end
-    end else begin
-      for (int s = 0; s < MERGE_SLOTS; s++) begin
-        case (phase_q[s])
-          PH_IDLE: begin
-            if (start_hit[s]) begin
-              phase_q[s] <= PH_OPEN;
-              cause_q[s] <= CAUSE_NONE;
-              cause_dest_valid_q[s] <= 1'b0;
-            end
-          end
-          PH_OPEN: begin
-            // A flagged term or a timeout report in the cycle of the bag end aborts the bag
-            // at that end, because no stop can be sent for it any more.
-            if (end_hit[s]) begin
-              phase_q[s] <= (sp_mg_bag_end.abort_bag || stop_q[s] || flag_hit[s] ||
-                             report_hit[s]) ? PH_ABORT : PH_WAIT;
-              if (stop_q[s] || sp_mg_bag_end.abort_bag) begin
-                if (!stop_q[s]) begin
-                  cause_q[s] <= sp_mg_bag_end.cause;
-                  cause_dest_valid_q[s] <= sp_mg_bag_end.dest_valid;
-                  cause_dest_q[s] <= sp_mg_bag_end.dest;
-                end
-              end else if (flag_hit[s]) begin
-                cause_q[s] <= flag_cause[s];
-                cause_dest_valid_q[s] <= 1'b1;
-                cause_dest_q[s] <= flag_dest[s];
-              end else if (report_hit[s]) begin
-                cause_q[s] <= report_q.cause;
-                cause_dest_valid_q[s] <= 1'b1;
-                cause_dest_q[s] <= report_q.source;
-              end else begin
-                cause_q[s] <= sp_mg_bag_end.cause;
-                cause_dest_valid_q[s] <= sp_mg_bag_end.dest_valid;
-                cause_dest_q[s] <= sp_mg_bag_end.dest;
-              end
-            end else if (!stop_q[s] && flag_hit[s]) begin
-              cause_q[s] <= flag_cause[s];
-              cause_dest_valid_q[s] <= 1'b1;
-              cause_dest_q[s] <= flag_dest[s];
-            end else if (!stop_q[s] && report_hit[s]) begin
-              cause_q[s] <= report_q.cause;
-              cause_dest_valid_q[s] <= 1'b1;
-              cause_dest_q[s] <= report_q.source;
-            end
-          end
-          PH_WAIT: begin
-            if (pick_hit[s]) begin
-              phase_q[s] <= PH_WRITE;
-            end else if (flag_hit[s]) begin
-              phase_q[s] <= PH_ABORT;
-              cause_q[s] <= flag_cause[s];
-              cause_dest_valid_q[s] <= 1'b1;
-              cause_dest_q[s] <= flag_dest[s];
-            end else if (report_hit[s]) begin
-              phase_q[s] <= PH_ABORT;
-              cause_q[s] <= report_q.cause;
-              cause_dest_valid_q[s] <= 1'b1;
-              cause_dest_q[s] <= report_q.source;
-            end else if (teardown_hit[s]) begin
-              phase_q[s] <= PH_ABORT;
-              cause_q[s] <= CAUSE_TEARDOWN;
-              cause_dest_valid_q[s] <= 1'b0;
-            end
-          end
-          PH_ABORT: begin
-            if (abort_pick_hit[s]) begin
-              phase_q[s] <= PH_FENCE;
-            end
-          end
-          PH_WRITE, PH_FENCE: begin
-            if (free_hit[s]) begin
-              phase_q[s] <= PH_IDLE;
-              gen_q[s]   <= gen_q[s] + 1'b1;
-            end
-          end
-          default: phase_q[s] <= PH_IDLE;
-        endcase
-      end
+      freed_select[s] = int'(freed_slot) == s;
+      pick_hit[s] = pick_load && write_grant[s];
+      job_select[s] = int'(pick_slot_q) == s;
+      abort_pick_hit[s] = abort_load && abort_grant[s];
+      abort_select[s] = int'(abort_slot_q) == s;
+      pop_hit[s] = det_slots_pop_valid && int'(det_slots_pop_slot) == s;
     end
   end
 
   // BAG RECORDS
-  always_ff @(posedge clk) begin
-    if (sp_mg_bag_start_valid) begin
-      info_q[sp_mg_bag_start.merge_slot] <= '{
+  assign start_info = '{
           tenant: sp_mg_bag_start.tenant,
           desc_slot: sp_mg_bag_start.desc_slot,
           det: sp_mg_bag_start.det,
@@ -498,97 +491,33 @@ module cnmp_host_mg_slots
           last_chunk: CHUNK_W'((sp_mg_bag_start.dim >> 4) - 1'b1),
           out_line: sp_mg_bag_start.out_addr[AXI_ADDR_W-1:6]
       };
-    end
-  end
-
-  // SOURCES AND CHUNKS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < MERGE_SLOTS; s++) begin
-        expected_q[s] <= '0;
-        complete_q[s] <= '0;
-        next_chunk_q[s] <= '0;
-        written_q[s] <= '0;
-      end
-    end else begin
-      if (sp_mg_bag_start_valid) begin
-        expected_q[sp_mg_bag_start.merge_slot] <= '0;
-        complete_q[sp_mg_bag_start.merge_slot] <= '0;
-        next_chunk_q[sp_mg_bag_start.merge_slot] <= '0;
-        written_q[sp_mg_bag_start.merge_slot] <= '0;
-      end
-      if (sp_mg_bag_end_valid) begin
-        expected_q[sp_mg_bag_end.merge_slot] <= sp_mg_bag_end.empty ? '0 : sp_mg_bag_end.sources;
-      end
-      for (int l = 0; l < MG_LANES; l++) begin
-        if (lane_take[l]) begin
-          written_q[lane_slot[l]][lane_chunk[l]] <= 1'b1;
-        end
-        if (lane_take[l] && !lane_det[l]) begin
-          next_chunk_q[lane_slot[l]][lane_source[l]] <= lane_chunk[l] + 1'b1;
-          if (lane_last[l]) begin
-            complete_q[lane_slot[l]][lane_source[l]] <= 1'b1;
-          end
-        end
-        if (lane_det[l] && lane_last[l]) begin
-          next_chunk_q[lane_slot[l]][lane_source[l]] <=
-              next_chunk_q[lane_slot[l]][lane_source[l]] + 1'b1;
-        end
-      end
-    end
-  end
 
   // DETERMINISTIC BAGS
-  // A deterministic bag that fails before its end stays open until the splitter has ended it,
-  // so that its final source set is known before the fence. The order unit keeps the slot
-  // until it has passed the bag's place in the trace.
-  logic [MERGE_SLOTS-1:0] stop_grant;
   logic [MSLOT_W-1:0] stop_idx;
   logic stop_any;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_q <= '0;
-      stop_send_q <= '0;
-      det_hold_q <= '0;
-      det_done_q <= '0;
-    end else begin
-      for (int s = 0; s < MERGE_SLOTS; s++) begin
-        logic stop_now;
-        stop_now = phase_q[s] == PH_OPEN && info_q[s].det && !stop_q[s] && !end_hit[s] &&
-            (flag_hit[s] || report_hit[s]);
-        if (start_hit[s]) begin
-          stop_q[s] <= 1'b0;
-          stop_send_q[s] <= 1'b0;
-          det_hold_q[s] <= sp_mg_bag_start.det;
-          det_done_q[s] <= 1'b0;
-        end else begin
-          if (stop_now) begin
-            stop_q[s] <= 1'b1;
-            stop_send_q[s] <= 1'b1;
-          end else if (stop_any && stop_grant[s]) begin
-            stop_send_q[s] <= 1'b0;
-          end
-          if (det_slots_pop_valid && int'(det_slots_pop_slot) == s) begin
-            det_hold_q[s] <= 1'b0;
-            det_done_q[s] <= det_slots_pop_done;
-          end
-        end
-      end
-    end
-  end
+  logic [TENANT_W-1:0] stop_tenant;
+  logic [TENANT_W-1:0] end_tenant;
 
   cnmp_arb_rr #(
       .N(MERGE_SLOTS)
   ) u_stop_arb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_req       (stop_send_q),
+      .in_req       (slot_stop_send),
       .in_advance   (stop_any),
       .out_grant    (stop_grant),
       .out_grant_idx(stop_idx),
       .out_valid    (stop_any)
   );
+
+  always_comb begin
+    stop_tenant = '0;
+    end_tenant  = '0;
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      stop_tenant = stop_tenant | slot_stop_tenant[s];
+      end_tenant  = end_tenant | slot_end_tenant[s];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,34 +527,32 @@ module cnmp_host_mg_slots
     end else begin
       mg_sp_stop_valid <= stop_any;
       if (stop_any) begin
-        mg_sp_stop_tenant <= info_q[stop_idx].tenant;
+        mg_sp_stop_tenant <= stop_tenant;
         mg_sp_stop_slot   <= stop_idx;
       end
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < MERGE_SLOTS; s++) begin
-      slots_det_cancel[s] = stop_q[s] || phase_q[s] == PH_ABORT;
-    end
-  end
+  assign slots_det_cancel = slot_stop | slot_aborting;
 
   assign slots_det_start_valid = sp_mg_bag_start_valid && sp_mg_bag_start.det;
   assign slots_det_start_tenant = sp_mg_bag_start.tenant;
   assign slots_det_start_slot = sp_mg_bag_start.merge_slot;
-  assign slots_det_start_last_chunk = CHUNK_W'((sp_mg_bag_start.dim >> 4) - 1'b1);
-  assign slots_det_end_valid = sp_mg_bag_end_valid && info_q[sp_mg_bag_end.merge_slot].det &&
-      phase_q[sp_mg_bag_end.merge_slot] == PH_OPEN;
-  assign slots_det_end_tenant = info_q[sp_mg_bag_end.merge_slot].tenant;
+  assign slots_det_start_last_chunk = start_info.last_chunk;
+  assign slots_det_end_valid = slot_end_det != '0;
+  assign slots_det_end_tenant = end_tenant;
   assign slots_det_end_slot = sp_mg_bag_end.merge_slot;
 
   // RELEASES AND TENANT USE
-  // The abort unit yields to a writer free, so at most one slot is freed per cycle.
-  logic [MSLOT_W-1:0] freed_slot;
-  logic freed;
+  logic [TENANT_W-1:0] freed_tenant;
+  logic [NUM_TENANTS-1:0][InUseWidth-1:0] in_use_q;
 
-  assign freed = wr_slots_free_valid || ab_slots_free_valid;
-  assign freed_slot = wr_slots_free_valid ? wr_slots_free_slot : ab_slots_free_slot;
+  always_comb begin
+    freed_tenant = '0;
+    for (int s = 0; s < MERGE_SLOTS; s++) begin
+      freed_tenant = freed_tenant | slot_freed_tenant[s];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,13 +562,13 @@ module cnmp_host_mg_slots
     end else begin
       mg_sp_release_valid <= freed;
       if (freed) begin
-        mg_sp_release_tenant <= info_q[freed_slot].tenant;
+        mg_sp_release_tenant <= freed_tenant;
       end
       for (int t = 0; t < NUM_TENANTS; t++) begin
         logic up;
         logic down;
         up   = sp_mg_bag_start_valid && int'(sp_mg_bag_start.tenant) == t;
-        down = freed && int'(info_q[freed_slot].tenant) == t;
+        down = freed && int'(freed_tenant) == t;
         if (up && !down) begin
           in_use_q[t] <= in_use_q[t] + 1'b1;
         end else if (down && !up) begin

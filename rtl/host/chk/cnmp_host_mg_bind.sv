@@ -15,7 +15,7 @@ bind cnmp_host_merge cnmp_host_merge_chk u_merge_chk (
     .wr_slots_free_slot   (wr_slots_free_slot),
     .ab_slots_free_valid  (ab_slots_free_valid),
     .ab_slots_free_slot   (ab_slots_free_slot),
-    .det_hold_q           (u_slots.det_hold_q),
+    .det_hold_q           (u_slots.slot_det_hold),
     .cp_mg_chunk_valid    (cp_mg_chunk_valid),
     .cp_mg_chunk          (cp_mg_chunk),
     .mg_cp_chunk_ready    (mg_cp_chunk_ready),
