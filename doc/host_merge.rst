@@ -11,7 +11,7 @@ Module                  Work
 ======================= =======================================================================
 ``cnmp_host_mg_in``     two-chunk buffer per port, pick of up to four chunks of different banks
 ``cnmp_host_mg_slots``  slot table: free list, event decode, hand-offs to the writer and aborts
-``cnmp_host_mg_slot``   state, tag check and phase of one slot
+``cnmp_host_mg_slot``   state, tag check and phase of one slot, in groups of 16
 ``cnmp_host_mg_add``    16 slot banks with their write buffer, four lanes of 16 FP32 adders
 ``cnmp_host_mg_writer`` result vectors and completion entries on AW, W and B, MEAN division
 ``cnmp_host_mg_abort``  abort of one bag at a time towards the channel ports
@@ -33,13 +33,14 @@ another of its words is in s5, so that no write is lost.
 Slot table
 ----------
 
-``cnmp_host_mg_slots`` holds 256 instances of ``cnmp_host_mg_slot`` with equal
-parameters, so synthesis maps one slot module. A slot keeps its phase,
-generation, bag record, expected and completed sources, next chunk per
-source, a written bit per chunk and the abort cause in flops, and checks the
-lanes and timeout reports against its own tag. The table decodes slot indices
-into one-hot selects and reads a lookup as the OR of the selected slot
-outputs. It also holds the free list, the arbiters and the tenant counters.
+``cnmp_host_mg_slots`` holds 16 groups (``cnmp_host_mg_slot_group``) of 16
+slots (``cnmp_host_mg_slot``), all with equal parameters, so synthesis maps
+one group and one slot. A slot keeps its phase, generation, bag record,
+expected and completed sources, next chunk per source, a written bit per
+chunk and the abort cause in flops, and checks the lanes and timeout reports
+against its own tag. The table decodes slot indices into one-hot selects and
+reads a lookup as the OR of the selected slot outputs, first within each
+group. It also holds the free list, the arbiters and the tenant counters.
 
 ========== =============================================== =========================================
 Phase      Entered on                                      Left on

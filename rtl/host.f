@@ -2,6 +2,7 @@
 rtl/host/cnmp_host_mg_pkg.sv
 rtl/host/cnmp_host_mg_in.sv
 rtl/host/cnmp_host_mg_slot.sv
+rtl/host/cnmp_host_mg_slot_group.sv
 rtl/host/cnmp_host_mg_slots.sv
 rtl/host/cnmp_host_mg_add.sv
 rtl/host/cnmp_host_mg_writer.sv

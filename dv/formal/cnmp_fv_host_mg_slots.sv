@@ -224,9 +224,12 @@ module cnmp_fv_host_mg_slots
   logic [TENANT_W-1:0] slot_tenant[MERGE_SLOTS];
 
   for (genvar s = 0; s < MERGE_SLOTS; s++) begin : g_view
-    assign slot_phase[s] = u_dut.g_slot[s].u_slot.phase_q;
-    assign slot_gen[s] = u_dut.g_slot[s].u_slot.gen_q;
-    assign slot_tenant[s] = u_dut.g_slot[s].u_slot.info_q.tenant;
+    localparam int Group = s / MG_GROUP_SLOTS;
+    localparam int Member = s % MG_GROUP_SLOTS;
+
+    assign slot_phase[s] = u_dut.g_group[Group].u_group.g_slot[Member].u_slot.phase_q;
+    assign slot_gen[s] = u_dut.g_group[Group].u_group.g_slot[Member].u_slot.gen_q;
+    assign slot_tenant[s] = u_dut.g_group[Group].u_group.g_slot[Member].u_slot.info_q.tenant;
   end
 
   // PROPERTIES

@@ -66,6 +66,10 @@ package cnmp_host_mg_pkg;
     logic [MG_BANK_W-1:0] bank;
   } mg_lane_t;
 
+  // SLOT TABLE
+  localparam int MG_GROUP_SLOTS = (MERGE_SLOTS < 16) ? MERGE_SLOTS : 16;  // slots per group
+  localparam int MG_GROUPS = MERGE_SLOTS / MG_GROUP_SLOTS;
+
   // SLOT LOOKUPS
   // Lane and report fields are sent to every slot, which checks its own tag.
   typedef struct packed {

@@ -79,8 +79,9 @@ module cnmp_host_mg_slots
 );
 
   // SLOT TABLE
-  // Events and lookups reach a slot through one-hot selects, and every read port is the OR of
-  // the gated outputs of all slots.
+  // Events and lookups reach a slot through one-hot selects, and a read port is the OR of the
+  // gated outputs of every slot, taken per group first. The groups have equal parameters, so
+  // synthesis maps one group and one slot instead of a 256-way multiplexer per lookup.
   logic [MERGE_SLOTS-1:0] start_hit;
   logic [MERGE_SLOTS-1:0] end_hit;
   logic [MERGE_SLOTS-1:0] end_select;
@@ -98,27 +99,27 @@ module cnmp_host_mg_slots
   mg_slot_report_t report;
   logic [NUM_TENANTS-1:0] teardown_q;
 
-  logic [MERGE_SLOTS-1:0] slot_end_det;
-  logic [MERGE_SLOTS-1:0][TENANT_W-1:0] slot_end_tenant;
-  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_take;
-  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_det;
-  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_last;
-  logic [MERGE_SLOTS-1:0][MG_LANES-1:0] slot_lane_written;
-  logic [MERGE_SLOTS-1:0][GEN_W-1:0] slot_offer_gen;
-  logic [MERGE_SLOTS-1:0][TENANT_W-1:0] slot_freed_tenant;
+  logic [MG_GROUPS-1:0] group_end_det;
+  logic [MG_GROUPS-1:0][TENANT_W-1:0] group_end_tenant;
+  logic [MG_GROUPS-1:0][MG_LANES-1:0] group_lane_take;
+  logic [MG_GROUPS-1:0][MG_LANES-1:0] group_lane_det;
+  logic [MG_GROUPS-1:0][MG_LANES-1:0] group_lane_last;
+  logic [MG_GROUPS-1:0][MG_LANES-1:0] group_lane_written;
+  logic [MG_GROUPS-1:0][GEN_W-1:0] group_offer_gen;
+  logic [MG_GROUPS-1:0][TENANT_W-1:0] group_freed_tenant;
+  logic [MG_GROUPS-1:0] group_job_empty;
+  mg_slot_info_t [MG_GROUPS-1:0] group_job_info;
+  logic [MG_GROUPS-1:0][GEN_W-1:0] group_abort_gen;
+  logic [MG_GROUPS-1:0][NUM_DEST-1:0] group_abort_unread;
+  logic [MG_GROUPS-1:0][CAUSE_W-1:0] group_abort_cause;
+  logic [MG_GROUPS-1:0] group_abort_dest_valid;
+  logic [MG_GROUPS-1:0][DEST_W-1:0] group_abort_dest;
+  mg_slot_info_t [MG_GROUPS-1:0] group_abort_info;
+  logic [MG_GROUPS-1:0][TENANT_W-1:0] group_stop_tenant;
   logic [MERGE_SLOTS-1:0] slot_write_req;
-  logic [MERGE_SLOTS-1:0] slot_job_empty;
-  mg_slot_info_t [MERGE_SLOTS-1:0] slot_job_info;
   logic [MERGE_SLOTS-1:0] slot_aborting;
-  logic [MERGE_SLOTS-1:0][GEN_W-1:0] slot_abort_gen;
-  logic [MERGE_SLOTS-1:0][NUM_DEST-1:0] slot_abort_unread;
-  cause_e [MERGE_SLOTS-1:0] slot_abort_cause;
-  logic [MERGE_SLOTS-1:0] slot_abort_dest_valid;
-  logic [MERGE_SLOTS-1:0][DEST_W-1:0] slot_abort_dest;
-  mg_slot_info_t [MERGE_SLOTS-1:0] slot_abort_info;
   logic [MERGE_SLOTS-1:0] slot_stop;
   logic [MERGE_SLOTS-1:0] slot_stop_send;
-  logic [MERGE_SLOTS-1:0][TENANT_W-1:0] slot_stop_tenant;
   logic [MERGE_SLOTS-1:0] slot_det_hold;
 
   logic [MERGE_SLOTS-1:0] free_grant;
@@ -126,51 +127,53 @@ module cnmp_host_mg_slots
   logic [MERGE_SLOTS-1:0] abort_grant;
   logic [MERGE_SLOTS-1:0] stop_grant;
 
-  for (genvar s = 0; s < MERGE_SLOTS; s++) begin : g_slot
-    cnmp_host_mg_slot u_slot (
+  for (genvar g = 0; g < MG_GROUPS; g++) begin : g_group
+    localparam int Base = g * MG_GROUP_SLOTS;
+
+    cnmp_host_mg_slot_group u_group (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .in_start            (start_hit[s]),
+        .in_start            (start_hit[Base+:MG_GROUP_SLOTS]),
         .in_start_info       (start_info),
-        .in_end              (end_hit[s]),
-        .in_end_select       (end_select[s]),
+        .in_end              (end_hit[Base+:MG_GROUP_SLOTS]),
+        .in_end_select       (end_select[Base+:MG_GROUP_SLOTS]),
         .in_end_record       (sp_mg_bag_end),
-        .out_end_det         (slot_end_det[s]),
-        .out_end_tenant      (slot_end_tenant[s]),
-        .in_lane_select      (lane_select[s]),
+        .out_end_det         (group_end_det[g]),
+        .out_end_tenant      (group_end_tenant[g]),
+        .in_lane_select      (lane_select[Base+:MG_GROUP_SLOTS]),
         .in_lane             (lane),
-        .out_lane_take       (slot_lane_take[s]),
-        .out_lane_det        (slot_lane_det[s]),
-        .out_lane_last       (slot_lane_last[s]),
-        .out_lane_written    (slot_lane_written[s]),
-        .in_report_select    (report_select[s]),
+        .out_lane_take       (group_lane_take[g]),
+        .out_lane_det        (group_lane_det[g]),
+        .out_lane_last       (group_lane_last[g]),
+        .out_lane_written    (group_lane_written[g]),
+        .in_report_select    (report_select[Base+:MG_GROUP_SLOTS]),
         .in_report           (report),
         .in_teardown         (teardown_q),
-        .in_offer_select     (free_grant[s]),
-        .out_offer_gen       (slot_offer_gen[s]),
-        .in_free             (free_hit[s]),
-        .in_freed_select     (freed_select[s]),
-        .out_freed_tenant    (slot_freed_tenant[s]),
-        .out_write_req       (slot_write_req[s]),
-        .in_write_pick       (pick_hit[s]),
-        .in_job_select       (job_select[s]),
-        .out_job_empty       (slot_job_empty[s]),
-        .out_job_info        (slot_job_info[s]),
-        .out_aborting        (slot_aborting[s]),
-        .in_abort_pick       (abort_pick_hit[s]),
-        .in_abort_select     (abort_select[s]),
-        .out_abort_gen       (slot_abort_gen[s]),
-        .out_abort_unread    (slot_abort_unread[s]),
-        .out_abort_cause     (slot_abort_cause[s]),
-        .out_abort_dest_valid(slot_abort_dest_valid[s]),
-        .out_abort_dest      (slot_abort_dest[s]),
-        .out_abort_info      (slot_abort_info[s]),
-        .out_stop            (slot_stop[s]),
-        .out_stop_send       (slot_stop_send[s]),
-        .in_stop_grant       (stop_grant[s]),
-        .out_stop_tenant     (slot_stop_tenant[s]),
-        .out_det_hold        (slot_det_hold[s]),
-        .in_pop              (pop_hit[s]),
+        .in_offer_select     (free_grant[Base+:MG_GROUP_SLOTS]),
+        .out_offer_gen       (group_offer_gen[g]),
+        .in_free             (free_hit[Base+:MG_GROUP_SLOTS]),
+        .in_freed_select     (freed_select[Base+:MG_GROUP_SLOTS]),
+        .out_freed_tenant    (group_freed_tenant[g]),
+        .out_write_req       (slot_write_req[Base+:MG_GROUP_SLOTS]),
+        .in_write_pick       (pick_hit[Base+:MG_GROUP_SLOTS]),
+        .in_job_select       (job_select[Base+:MG_GROUP_SLOTS]),
+        .out_job_empty       (group_job_empty[g]),
+        .out_job_info        (group_job_info[g]),
+        .out_aborting        (slot_aborting[Base+:MG_GROUP_SLOTS]),
+        .in_abort_pick       (abort_pick_hit[Base+:MG_GROUP_SLOTS]),
+        .in_abort_select     (abort_select[Base+:MG_GROUP_SLOTS]),
+        .out_abort_gen       (group_abort_gen[g]),
+        .out_abort_unread    (group_abort_unread[g]),
+        .out_abort_cause     (group_abort_cause[g]),
+        .out_abort_dest_valid(group_abort_dest_valid[g]),
+        .out_abort_dest      (group_abort_dest[g]),
+        .out_abort_info      (group_abort_info[g]),
+        .out_stop            (slot_stop[Base+:MG_GROUP_SLOTS]),
+        .out_stop_send       (slot_stop_send[Base+:MG_GROUP_SLOTS]),
+        .in_stop_grant       (stop_grant[Base+:MG_GROUP_SLOTS]),
+        .out_stop_tenant     (group_stop_tenant[g]),
+        .out_det_hold        (slot_det_hold[Base+:MG_GROUP_SLOTS]),
+        .in_pop              (pop_hit[Base+:MG_GROUP_SLOTS]),
         .in_pop_done         (det_slots_pop_done)
     );
   end
@@ -202,8 +205,8 @@ module cnmp_host_mg_slots
 
   always_comb begin
     offer_gen = '0;
-    for (int s = 0; s < MERGE_SLOTS; s++) begin
-      offer_gen = offer_gen | slot_offer_gen[s];
+    for (int g = 0; g < MG_GROUPS; g++) begin
+      offer_gen = offer_gen | group_offer_gen[g];
     end
   end
 
@@ -265,11 +268,11 @@ module cnmp_host_mg_slots
     lane_det = '0;
     lane_last = '0;
     lane_written = '0;
-    for (int s = 0; s < MERGE_SLOTS; s++) begin
-      lane_take = lane_take | slot_lane_take[s];
-      lane_det = lane_det | slot_lane_det[s];
-      lane_last = lane_last | slot_lane_last[s];
-      lane_written = lane_written | slot_lane_written[s];
+    for (int g = 0; g < MG_GROUPS; g++) begin
+      lane_take = lane_take | group_lane_take[g];
+      lane_det = lane_det | group_lane_det[g];
+      lane_last = lane_last | group_lane_last[g];
+      lane_written = lane_written | group_lane_written[g];
     end
   end
 
@@ -418,15 +421,15 @@ module cnmp_host_mg_slots
     abort_dest_valid = 1'b0;
     abort_dest = '0;
     abort_info = '0;
-    for (int s = 0; s < MERGE_SLOTS; s++) begin
-      job_empty = job_empty | slot_job_empty[s];
-      job_info = job_info | slot_job_info[s];
-      abort_gen = abort_gen | slot_abort_gen[s];
-      abort_unread = abort_unread | slot_abort_unread[s];
-      abort_cause = abort_cause | slot_abort_cause[s];
-      abort_dest_valid = abort_dest_valid | slot_abort_dest_valid[s];
-      abort_dest = abort_dest | slot_abort_dest[s];
-      abort_info = abort_info | slot_abort_info[s];
+    for (int g = 0; g < MG_GROUPS; g++) begin
+      job_empty = job_empty | group_job_empty[g];
+      job_info = job_info | group_job_info[g];
+      abort_gen = abort_gen | group_abort_gen[g];
+      abort_unread = abort_unread | group_abort_unread[g];
+      abort_cause = abort_cause | group_abort_cause[g];
+      abort_dest_valid = abort_dest_valid | group_abort_dest_valid[g];
+      abort_dest = abort_dest | group_abort_dest[g];
+      abort_info = abort_info | group_abort_info[g];
     end
   end
 
@@ -513,9 +516,9 @@ module cnmp_host_mg_slots
   always_comb begin
     stop_tenant = '0;
     end_tenant  = '0;
-    for (int s = 0; s < MERGE_SLOTS; s++) begin
-      stop_tenant = stop_tenant | slot_stop_tenant[s];
-      end_tenant  = end_tenant | slot_end_tenant[s];
+    for (int g = 0; g < MG_GROUPS; g++) begin
+      stop_tenant = stop_tenant | group_stop_tenant[g];
+      end_tenant  = end_tenant | group_end_tenant[g];
     end
   end
 
@@ -539,7 +542,7 @@ module cnmp_host_mg_slots
   assign slots_det_start_tenant = sp_mg_bag_start.tenant;
   assign slots_det_start_slot = sp_mg_bag_start.merge_slot;
   assign slots_det_start_last_chunk = start_info.last_chunk;
-  assign slots_det_end_valid = slot_end_det != '0;
+  assign slots_det_end_valid = group_end_det != '0;
   assign slots_det_end_tenant = end_tenant;
   assign slots_det_end_slot = sp_mg_bag_end.merge_slot;
 
@@ -549,8 +552,8 @@ module cnmp_host_mg_slots
 
   always_comb begin
     freed_tenant = '0;
-    for (int s = 0; s < MERGE_SLOTS; s++) begin
-      freed_tenant = freed_tenant | slot_freed_tenant[s];
+    for (int g = 0; g < MG_GROUPS; g++) begin
+      freed_tenant = freed_tenant | group_freed_tenant[g];
     end
   end
 
