@@ -2,9 +2,9 @@ Host unit interfaces
 ====================
 
 The host is a pipeline from the tenant rings to the channel ports and back
-through the merge. Descriptor fetch owns the AXI read channels, the merge owns
-the AXI write channels, and the registers own APB and the doorbell slave.
-Every struct below is in ``cnmp_pkg``.
+through the merge. Descriptor fetch owns the AXI read channels, the merge the
+AXI write channels, and the registers APB and the doorbell slave. Every struct
+below is in ``cnmp_pkg``.
 
 .. code-block:: text
 
@@ -14,9 +14,9 @@ Every struct below is in ``cnmp_pkg``.
                                            v                      v
                         m_axi AW/W/B <-> merge <------------------+
 
-Signals are named ``source_destination_meaning``. Unit abbreviations are
-``regs``, ``df`` (descriptor fetch), ``sp`` (splitter), ``cp`` (channel port,
-arrays of 12 indexed by channel) and ``mg`` (merge). A destination is numbered
+Signals are named ``source_destination_meaning`` with the units ``regs``,
+``df`` (descriptor fetch), ``sp`` (splitter), ``cp`` (channel port, arrays of
+12 indexed by channel) and ``mg`` (merge). A destination is numbered
 ``2*channel + rank``.
 
 Configuration and status
@@ -112,12 +112,8 @@ Configuration and status
      - abort tenant sent and both ranks report the tenant idle
 
 Teardown is done (``TSTATUS`` bit 0) once every idle bit of the tenant is set
-after the teardown request.
-
-The registers turn the merge's descriptor slot into a ring position with
-``sp_regs_desc_*``. The splitter and the channel ports log nothing
-themselves, because every bag they abort reaches the merge and is logged
-there once.
+after the request. The splitter and the channel ports log nothing, because
+every bag they abort reaches the merge and is logged there once.
 
 Descriptor fetch to splitter
 ----------------------------
@@ -138,21 +134,17 @@ Descriptor fetch to splitter
      - sp, df
      - the splitter took the head item of the tenant
 
-Descriptor fetch must present a new head item of a tenant in the cycle after
-a pop, so the splitter can take one item per cycle. A tenant's items arrive
-in this order:
+Descriptor fetch presents a tenant's new head item in the cycle after a pop,
+so the splitter can take one item per cycle. A tenant's items arrive in this
+order:
 
-* ``ITEM_DESC``, whose ``info`` is a ``desc_info_t``. With ``error`` set the
-  descriptor is refused and no bag follows.
-* For each bag an ``ITEM_BAG``, whose ``info`` is a ``bag_info_t``, with
-  ``error`` for decreasing offsets or a bag over 65,535 indices. Then
-  ``ITEM_IDX`` items of up to four index and weight pairs, the last with
-  ``last`` set. An empty bag has no ``ITEM_IDX``.
-* ``ITEM_END``.
-
-An AXI read error ends the descriptor with an ``ITEM_IDX`` or ``ITEM_BAG``
-carrying ``error`` and ``CAUSE_AXI_RD``, and then ``ITEM_END`` with
-``error``.
+* ``ITEM_DESC`` with a ``desc_info_t``. With ``error`` set the descriptor is
+  refused and no bag follows.
+* Per bag an ``ITEM_BAG`` with a ``bag_info_t`` (``error`` for decreasing
+  offsets or over 65,535 indices), then ``ITEM_IDX`` items of up to four index
+  and weight pairs, the last with ``last``. An empty bag has no ``ITEM_IDX``.
+* ``ITEM_END``, with ``error`` after an AXI read error, which the
+  ``ITEM_IDX`` or ``ITEM_BAG`` before it carries as ``CAUSE_AXI_RD``.
 
 Splitter to channel ports
 -------------------------
@@ -187,12 +179,11 @@ Splitter to channel ports
      - sp, all cp
      - no further entry of the tenant will come from the splitter
 
-The splitter decides every packet boundary. ``pkt_first`` opens a packet
-whose credit the splitter has already taken, and ``pkt_last`` closes it after
-the entry. ``bag_first`` and ``bag_last`` become the header's ``first`` and
-``last``. ``ENTRY_END`` is an end-only packet of its own, and ``ENTRY_CLOSE``
-closes the rank's open packet short and carries no row. The channel port
-never waits for a credit.
+The splitter decides every packet boundary. ``pkt_first`` opens a packet whose
+credit is already taken, and ``pkt_last`` closes it after the entry.
+``bag_first`` and ``bag_last`` become the header's ``first`` and ``last``.
+``ENTRY_END`` is an end-only packet of its own, and ``ENTRY_CLOSE`` closes the
+rank's open packet short without a row, so the port never waits for a credit.
 
 Splitter to merge
 -----------------
@@ -233,14 +224,13 @@ Splitter to merge
      - mg, df and sp
      - a completion entry of the tenant has posted (its B arrived)
 
-The merge holds the generation of every slot and bumps it when the slot is
-freed. A descriptor's completion posts once ``sp_mg_desc`` has arrived and
-every bag it counted has been written or aborted. A tenant has at most two
-descriptors from the descriptor read to the posted completion. The
-descriptor fetch reads no third one until ``mg_df_cpl_valid`` names the
-tenant, and the splitter holds a third ``ITEM_DESC`` the same way. Under
-teardown every descriptor read is still announced and ended, so it reaches
-the merge and posts.
+The merge holds every slot's generation and bumps it when the slot is freed. A
+descriptor's completion posts once ``sp_mg_desc`` has arrived and every bag it
+counted has been written or aborted. A tenant has at most two descriptors
+between descriptor read and posted completion, so descriptor fetch reads no
+third one and the splitter holds a third ``ITEM_DESC`` until
+``mg_df_cpl_valid`` names the tenant. Under teardown every descriptor read is
+still announced and ended, so it posts.
 
 Channel ports to merge
 ----------------------
@@ -270,22 +260,21 @@ Channel ports to merge
      - cp, mg
      - one pulse per abort from every port with a source in the set
 
-The merge issues one abort at a time and waits for the acknowledgment of every
-channel named in its source set before it frees the slot. The merge takes up
-to four chunks per cycle from different ports.
+The merge issues one abort at a time and frees the slot after the
+acknowledgment of every channel in its source set. It takes up to four chunks
+per cycle from different ports.
 
 Deterministic terms
 -------------------
 
-In deterministic mode each port reports, per rank slot, how many terms status
-shows available, and the merge grants the next term of the destination its
-order trace names. These signals are ``cp_mg_terms`` (24 x 32 x 7, terms
-available per destination and slot, already less every grant up to the
-previous cycle) and ``mg_cp_term_grant_valid``, ``mg_cp_term_grant_dest``
-(5 bits) and ``mg_cp_term_grant_slot`` (5 bits). The merge grants at most one term per cycle, only
-while its count is nonzero, and at most one term of a bag is granted and not
-yet received. The port answers a grant with the term's chunks 0 to
-``dim/16 - 1`` in order, with ``term`` set.
+Each port reports per rank slot the terms that status shows available on
+``cp_mg_terms`` (24 x 32 x 7, already less every grant up to the previous
+cycle), and the merge grants the next term of the destination that its order
+trace names on ``mg_cp_term_grant_valid``, ``mg_cp_term_grant_dest`` (5 bits)
+and ``mg_cp_term_grant_slot`` (5 bits). It grants at most one term per cycle,
+only while its count is nonzero, and at most one term of a bag is granted and
+not yet received. The port answers with the term's chunks 0 to ``dim/16 - 1``
+in order, with ``term`` set.
 
 The splitter writes the order trace through ``sp_mg_trace_valid`` (4),
 ``sp_mg_trace_tenant``, ``sp_mg_trace_dest`` (4 x 5) and
