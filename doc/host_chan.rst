@@ -2,10 +2,10 @@ Host channel port
 =================
 
 ``cnmp_host_chan_port`` joins the splitter and the merge to one channel of the
-host DDR5 controller and its two rank engines. The host holds 12 instances,
-each with its channel number on the input ``top_cp_channel`` (4 bits), which
-the top ties to a constant so that the 12 share one module in synthesis. A
-port keeps one ordered request stream per rank.
+host DDR5 controller and its two rank engines, and keeps one ordered request
+stream per rank. The host holds 12 instances. Each takes its channel number on
+``top_cp_channel`` (4 bits), tied to a constant by the top so that the 12 share
+one module in synthesis.
 
 ======================= ========== =================================================================
 Module                  Instances  Content
@@ -25,40 +25,36 @@ Module                  Instances  Content
 ======================= ========== =================================================================
 
 The ports are the per-channel slices of the ``cp`` signals of the host unit
-interfaces. A port takes a rank register access or a term grant when
-``dest / 2`` equals ``top_cp_channel``, and the chunks it forwards carry the
-source ``2*top_cp_channel + rank``.
+interfaces. A port takes a rank register access or a term grant when ``dest /
+2`` equals ``top_cp_channel``, and its chunks carry the source
+``2*top_cp_channel + rank``.
 
 Packets and reads
 -----------------
 
 Entries from the splitter enter a four-entry channel queue. The head goes to
-the packer of its rank as soon as that packer's packet queue has room, so an
-open packet of one rank never holds back the other. A packer opens a packet on
+its rank's packer as soon as that packer's packet queue has room, so an open
+packet of one rank never holds back the other. A packer opens a packet on
 ``pkt_first``, places weighted entries at ``[64k+63:64k]`` and plain ones at
 ``[32k+31:32k]``, and closes it on ``pkt_last`` or ``ENTRY_CLOSE``.
-``ENTRY_END`` becomes a packet of its own with count 0 and ``last`` set. The
-splitter has already reserved the credit of every packet.
+``ENTRY_END`` becomes a packet of its own with count 0 and ``last`` set.
 
 Each rank's requests are taken in this order: a control packet (reset rank,
 register access, abort tenant), abort slot, a status read, then chunk reads
 and instruction packets in turn. A round-robin arbiter picks one rank per
 cycle into the request register, which is held stable while not ready.
 
-We keep at most 8 reads in flight per rank, one of them a status read. A chunk
+At most 8 reads are in flight per rank, one of them a status read. A chunk
 read is issued only while a place in the 16-entry chunk buffer is free, and
-the place is held until the merge takes the chunk or the response is
-dropped, so responses are never backpressured. A kept chunk is written into
-the buffer one cycle after its response is decoded, which keeps the slot
-lookup off the write enables of the buffer macros.
+the place is held until the merge takes the chunk or the response is dropped,
+so responses are never backpressured.
 
 While a rank has work (a slot in use, credits outstanding, a register read or
 a teardown), a status read is issued ``POLL_INTERVAL`` cycles after the
-previous one. The compare with ``POLL_INTERVAL`` is made one cycle ahead on
-the next count and registered, so it stays off the request select. A new
-``POLL_INTERVAL`` therefore takes effect one cycle later, and a counter held
-at its maximum still polls. A changed credit counter is passed to the
-splitter as the difference, one tenant per cycle.
+previous one. The compare is registered one cycle ahead, so a new
+``POLL_INTERVAL`` takes effect one cycle later and a counter held at its
+maximum still polls. A changed credit counter is passed to the splitter as the
+difference, one tenant per cycle.
 
 Slots
 -----
@@ -71,8 +67,8 @@ is reported free once the response to its last chunk has arrived unflagged.
 
 A flagged response does not show whether the rank freed the slot, so the port
 fences the slot, sends abort slot and reports the slot free once a later
-status shows it free. The flagged chunk still goes to the merge. The port acts
-on its own here because the merge counts a source as read once its last chunk
+status shows it free. The flagged chunk still goes to the merge. The port does
+this on its own, because the merge counts a source as read once its last chunk
 is in, so a one-chunk bag gets no abort from the merge.
 
 A deterministic slot is reported free once a status issued after its last
@@ -87,9 +83,9 @@ A status sets the available count to its ``term_avail`` less the owed and
 recent terms, and a grant takes one off in the next cycle, so the merge never
 sees a term twice. The read sequencer reads chunks 0 to ``dim/16 - 1`` of the
 head term of an owed slot with ``term`` and ``term_seq``, and waits one cycle
-after a term before the next. The timer of a deterministic slot runs only
-while the slot has no term available or owed, because the merge takes a bag's
-terms in index order over every rank.
+after a term. The timer of a deterministic slot runs only while the slot has
+no term available or owed, because the merge takes a bag's terms in index
+order over every rank.
 
 Link start
 ----------
@@ -108,11 +104,10 @@ status with another tag drops link up and restarts link start:
 * pending slot free reports are cancelled, and no credit is returned.
 
 Link up waits until every link report has gone and the packet queue is empty.
-Reset rank frees the fenced slots, and the splitter refills its pool when
-link up rises. When the oldest read of a rank has waited 256 cycles, the port
-gives up its reads, releases their chunk places and restarts link start from
-the drain step. No read or status poll is issued to that rank in the cycle
-its reads are given up.
+Reset rank frees the fenced slots, and the splitter refills its pool when link
+up rises. When the oldest read of a rank has waited 256 cycles, the port gives
+up its reads, releases their chunk places and restarts link start from the
+drain step, issuing no read or poll to that rank in that cycle.
 
 Timeouts, aborts and teardown
 -----------------------------
@@ -135,11 +130,22 @@ shows it free.
 
 On a teardown the port waits until ``sp_cp_tenant_done`` is set and the tenant
 has no queued entry and no open bag at the port. It then sends abort tenant to
-each rank, fences the tenant's slots, and reports the tenant idle once a
-later status shows it idle at both populated ranks.
+each rank, fences the tenant's slots, and reports the tenant idle once a later
+status shows it idle at both populated ranks.
 
-Testbench
----------
+Checks and tests
+----------------
+
+The port checker asserts at most 8 reads in flight per rank, no response
+without a read in flight, no chunk response without a reserved place, packet
+counts of 0 to 16 (0 to 8 weighted) with count 0 only on a last packet, no
+instruction before link up, consistent packet marks, and stable requests,
+chunks and reports while they wait for ready. It rebuilds from the channel
+which rank slots the ranks hold and asserts that no slot is reported free
+while its rank holds it (``a_free_not_held``), that every chunk in the buffer
+or its write stage holds a place (``a_place_held``), and that no read goes to
+a rank in the cycle its reads are given up (``a_no_read_at_loss``). At every
+free report the testbench also checks the rank's own slot table.
 
 The unit testbench joins one port to two ``cnmp_rank_top`` through a
 controller model with random request backpressure. The DRAM model returns
@@ -164,8 +170,8 @@ aborts. Every test runs on seeds 1 and 2 from random initial state.
    * - ``host_chan_host_reset``, ``host_chan_host_reset_traffic``
      - port reset between and under traffic against ranks that kept state
    * - ``host_chan_rank_reset``, ``host_chan_rank_reset_traffic``
-     - rank 1 reset found by polling, between and under traffic, every lost
-       bag reported
+     - rank 1 reset found by polling, between and under traffic, every lost bag
+       reported
    * - ``host_chan_rank_reset_read``
      - rank 1 reset after a status shows a one-chunk slot complete and before
        its read, so the read is answered empty and the bag still gets its link
@@ -173,8 +179,9 @@ aborts. Every test runs on seeds 1 and 2 from random initial state.
    * - ``host_chan_teardown``
      - teardown with bags held at rank 1 and entries still queued
    * - ``host_chan_det``, ``host_chan_det_backpressure``
-     - 120 bags, 60% deterministic, terms granted at random, and deterministic
-       bags only with grants 15%, request ready 50%, chunk ready 30%
+     - 120 bags, 60% deterministic, terms granted at random, then
+       deterministic bags only with grants 15%, request ready 50%, chunk ready
+       30%
    * - ``host_chan_det_merge``, ``host_chan_det_merge_backpressure``
      - deterministic bags granted as the merge grants them, from counts two
        cycles old and one term per bag in flight, then with grants 60%,
@@ -183,16 +190,3 @@ aborts. Every test runs on seeds 1 and 2 from random initial state.
      - six deterministic bags whose end-only packet waits at the rank behind a
        later bag held on term places. The slot must stay in use until the rank
        frees it
-
-The port checker asserts at most 8 reads in flight per rank, no response
-without a read in flight, no chunk response without a reserved place, packet
-counts of 0 to 16 (0 to 8 weighted) with count 0 only on a last packet, no
-instruction before link up, consistent packet marks, and stable requests,
-chunks and reports while they wait for ready. It rebuilds from the channel
-which rank slots the ranks hold and asserts that no slot is reported free
-while its rank holds it (``a_free_not_held``). It also asserts that every
-chunk in the buffer or its write stage holds a place (``a_place_held``) and
-that no read goes to a rank in the cycle its reads are given up
-(``a_no_read_at_loss``). At every free report the
-testbench also checks the rank's own slot table, which catches a rank that
-shows a slot free too early.
