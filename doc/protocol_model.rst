@@ -3,34 +3,33 @@ Protocol model
 
 We check the host to rank protocol (credits, rank slot reuse, generations,
 abort and its fence, teardown, link start and deterministic term order) in
-Murphi with Rumur. The message model has the host, the channel and one rank
-as state machines that exchange packets, and the merge pipeline model steps
-the merge slot read-modify-write cycle by cycle. In both, a message that a
-state does not expect is an assertion failure. ``make model`` runs them
-through ``dv/protocol/Makefile`` outside CI, each with a limit of 300 s.
+Murphi with Rumur. The message model has the host, the channel and one rank as
+state machines that exchange packets, and the merge pipeline model steps the
+merge slot read-modify-write cycle by cycle. In both, a message that a state
+does not expect is an assertion failure. ``make model`` runs them through
+``dv/protocol/Makefile`` outside CI, each with a limit of 300 s.
 
 Message model
 -------------
 
-``dv/protocol/cnmp_link.m`` folds the splitter, channel port and merge into
-one host. A bag start takes a merge slot within the merge quota. The first
-index for a rank takes a rank slot within the rank quota and opens a packet
-under a credit, keeping one credit back. Bag end closes the open packet or
-sends an end-only packet on the held-back credit, and a failing bag ends the
-same way with abort-marked packets. A timeout can fire at any time after the
-bag end. On abort, every port with an unread source sends abort slot, fences
-the rank slot and acknowledges, and the merge frees the slot and moves its
-generation on after the last acknowledgment.
+``dv/protocol/cnmp_link.m`` folds the splitter, channel port and merge into one
+host. A bag start takes a merge slot within the merge quota. The first index
+for a rank takes a rank slot within the rank quota and opens a packet under a
+credit, keeping one credit back. Bag end closes the open packet or sends an
+end-only packet on the held-back credit, and a failing bag ends the same way
+with abort-marked packets. A timeout can fire at any time after the bag end.
+On abort, every port with an unread source sends abort slot, fences the rank
+slot and acknowledges, and the merge frees the slot and moves its generation
+on after the last acknowledgment.
 
 The rank has a mailbox FIFO per tenant at the reserved depth, a decoder that
 pops any non-empty FIFO in order, rows reduced in any order, and cumulative
-credit counters in status. The request channel of each rank is one ordered
-stream, and responses return in order after any delay. A ghost bit in every
-copy of a bag's tag is cleared when the bag frees its merge slot. The model
-asserts:
+credit counters in status. Each rank's request channel is one ordered stream,
+and responses return in order after any delay. A ghost bit in every copy of a
+bag's tag is cleared when the bag frees its merge slot. The model asserts:
 
-- a merge slot accepts a chunk only while the bag that made it still holds
-  the slot, which covers stale chunks and generation wrap;
+- a merge slot accepts a chunk only while the bag that made it still holds the
+  slot, which covers stale chunks and generation wrap;
 - an accepted partial holds exactly the rows sent to that rank;
 - a first instruction finds its rank slot free, and every other instruction
   finds it held by its own bag;
@@ -40,25 +39,17 @@ asserts:
 - from every reachable state, a state with every merge slot free, every link
   up and every teardown finished can be reached (Rumur liveness).
 
-.. list-table:: Message model sizes in the Makefile runs
-   :header-rows: 1
-
-   * - Item
-     - Size
-   * - Tenants, ranks
-     - 1, 1
-   * - Rank slots, merge slots
-     - 1, 1
-   * - Merge quota, rank slot quota per tenant
-     - 1, 1
-   * - Generation, reset epoch
-     - 1 bit (2 values), 3 values in the reset run
-   * - Mailbox depth (credits), credit counter modulus
-     - 2, 3
-   * - Indices per bag, chunks per partial
-     - 1, 1
-   * - Request channel, response channel
-     - 2 entries, 1 entry
+=============================================== ==============================================
+Message model size in the Makefile runs         Value
+=============================================== ==============================================
+Tenants, ranks                                  1, 1
+Rank slots, merge slots                         1, 1
+Merge quota, rank slot quota per tenant         1, 1
+Generation, reset epoch                         1 bit (2 values), 3 values in the reset run
+Mailbox depth (credits), credit counter modulus 2, 3
+Indices per bag, chunks per partial             1, 1
+Request channel, response channel               2 entries, 1 entry
+=============================================== ==============================================
 
 The Makefile sets the file's two tenants and two merge slots to one each
 (``TENANTS``, ``MERGE_SLOTS``), because no larger run finished inside 300 s. A
@@ -67,14 +58,13 @@ while one credit can be held back. ``cnmp_link_teardown`` has teardown and no
 resets, and ``cnmp_link_reset`` has rank and host resets at any time, with
 link start, and no teardown. The message model leaves out:
 
-- a second rank, a second tenant, and a second rank slot and merge slot, so
-  no two bags are live at the rank at once and the order trace across ranks
-  is left to the pipeline model and the tests;
+- a second rank, tenant, rank slot and merge slot, so no two bags are live at
+  the rank at once and the order trace across ranks is left to the pipeline
+  model and the tests;
 - bags of more than one index, and empty bags;
 - deterministic bags and poisoned rows in the Makefile runs (both are in the
   file behind constants);
-- the abort slot that a port sends on its own for a flagged chunk of a table
-  that is not valid;
+- the abort slot that a port sends on its own for a flagged chunk;
 - register packets, quota refusal at the rank, windows and the scheduler;
 - more than one outstanding read per rank;
 - teardown and resets in the same run;
@@ -83,52 +73,39 @@ link start, and no teardown. The message model leaves out:
   it).
 
 The ``credit counter out of range`` assertion cannot fire with modulus 3 and
-depth 2. A credit returned twice shows up instead as a bag that cannot send,
-which the liveness check reports in the teardown run but not in the reset
-run, where a host reset can always restart the link.
+depth 2. A credit returned twice shows instead as a bag that cannot send,
+which the liveness check reports in the teardown run but not in the reset run,
+where a host reset can always restart the link.
 
 Merge pipeline model
 --------------------
 
 ``dv/protocol/cnmp_merge_pipe.m`` steps one lane of the merge one cycle at a
 time. Stage 1 reads the slot state (valid, aborting, tenant, generation, mode,
-expected source set, chunks received per source) and the data word. Stage 2
+expected source set, chunks received per source) and the data word, stage 2
 checks the tag and adds, and stage 3 writes both back. The RAM returns the old
 value when read and written in one cycle. Stage 2 takes the slot state and
 data from stage 3 when stage 3 holds the same slot, or the same slot and
 chunk, and stage 1 takes the value that stage 3 writes in the same cycle. No
 other bypass or stall is modeled.
 
-Every cycle a chunk, an abort, a free, an allocation or a bubble enters
-stage 1. Chunks of a source arrive in chunk order and deterministic terms in
-index order. Completion is found at stage 2 on the last expected chunk, and
-the slot is freed at stage 3 with its generation moved on. No chunk of a
-freed bag follows its free, because the ports fence before they acknowledge.
-Every chunk verdict is compared with a sequential reference, and the slot
-state whenever the pipeline is empty. At completion every word must hold each
+Every cycle a chunk, an abort, a free, an allocation or a bubble enters stage
+1. Chunks of a source arrive in chunk order and deterministic terms in index
+order. Completion is found at stage 2 on the last expected chunk, and the slot
+is freed at stage 3 with its generation moved on. No chunk of a freed bag
+follows its free, because the ports fence before they acknowledge. Every
+chunk verdict is compared with a sequential reference, and the slot state
+whenever the pipeline is empty. At completion every word must hold each
 expected partial once, and a deterministic bag its terms in index order. A
 freed slot's words are set to a value that fails that check, so a missing
 first write cannot pass.
 
-.. list-table:: Merge pipeline model sizes
-   :header-rows: 1
-
-   * - Item
-     - Size
-   * - Tenants, merge slots
-     - 2, 1
-   * - Sources (ranks or terms), chunks per partial
-     - 2, 2
-   * - Generation
-     - 2 bits
-   * - Lanes
-     - 1
-
-The pipeline model leaves out a second slot, because a run with two did not
-finish inside 300 s, so a bypass that compares only the chunk index and not
-the slot is not caught. It also leaves out several lanes, bank conflicts, the
-MEAN division, the vector write and FP32 values (a sum counts each source's
-adds).
+The model has 2 tenants, 1 merge slot, 2 sources (ranks or terms), 2 chunks
+per partial, a 2-bit generation and 1 lane. It leaves out a second slot,
+because a run with two did not finish inside 300 s, so a bypass that compares
+only the chunk index and not the slot is not caught. It also leaves out more
+lanes, bank conflicts, the MEAN division, the vector write and FP32 values (a
+sum counts each source's adds).
 
 Results
 -------
@@ -150,73 +127,66 @@ the chunk verdict check fails within 45 states.
 Counterexamples
 ---------------
 
-**C1. Abort slot before the first instruction is decoded.** A bag's single
-instruction is in the mailbox when its timeout fires, and abort slot finds
-the slot free. It either loses the abort or, if remembered, discards the next
-bag's instructions. The rank now takes a slot when its first instruction is
-written to the mailbox, and abort slot of a slot not taken is ignored.
+.. list-table::
+   :header-rows: 1
 
-**C2. Stale status after a host reset.** A status read issued before a host
-reset returns after it, showing the reused epoch 1 with every slot free, and
-the host takes its stale credit counters as baseline. After its own reset a
-port now discards every response until every earlier read has returned
-(longer than the 32-cycle read bound), and only then sends reset rank.
+   * - Case
+     - Counterexample
+     - Rule now in force
+     - Test
+   * - C1
+     - A bag's single instruction is in the mailbox when its timeout fires,
+       and abort slot finds the slot free. The abort is lost or, if
+       remembered, discards the next bag's instructions.
+     - The rank takes a slot when its first instruction is written to the
+       mailbox, and abort slot of a slot not taken is ignored.
+     - ``rank_abort`` sends abort slot in the cycle after a bag's first
+       packet while other tenants keep the mailbox busy
+   * - C2
+     - A status read issued before a host reset returns after it, showing the
+       reused epoch 1 with every slot free, and the host takes its stale
+       credit counters as baseline.
+     - After its own reset a port discards every response until every earlier
+       read has returned (longer than the 32-cycle read bound), and only then
+       sends reset rank.
+     - port monitor of ``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``,
+       ``sys_teardown``, ``sys_rank_quota``
+   * - C3
+     - A status queued ahead of a bag's abort shows the rank slot free, the
+       fence drops, and another tenant's first instruction reaches a slot
+       still held.
+     - A fence is released only by a status whose read was issued after the
+       fence was set.
+     - the same port monitor
+   * - C4, C5
+     - Without the stage 3 to stage 1 bypass a chunk two cycles behind its
+       slot's allocation reads the old state and is dropped, and without the
+       stage 3 to stage 2 bypass a chunk one cycle behind does.
+     - The merge forwards from stage 3 to stage 2 and from the stage 3 write
+       to the stage 1 read.
+     - ``a_no_lost_update`` in every merge test (cover points at distances 3
+       and 4), ``host_merge_stale`` (one slot reused for 42 bags)
+   * - C6
+     - Bag end needed an index, and none could be sent once the bag was
+       failing, so the bag and the teardown never ended.
+     - A bag aborted before its first index ends at once, sends no packet and
+       frees its merge slot.
+     - no dedicated test
 
-**C3. Fence released by a status issued before the abort.** A status read
-queued ahead of a bag's abort shows the rank slot free, the host drops the
-fence, and another tenant's first instruction reaches a slot still held. A
-fence is now released only by a status whose read was issued after the fence
-was set.
+The port monitor fails on an instruction before a clean status after reset
+rank, on more credits returned than packets sent, and on a slot given to a bag
+while a fenced one still holds it.
 
-**C4 and C5. Merge pipeline without one of its bypasses.** Without the stage
-3 to stage 1 bypass, a chunk two cycles behind its slot's allocation reads the
-old state and is dropped, and without the stage 3 to stage 2 bypass, a chunk
-one cycle behind does. Both bypasses are kept.
+Further rules decided while writing the models:
 
-**C6. Teardown of a bag before its first index.** Bag end needed an index,
-and no index could be sent once the bag was failing, so the bag and the
-teardown never ended. A bag aborted before its first index now ends at once,
-sends no packet and frees its merge slot.
-
-Tests from counterexamples
---------------------------
-
-* C1 is reached by ``rank_abort``, which sends abort slot in the cycle after a
-  bag's first packet while other tenants keep the mailbox busy, and checks
-  every response against the model.
-* C2 and C3 are checked by the port monitor of the reset, teardown and quota
-  system tests (``sys_rst_host``, ``sys_rst_rank``, ``sys_rst_both``,
-  ``sys_teardown``, ``sys_rank_quota``). It fails on an instruction before a
-  clean status after reset rank, on more credits returned than packets sent,
-  and on a slot given to a bag while a fenced one still holds it, where only
-  a status read issued after the fence releases it.
-* C4 and C5 are checked in every merge test by ``a_no_lost_update``, whose
-  cover points count forwards at distances 3 and 4, and ``host_merge_stale``
-  reuses one slot for 42 bags with stale chunks and reports in between.
-
-Protocol rules
---------------
-
-These rules were decided while writing the models. Those seen at the rank
-ports are also in the interface specification.
-
-- Reads and packet writes to one rank are carried in issue order.
-- A rank slot is taken when its first instruction is written to the mailbox,
-  and abort slot of a slot not taken is ignored and is not an error.
 - Every packet that leaves a mailbox, decoded or discarded, returns a credit.
-- A fenced rank slot counts against the rank quota until a status whose read
-  was issued after the fence shows it free.
-- A bag aborted before its first index ends at once and sends no packet.
-- A merge slot's generation moves on once per bag, when the slot is freed,
-  and an abort is matched on tenant and generation like a chunk.
+- A fenced rank slot counts against the rank quota until a status issued
+  after the fence shows it free.
+- A merge slot's generation moves on once per bag, when the slot is freed, and
+  an abort is matched on tenant and generation like a chunk.
 - A port's abort acknowledgment reaches the merge behind every chunk it has
   forwarded.
-- The merge pipeline forwards from stage 3 to stage 2 and from the stage 3
-  write to the stage 1 read.
-- A teardown sends one abort tenant after the tenant's last queued packet,
-  and a link start during a teardown stands in for it.
-- A rank at epoch 0 drops instruction and abort packets until reset rank,
-  and the host takes its credit baseline from the first clean status with the
-  new epoch.
-- On link start the host aborts every bag with a source at that rank, sends
-  that rank no abort slot, and keeps its slots fenced until the clean status.
+- A teardown sends one abort tenant after the tenant's last queued packet, and
+  a link start during a teardown stands in for it.
+- On link start the host sends the rank no abort slot and keeps its slots
+  fenced until the clean status.
