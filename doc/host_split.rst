@@ -5,14 +5,14 @@ The splitter (``cnmp_host_splitter``) takes the items of one tenant at a time
 from descriptor fetch, maps up to four indices per cycle through the
 interleave, decides every packet boundary and hands entries to the channel
 ports with their mailbox credit already taken. It also starts and ends every
-bag at the merge. Its ports are those of the host unit interfaces that begin
-or end in ``sp``.
+bag at the merge. Its ports are the ``sp`` signals of the host unit
+interfaces.
 
 Pipeline
 --------
 
-An item moves through five stages, all advanced by one enable, which the
-commit stage holds low while it waits.
+An item moves through five stages on one enable, which the commit stage holds
+low while it waits.
 
 ===== ===================== ========================================================================
 Stage Module                Work
@@ -27,13 +27,12 @@ s4    ``cnmp_host_sp_pack`` packet state, channel queue pushes, merge records
 
 In s4, ``cnmp_host_sp_lanes`` builds the row entries, ``cnmp_host_sp_marks``
 the end and close markers and ``cnmp_host_sp_desc`` the descriptor records.
-``cnmp_host_sp_slots`` holds the rank slot pools, the slot quotas, the mailbox
-credits and the merge quotas. The local row ``(index >> k) * count + ordinal``
-is formed from the nine bits of ``count`` as two shifted sums over s2 and s3,
-so no multiplier is needed. Twelve channel queues (``cnmp_host_sp_queue``,
-eight entries each) take up to four pushes per cycle and give one entry per
-cycle to their port. An entry enters a queue only after its packet's credit
-has been taken.
+``cnmp_host_sp_slots`` holds the rank slot pools, slot quotas, mailbox credits
+and merge quotas. The local row ``(index >> k) * count + ordinal`` is formed
+from the nine bits of ``count`` as two shifted sums over s2 and s3. Twelve
+channel queues (``cnmp_host_sp_queue``, eight entries each) take up to four
+pushes per cycle and give one entry per cycle to their port, and an entry
+enters a queue only after its packet's credit has been taken.
 
 Tenant selection
 ----------------
@@ -57,20 +56,19 @@ A head item is ready when the resources it may need are free:
 
 The weighted arbiter (``cnmp_arb_wrr``) counts bags and advances only on an
 item that ends one. A tenant in the middle of a bag keeps the splitter while
-its next item is ready. When it stalls, the arbiter moves on, and the first
-item of another tenant at s4 closes every open packet first (design review
-R7). When no tenant is ready, s0 sends a close token for the stalled tenant,
-so its open packets are sent and their credits can return, or an abort token
-for a tenant under teardown with a bag open. The close token goes out at once
-when the next item waits for credits or trace space, and after seven cycles
-when the item has not arrived. Note that the checks cover every destination
-of the region, so a tenant with a wide table is held back by its most loaded
-rank.
+its next item is ready. When it stalls the arbiter moves on, and the first
+item of another tenant at s4 closes every open packet first. When no tenant is
+ready, s0 sends a close token for the stalled tenant, so its open packets are
+sent and their credits can return, or an abort token for a tenant under
+teardown with a bag open. The close token goes out at once when the next item
+waits for credits or trace space, and after seven cycles when it has not
+arrived. Because the checks cover every destination of the region, a tenant
+with a wide table is held back by its most loaded rank.
 
 Packets
 -------
 
-Packet state is kept only for the tenant that last pushed rows, because every
+Packet state is kept only for the tenant that last pushed rows, since every
 other tenant's packets were closed when it lost the splitter. A row entry
 opens a packet (``pkt_first``, one credit) when none is open at its rank, and
 the packet closes after 8 weighted or 16 plain entries. ``bag_first`` is set on
@@ -80,9 +78,8 @@ At the last index, a row that is the bag's last at its rank carries
 ``pkt_last`` and ``bag_last``. The cycle after, the bag end puts an
 ``ENTRY_CLOSE`` with ``bag_last`` on each other open packet and an
 ``ENTRY_END`` (one credit) on each touched rank without one, and sends
-``sp_mg_bag_end`` with the touched ranks as sources. The bag end takes a cycle
-of its own, and so does a close on a tenant switch, so every bag costs one
-cycle more than its index items.
+``sp_mg_bag_end`` with the touched ranks as sources. The bag end and a close on
+a tenant switch each take a cycle of their own.
 
 Errors
 ------
@@ -123,8 +120,7 @@ has aborted. The commit stage marks the tenant's open bag if it holds that
 merge slot and ignores a stop for any other slot. Selection then passes the
 bag's next item without credits or trace space, or sends an abort token, and
 the commit ends the bag there with abort-marked ends (``CAUSE_ABORT``). A
-3-bit bag count per tenant, carried with every item, tells selection whether
-its current bag is the marked one.
+3-bit bag count per tenant, carried with every item, marks the stopped bag.
 
 No row is pushed for a rank whose link is down. An entry already queued for
 such a rank goes to the channel port, which discards it and reports the bag
@@ -187,8 +183,7 @@ posts a completion once every bag of the descriptor is released and checks
 the order trace entry by entry against the bag's indices.
 
 ``host_splitter_rate`` prints the cycles in which the tenant had items left
-and popped none, by cause. It falls short of four indices per cycle mostly
-because the test's table puts 8 of its 32 pattern entries on channel 0, whose
-port then takes only one entry per cycle, and because a rank quota of 4 with
-slot frees up to 60 cycles after a bag's last packet holds short bags back.
-The bag start and end cycles cost about 3% at the test's bag length.
+and popped none, by cause. The test's table puts 8 of its 32 pattern entries on
+channel 0, whose port takes one entry per cycle, and its rank quota of 4 holds
+short bags back while slot frees come up to 60 cycles after a bag's last
+packet.
