@@ -2,12 +2,12 @@ Rank engine unit interfaces
 ===========================
 
 The rank engine is a pipeline from the packet port to the accumulators and
-back. Instruction packets land in the mailbox, the scheduler picks a tenant,
-the decoder expands the tenant's head packet into rows, the address generator
-splits rows into bursts, each subchannel's DRAM scheduler issues them, read
-return checks ECC and buffers whole bursts, and the reduction datapath adds
-them into accumulator copies. The result unit answers status and chunk reads.
-Every struct below is in ``cnmp_pkg``.
+back. Packets land in the mailbox, the scheduler picks a tenant, the decoder
+expands its head packet into rows, the address generator splits rows into
+bursts, each subchannel's DRAM scheduler issues them, read return checks ECC
+and buffers whole bursts, and the reduction adds them into accumulator copies.
+The result unit answers status and chunk reads. Every struct below is in
+``cnmp_pkg``.
 
 .. code-block:: text
 
@@ -19,10 +19,10 @@ Every struct below is in ``cnmp_pkg``.
                   result <-- acc read -- reduce
                   regs (config to every unit)
 
-Signals are named ``source_destination_meaning``. Unit abbreviations are
-``mbx`` (mailbox and decoder), ``sched``, ``slots``, ``ag`` (address
-generator), ``ds`` (DRAM scheduler), ``win`` (window controller), ``rr`` (read
-return), ``rd`` (reduction), ``res`` (result) and ``regs``. Arrays indexed by
+Signals are named ``source_destination_meaning`` with the units ``mbx``
+(mailbox and decoder), ``sched``, ``slots``, ``ag`` (address generator),
+``ds`` (DRAM scheduler), ``win`` (window controller), ``rr`` (read return),
+``rd`` (reduction), ``res`` (result) and ``regs``. Arrays indexed by
 subchannel have two entries.
 
 Configuration
@@ -30,7 +30,7 @@ Configuration
 
 ``cnmp_rank_regs`` drives ``regs_cfg`` (``rank_cfg_t``), ``regs_tenant_cfg``
 (16 x ``rank_tenant_cfg_t``) and ``regs_tables`` (64 x ``rank_table_t``) from
-flops. Consumers register their own copies where timing needs it.
+flops, and consumers register their own copies where timing needs it.
 
 .. list-table::
    :header-rows: 1
@@ -73,9 +73,11 @@ Mailbox, slots and scheduler
 ----------------------------
 
 The mailbox takes ``ctl_rank_pkt_wr_*`` from the top. The slot table
-(``cnmp_rank_slots``) holds ``slot_state_t`` for the 32 slots and the open
-count of each tenant for the quota check. The decoder and scheduler handshake
-inside the mailbox unit's own files. Toward the rest of the rank:
+(``cnmp_rank_slots``) holds ``slot_state_t`` for the 32 slots and each
+tenant's open count for the quota check. The signals among the mailbox,
+decoder, scheduler and slot table are in "Rank engine control units", and
+those between the window controller and the DRAM schedulers in "Rank memory
+path". Toward the rest of the rank:
 
 .. list-table::
    :header-rows: 1
@@ -122,16 +124,6 @@ inside the mailbox unit's own files. Toward the rest of the rank:
      - mbx, res
      - status fields
 
-The signals among the mailbox, decoder, scheduler and slot table are listed
-in the note on those units, and those between the window controller and the
-DRAM schedulers in the memory path note.
-
-When it picks a row, the scheduler reserves ``rq_cost`` entries in both read
-queues and ``rb_cost`` return buffer entries (``row_bursts`` each for a row, 0
-and 1 for an end-only marker). The address generator gives back what the row
-did not use through ``ag_sched_ret``, so a burst never finds its read queue or
-the return buffer full.
-
 Address generator to memory path
 --------------------------------
 
@@ -175,13 +167,9 @@ Address generator to memory path
      - ds, top
      - DRAM command ports
 
-While a slot is aborted, the DRAM scheduler drops its queued bursts and
-reports each on ``ds_sched_rq_free`` and ``ds_rr_discard_*``, and the read
-return hands the entry over as a marker poisoned with ``CAUSE_ABORT``. No
-other unit may drop a burst once its entry is allocated. A marker allocation
-has no DRAM read and is filled at once. The end mark is on the last
-allocation of the bag's last row, which for an INT row is not its highest
-burst, because the parameter burst goes first.
+Only the DRAM scheduler may drop a burst once its entry is allocated, and
+only for an aborted slot. A marker allocation has no DRAM read and is filled
+at once.
 
 Read return to reduction
 ------------------------
@@ -251,16 +239,6 @@ Reduction and result
      - rd, sched
      - one term place of the slot is free again, in the cycle after the pop
 
-The decoder counts the term places of each deterministic slot. A
-deterministic row that is not end-only, refused rows included, takes
-``dim/16`` halves (one for a table of dim 0) when it is picked, and each
-``rd_sched_term_free`` pulse gives back the slot's term size. End-only and
-abort markers take none.
-
-Every aborted slot ends with one abort end marker from the decoder
-(``row_req_t.abort_end``) once nothing of the bag is left queued, even when
-the bag's own end mark has already left. The result unit frees the slot once
-the marker is reduced, without a chunk read, because the host never reads an
-aborted slot. Accumulator reads from the result unit take priority over the
-reduction's read-modify-write and see every add of a complete slot, including
-adds still in the write-back buffer.
+Accumulator reads from the result unit take priority over the reduction's
+read-modify-write and see every add of a complete slot, including adds still
+in the write-back buffer.
