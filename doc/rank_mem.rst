@@ -26,19 +26,18 @@ and ``cnmp_rank_ds_oldest`` (oldest-entry pick from an age matrix).
 Address generator
 -----------------
 
-The generator is a four-stage row pipeline in front of a burst splitter, and
-each stage advances when the next one is free. S1 registers the row, S2 the
-table descriptor, S3 checks owner, validity and bounds and computes
-``local_row * row_bursts``, and S4 adds the base. The splitter then emits one
-allocation per cycle while ``rr_ag_free_valid`` is high, incrementing the
-burst address and mapping it with the registered ``col_bits``.
+The generator is a four-stage row pipeline in front of a burst splitter. S1
+registers the row, S2 the table descriptor, S3 checks owner, validity and
+bounds and computes ``local_row * row_bursts``, and S4 adds the base. The
+splitter emits one allocation per cycle while ``rr_ag_free_valid`` is high and
+maps each burst address with the registered ``col_bits``.
 
 Every allocation drives ``ag_rr_alloc_valid`` and ``ag_rd_slot_alloc_valid``
-in the same cycle. A data burst reaches its read queue one cycle later, so its
-return buffer entry is always taken first. INT8 and INT4 rows emit their last
-burst first with ``param_burst`` set, then bursts 0 to ``row_bursts - 2`` with
-``param_idx`` naming the entry of the parameter burst. The end mark goes on the
-last allocation of the row.
+in the same cycle, and a data burst reaches its read queue one cycle later.
+INT8 and INT4 rows emit their last burst first with ``param_burst`` set, then
+bursts 0 to ``row_bursts - 2`` with ``param_idx`` naming the parameter burst's
+entry. The end mark goes on the last allocation of the bag's last row, which
+for an INT row is not its highest burst.
 
 A row is refused with ``CAUSE_OWNER`` when the table is not valid, has another
 owner, or has ``row_bursts`` outside 1 to 16, and with ``CAUSE_BOUNDS`` when
@@ -69,10 +68,9 @@ Read queue
 
 The queue is 48 entries of flops. An entry holds bank group and bank, row,
 column, return buffer index, slot and tenant, a first mark, a valid bit and a
-hit bit that is set while the entry's row is open in its bank. The commands
-keep the hit bit current, so no comparator sits on the select path. A new
-entry goes to the lowest free index and is written into two 48 x 48 flop
-matrices, an age matrix and a same-bank matrix.
+hit bit kept current by the commands while the entry's row is open. A new
+entry goes to the lowest free index and into two 48 x 48 flop matrices, an
+age matrix and a same-bank matrix.
 
 Selection and issue
 ~~~~~~~~~~~~~~~~~~~
@@ -84,19 +82,19 @@ Selection takes two stages.
    whose bank, bank group and subchannel allow an RD in the next cycle. The
    ACT/PRE pick is the oldest miss whose bank can take an ACT (bank closed) or
    a PRE (bank open, no waiting hit or hit cap reached) in the next cycle.
-#. Issue. Both picks are checked again against the live state, because the
-   command issued in the select cycle was not visible to the select. The RD
-   goes first. The ACT or PRE issues when no RD does.
+#. Issue. Both picks are checked again against the live state, which includes
+   the command of the select cycle. The RD goes first, and the ACT or PRE
+   issues when no RD does.
 
 Timing readiness is "legal next cycle if nothing issues now" for the select
-and "legal now" for the issue, so with tCCD_S of 2 an RD can issue every
-other cycle. PREA goes first while the window controller requests it.
+and "legal now" for the issue, so with tCCD_S of 2 an RD can issue every other
+cycle. PREA goes first while the window controller requests it.
 
 A burst whose tenant holds no other entry in the queue when it arrives is
 marked first. Both picks take the oldest marked request if there is one, and
 the oldest request otherwise. A marked burst still waits for the earlier hits
-to the open row, but not for the older misses of its bank, which would
-otherwise cost a new tenant up to 47 x 27 = 1,269 cycles.
+to the open row, but not for the older misses of its bank, which could cost a
+new tenant up to 47 x 27 = 1,269 cycles.
 
 Abort discard
 ~~~~~~~~~~~~~
@@ -110,9 +108,9 @@ Row-hit cap
 ~~~~~~~~~~~
 
 Each entry has a registered flag that an older entry of its bank waits for
-another row. Every RD issued with that flag counts for its bank. After four,
-the bank takes no more RDs and may be precharged even with hits waiting, so the
-older request is opened next. ACT, PRE and PREA clear the count.
+another row, and every RD issued with that flag counts for its bank. After
+four, the bank takes no more RDs and may be precharged with hits waiting, so
+the older request is opened next. ACT, PRE and PREA clear the count.
 
 Timing counters
 ~~~~~~~~~~~~~~~
@@ -137,10 +135,10 @@ drain    1        nothing issues, waiting for grant to drop
 ======== ======== =======================================================================
 
 Released falls in the cycle after grant is first sampled and rises ``t_rp``
-cycles after the PREA, which both subchannels issue in the same cycle. The
-ACT enable is gated with the raw ``ctl_rank_win_close`` input, because no ACT
-may issue in the cycle in which close is first sampled, so a short
-combinational path runs from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
+cycles after the PREA, which both subchannels issue in the same cycle. The ACT
+enable is gated with the raw ``ctl_rank_win_close`` input, because no ACT may
+issue in the cycle close is first sampled. This leaves a short combinational
+path from ``ctl_rank_win_close`` to ``rank_dram_cmd``.
 
 Signals between the schedulers and the window controller:
 
@@ -180,10 +178,9 @@ Verification
 The unit testbench (``dv/unit/rank_dram_sched``) drives both schedulers and
 the window controller with a request stream that reserves each row in both
 queues first, as the tenant scheduler does. Its timing and window checker is
-written from the interface specification without the RTL counters. It also
-checks that every request issues once at its own address and open row, and
-the row-hit cap. The address generator has no unit testbench and is covered
-by the rank tests.
+written from the interface specification, and it checks that every request
+issues once at its own address and open row, and the row-hit cap. The address
+generator has no unit testbench and is covered by the rank tests.
 
 .. list-table::
    :header-rows: 1
