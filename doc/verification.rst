@@ -4,9 +4,9 @@ Centaury-NMP verification
 We verify each top at its ports from the interface specification. One
 transaction-level reference model predicts every result, and every test
 compares the design with it or with an independent implementation. Tests are
-self-checking, run on fixed seeds with assertions on, and print
-``TEST PASSED`` only after every check has run. Bound checker modules assert
-these invariants in every test:
+self-checking, run on fixed seeds from random initial state with assertions
+on, and print ``TEST PASSED`` only after every check has run. Bound checker
+modules assert these invariants in every test:
 
 * every index is read once and added once;
 * no command is issued outside a window or against a timing parameter;
@@ -29,12 +29,9 @@ Testbenches
      - ``cnmp_host_top`` with real rank engines (channel 0 in CI, 12 channels
        in the all-channel build), AXI4 memory with backpressure and error
        injection, APB and doorbell models
-   * - ``dv/unit/host_chan_port``, ``host_merge``, ``host_desc_fetch``,
-       ``host_splitter``, ``rank_sched``, ``rank_dram_sched``, ``rank_reduce``
-     - the hardest units alone, described with their tests in the unit notes
-   * - ``dv/unit/fp``, ``dv/unit/lib``, ``dv/model``
-     - FP units and Hsiao code, RAMs, FIFOs and arbiters, and the reference
-       model itself
+   * - ``dv/unit/*``
+     - the hardest units alone, with the FP units, library modules and the
+       reference model, described with their tests in the unit notes
 
 Reference model
 ---------------
@@ -42,13 +39,12 @@ Reference model
 The model is the package ``cnmp_model_pkg`` in ``dv/model``, written from the
 interface specification. The rank and system testbenches feed it every packet,
 register access and descriptor as issued and check every response, vector and
-completion entry with its check functions. ``cnmp_rank_model`` models one rank
-over a sparse DRAM image, and ``cnmp_system_model`` the host with one rank
-model per destination over a sparse AXI image. Unwritten bytes read as zero.
-FP32 arithmetic goes through DPI-C to C ``float`` (``-O2
--ffp-contract=off``), because Verilator promotes ``shortreal`` to ``double``.
-``chain_terms`` gives the index-order chain and ``fold_terms`` the fold
-``(c0 + c1) + (c2 + c3)``.
+completion entry. ``cnmp_rank_model`` models one rank over a sparse DRAM image,
+and ``cnmp_system_model`` the host with one rank model per destination over a
+sparse AXI image, where unwritten bytes read as zero. FP32 arithmetic goes
+through DPI-C to C ``float`` (``-O2 -ffp-contract=off``), because Verilator
+promotes ``shortreal`` to ``double``. ``chain_terms`` gives the index-order
+chain and ``fold_terms`` the fold ``(c0 + c1) + (c2 + c3)``.
 
 A check function returns an empty string on a match and otherwise names the
 stimulus, the expected value and the value seen. A default-mode chunk passes
@@ -56,21 +52,18 @@ when every element is within the bound of the float64 sum of its slot's terms
 (``n`` the row count) or equals ``fold_terms`` bit for bit. Infinities, NaN,
 deterministic terms and header fields are compared exactly.
 
-Model readings
-~~~~~~~~~~~~~~
-
 Where the specification leaves a choice, the model takes the reading below and
 accepts nothing wider.
 
 * ECC injection is tied to a burst address and applies to every read of it.
 * Any cause that occurred in the bag is accepted as its first cause, because
   bounds and ECC errors are found at different pipeline points. A
-  deterministic term must be flagged if it or an earlier term is poisoned,
-  must be clean if the bag has no poison, and may be either otherwise. Data of
-  a flagged default-mode partial or a poisoned term is not compared.
-* ``term_seq`` is compared for deterministic terms only. The other fields of
-  status and empty responses are not compared.
-* The chunk count of a slot is ``dim/16`` of its table when the first packet
+  deterministic term must be flagged if it or an earlier term is poisoned and
+  clean if the bag has no poison. Data of a flagged default-mode partial or a
+  poisoned term is not compared.
+* ``term_seq`` is compared for deterministic terms only. Other fields of status
+  and empty responses are not compared.
+* A slot's chunk count is ``dim/16`` of its table when the first packet
   arrives, and at least one.
 * ``term_avail`` at rest is the smaller of the terms left and ``1024/dim``.
 * The default-mode bound adds ``(n+1)*2^-150`` for subnormal rounding, and
@@ -89,7 +82,10 @@ Golden vectors
 ``dv/tests/cases/golden/`` with NumPy, ml-dtypes and softfloatpy, and checks
 that every index-order chain lies inside the default-mode bound.
 ``model_golden_fresh`` reruns it and fails unless the output equals the
-committed files.
+committed files. ``model_golden`` checks the model against every case, and
+every check function must reject a wrong value (one ulp off, just outside the
+bound, a wrong tag, flag, credit or completion field). ``model_rank`` checks
+the rank model's protocol rules against values typed from the specification.
 
 .. list-table::
    :header-rows: 1
@@ -105,8 +101,8 @@ committed files.
      - FP formats, every op, empty bags and repeated indices
    * - ``int8_wsum_uneven_det``, ``int8_sum_two_bursts``,
        ``int4_sum_one_rank``, ``int4_wsum_three_bursts_det``
-     - INT formats with scale and bias, a region where one destination owns
-       two entries, rows across the subchannel bit
+     - INT formats, a region where one destination owns two entries, rows
+       across the subchannel bit
    * - ``fp32_mean_full_row_det``, ``fp32_wsum_long_bag``
      - dim 256 on 1 KiB rows, and 400 indices with cancellation at the
        tightest bound
@@ -118,20 +114,15 @@ committed files.
      - decreasing offsets, a bag over 65,535 indices, an invalid pattern
        entry, a local row past the rank's bound, another tenant's table
    * - ``ecc_last_burst_det``
-     - an uncorrectable error in the last burst of a deterministic bag, and
+     - an uncorrectable error in a deterministic bag's last burst, and
        corrected beats
-
-``model_golden`` checks the model against every case, and every check
-function must reject a wrong value (one ulp off, just outside the bound, a
-wrong tag, flag, credit or completion field). ``model_rank`` checks the rank
-model's protocol rules against values typed from the specification.
 
 Rank tests
 ----------
 
 Tests are named as ``make test-<name>`` runs them, and a known issue is marked
-``KNOWN_FAIL`` in its testbench's ``tests.mk``. Every rank test starts from
-random initial state and checks every chunk against the model.
+``KNOWN_FAIL`` in its testbench's ``tests.mk``. Every rank test checks every
+chunk against the model.
 
 .. list-table::
    :header-rows: 1
@@ -149,28 +140,28 @@ random initial state and checks every chunk against the model.
      - rows repeated up to 20 times, empty bags, end-only packets, both modes
    * - ``rank_random_2`` to ``_4``, ``rank_det_random_5`` to ``_7``,
        ``rank_mixed_8`` to ``_10``
-     - 2 to 16 tenants of random quotas, depths, tables and ECC errors, a
+     - 2 to 16 tenants of random quotas, depths, tables and ECC errors, with a
        quarter, all or half of the bags deterministic. Seeds 2, 5 and 8 add a
        random timing set, seeds 3, 6 and 9 special values
    * - ``rank_one_row_bags``, ``rank_one_row_full_queue``
      - one-row bags split across subchannels, then with the other queue
        backlogged. A one-row chunk must equal its term
    * - ``rank_full_rate``
-     - one- and two-row BF16 bags of dim 128 with concurrent chunk reads,
-       each data bus busy at least 70%
+     - one- and two-row BF16 bags of dim 128 with concurrent chunk reads, each
+       data bus busy at least 70%
    * - ``rank_window``, ``rank_window_close``, ``rank_window_mid_row``,
        ``rank_window_handover``
      - random grants and closes, 60 closes under 1 KiB rows with the banks
-       checked at every release, closes after an RD of a middle burst, and
-       the controller's own commands between windows
+       checked at every release, closes after an RD of a middle burst, and the
+       controller's own commands between windows
    * - ``rank_ecc_single``, ``rank_ecc_double``, ``rank_ecc_param_burst``
      - single-bit errors in every beat position, double-bit errors in a
-       deterministic last burst and in the parameter burst of INT rows. Every
-       default chunk and every term from the poisoned row on carries cause 3
+       deterministic last burst and in INT parameter bursts. Every default
+       chunk and every term from the poisoned row on carries cause 3
    * - ``rank_errors``, ``rank_bounds``, ``rank_invalid_table``
      - bounds and owner failures, no room, quota overrun, unknown slot, depth
-       0, and a table not valid, whose every chunk read is flagged with cause 2
-       until abort slot. Other tenants are unaffected
+       0, and a table not valid, whose every chunk read carries cause 2 until
+       abort slot. Other tenants are unaffected
    * - ``rank_abort``, ``rank_reset``, ``rank_link_tag``, ``rank_epoch_wrap``
      - abort slot around the last packet and against an issued chunk read,
        abort tenant with rows in flight, reset rank and ``rst_n`` under
@@ -188,21 +179,19 @@ random initial state and checks every chunk against the model.
        tables over the same rows
    * - ``rank_pick_rate``
      - 64-byte rows at weight 15 against 1 KiB rows at weight 1, every RD a
-       row hit. Rows per cycle and each data bus busy at least 0.70 (a pick
-       in every cycle gives 0.941), then equal weight on random rows, reported
-       only
+       row hit. Rows per cycle and each data bus busy at least 0.70 (a pick in
+       every cycle gives 0.941)
    * - ``rank_pick_next_packet``, ``rank_pick_alternate``,
        ``rank_pick_end_only``, ``rank_pick_term_ring``, ``rank_pick_quota``,
        ``rank_pick_mailbox_limit``
      - packets back to back behind short heads, two tenants alternating each
-       cycle, end-only and abort-marked ends followed at once by a bag, one
-       row more than the term places left, first packets past the quota, FIFOs
-       of depth 1 to 3 kept full
+       cycle, ends followed at once by a bag, one row more than the term places
+       left, first packets past the quota, FIFOs of depth 1 to 3 kept full
    * - ``rank_pick_abort``, ``rank_pick_abort_tenant``,
        ``rank_pick_flush_first_burst``
      - aborts just after the packets while another tenant streams, and a
        weight-1 tenant of 1 KiB rows flushed at its first pick with 15
-       backlogged, whose next bag must get its first burst within 1,500 cycles
+       backlogged, whose next bag gets its first burst within 1,500 cycles
    * - ``rank_pick_queue_room``, ``rank_pick_buffer_room``
      - tenants keeping the read queues or the return buffer full beside three
        backlogged ones, each of which gets bursts within 16,384 cycles
@@ -213,27 +202,25 @@ random initial state and checks every chunk against the model.
 System tests
 ------------
 
-The CI build has one channel with both ranks. The all-channel build has 12
-channels, and its tests (``sys_all_channels``, ``sys_all_channels_rate`` and
-the ``_all`` tests) run by name only. Every system test starts from random
-initial state and has two cycle watchdogs, which name the step, the missing
-completion entries and the reads in flight:
+The CI build has one channel with both ranks. The all-channel build has 12,
+and its tests (``sys_all_channels``, ``sys_all_channels_rate`` and the
+``_all`` tests) run by name only. Every system test has two cycle watchdogs,
+which name the step, the missing completion entries and the reads in flight:
+a test budget, lowered with ``+watchdog=N``, and a stall watchdog after 20,000
+cycles without a handshake at any port other than a status poll. The budgets
+of ``sys_example`` (600,000 cycles) and ``sys_accuracy`` (800,000) exceed
+their 300 s limit, so a slow run stops on the wall clock first.
 
-* the test watchdog, a budget per test, lowered with ``+watchdog=N``;
-* the stall watchdog, after 20,000 cycles without a handshake at any port
-  (status polls do not count).
-
-The budgets of ``sys_example`` (600,000 cycles) and ``sys_accuracy``
-(800,000) exceed their 300 s limit, so a slow run stops on the wall clock
-first. Every default-mode vector is also checked against the bound alone, and
-the worst error is reported per format
-(``sys_worst_error_over_bound_<format>``). On a rank reset the controller
-model closes the rank's banks, ends its window and drops unanswered reads. The
-reset, teardown and quota tests run a port monitor that checks link start,
-counts packets against credits, and follows every rank slot to its last read
-or, after an abort, to a status that shows it free. Every ``sys_err_`` test
-also checks ``STATUS`` and every ``TSTATUS`` idle at the end and reports
-``STALE_DROPS``.
+* Every default-mode vector is also checked against the bound alone, and the
+  worst error is reported per format (``sys_worst_error_over_bound_<format>``).
+* On a rank reset the controller model closes the rank's banks, ends its
+  window and drops unanswered reads.
+* The reset, teardown and quota tests run a port monitor. It fails on an
+  instruction before a clean status after reset rank, on more credits returned
+  than packets sent, and on a slot given to a bag while a fenced one still
+  holds it.
+* Every ``sys_err_`` test checks ``STATUS`` and every ``TSTATUS`` idle at the
+  end and reports ``STALE_DROPS``.
 
 .. list-table::
    :header-rows: 1
@@ -257,17 +244,17 @@ also checks ``STATUS`` and every ``TSTATUS`` idle at the end and reports
      - an index past the table in a default and a deterministic bag. Only
        those bags abort
    * - ``sys_all_channels``, ``sys_all_channels_rate``
-     - 12 channels, 16 tenants, every format and op, AXI backpressure, and
-       then eight tenants of SUM bags with four 128-byte BF16 rows on every
-       rank (96 index words and 96 chunks a bag) with everything ready. The
-       rates are reported with the port counts that limit them, not checked
+     - 12 channels, 16 tenants, every format and op, AXI backpressure, then
+       eight tenants of SUM bags with four 128-byte BF16 rows on every rank
+       (96 index words and 96 chunks a bag) with everything ready. Rates are
+       reported with the port counts that limit them, not checked
    * - ``sys_det_r1``
      - the R1 bag on one rank and over both beside two reorderings. Element 0
        must be 0x3F800000 and the model's fold must differ
    * - ``sys_det_long_spread``, ``sys_det_one_tenant_2000``
      - a 3,000-index FP16 WSUM bag over every rank (``RATE
-       cycles_per_index``), and a 2,000-index bag with only its first index
-       on rank 0
+       cycles_per_index``), and a 2,000-index bag with only its first index on
+       rank 0
    * - ``sys_det_ecc_last``
      - two flipped bits in the last burst of a bag's last row beside a default
        descriptor and a second tenant. Only that bag aborts (cause 3), one
@@ -280,11 +267,11 @@ also checks ``STATUS`` and every ``TSTATUS`` idle at the end and reports
        tenant whose share over 8,192 cycles stays within 3 points
    * - ``sys_det_random``, ``sys_det_out_of_order``, ``sys_det_rank_speed``
      - three tenants over tables of 64, 16 and 4 term places with random poll
-       interval and read hold, and ranks of different speeds. Completions
-       stay in descriptor order while vectors are written out of order
+       interval and read hold, and ranks of different speeds. Completions stay
+       in descriptor order while vectors are written out of order
    * - ``sys_det_rate``, ``sys_det_rate_all``, ``sys_det_formats_all``
      - the example call in deterministic mode over one channel and 24 ranks
-       (``RATE cycles_per_index``), and every format and op over 24 ranks
+       (``RATE cycles_per_index``), every format and op over 24 ranks
    * - ``sys_det_teardown``, ``sys_det_teardown_all``, ``sys_teardown``,
        ``sys_teardown_all``
      - tenant 0 torn down with bags or slots at every rank while tenant 1
@@ -302,8 +289,8 @@ also checks ``STATUS`` and every ``TSTATUS`` idle at the end and reports
        traffic. Bags at a reset rank may abort with cause 12, or 2 before its
        tables are rewritten, and no rank counts a protocol error
    * - ``sys_window_mid_row``
-     - windows of 40 to 440 cycles under 1 KiB rows, at least 10 closes
-       inside a row (``sys_window_closes_mid_row``)
+     - windows of 40 to 440 cycles under 1 KiB rows, at least 10 closes inside
+       a row (``sys_window_closes_mid_row``)
    * - ``sys_rank_quota``
      - rank quotas 1, 1, 2 and 4 and merge quotas 1, 2, 3 and 16, the three
        small quotas reached
@@ -311,8 +298,8 @@ also checks ``STATUS`` and every ``TSTATUS`` idle at the end and reports
        ``sys_reg_counters``
      - every host register under random strobed writes against
        ``include/cnmp_regs.h``, every rank register through ``RANK_REG_*``,
-       each cause alone with every log register and ``irq`` under every
-       enable, every counter of three tenants
+       each cause alone with every log register and ``irq`` under every enable,
+       every counter of three tenants
    * - ``sys_err_isolation``
      - tenants 3, 7 and 11 of 16 hit a bounds error, an uncorrectable beat and
        a timeout (``TIMEOUT`` 5,000). Each logs one error, the others none
@@ -327,8 +314,8 @@ also checks ``STATUS`` and every ``TSTATUS`` idle at the end and reports
        merge slot reused or wrapped to the old generation. No old chunk may
        come back, and the test fails if the reuse is not seen
    * - ``sys_err_r2``
-     - ``col_bits`` 1 and an odd table base, so both bursts of every row sit on
-       different subchannels, beside a tenant keeping one busy
+     - ``col_bits`` 1 and an odd table base, so the bursts of every row sit on
+       both subchannels, beside a tenant keeping one busy
    * - ``sys_err_protocol``
      - host rank quota 4 against the ranks' 1. ``ERR_PROTOCOL`` counts the
        drops, and the log holds the timeout and never cause 11
@@ -336,36 +323,29 @@ also checks ``STATUS`` and every ``TSTATUS`` idle at the end and reports
 Corner cases and targets
 ------------------------
 
-.. list-table::
-   :header-rows: 1
+================================================================ ==============================================
+Case                                                             Covered by
+================================================================ ==============================================
+Window closing in the middle of a 1 KiB row                      ``rank_window_mid_row``, ``rank_window``,
+                                                                 ``sys_window_mid_row``
+Empty bags, bags that repeat an index                            golden cases, ``rank_empty_bags``,
+                                                                 ``rank_repeat_index``, ``sys_empty_repeat``,
+                                                                 ``sys_det_repeat_empty``
+Uncorrectable error in a deterministic bag's last burst          ``ecc_last_burst_det``, ``rank_ecc_double``,
+                                                                 ``sys_det_ecc_last``
+Partial of a timed-out generation arriving after slot reuse      ``sys_err_stale_reuse``, ``sys_err_gen_wrap``,
+                                                                 ``host_merge_stale``
+Tenant torn down with bags in flight on every channel            ``sys_teardown`` (one channel),
+                                                                 ``sys_teardown_all``
+================================================================ ==============================================
 
-   * - Case
-     - Covered by
-   * - Window closing in the middle of a 1 KiB row
-     - ``rank_window_mid_row``, ``rank_window``, ``sys_window_mid_row``
-   * - Empty bags, bags that repeat an index
-     - golden cases, ``rank_empty_bags``, ``rank_repeat_index``,
-       ``sys_empty_repeat``, ``sys_det_repeat_empty``
-   * - Uncorrectable error in a bag's last burst in deterministic mode
-     - ``ecc_last_burst_det``, ``rank_ecc_double``, ``sys_det_ecc_last``
-   * - Partial of a timed-out generation arriving after its slot is reused
-     - ``sys_err_stale_reuse``, ``sys_err_gen_wrap``, ``host_merge_stale``
-   * - Tenant torn down with bags in flight on every channel
-     - ``sys_teardown`` (both ranks of one channel), ``sys_teardown_all``
-
-The README's results name the rank test that measures each target. The
-targets are also checked at unit level:
-
-* data bus busy by ``rank_dram_sched_perf``;
-* burst share by ``rank_fairness`` (two back-to-back windows) and
-  ``rank_sched_fair``, and ``rank_fairness_sliding`` steps every window by
-  1,024 cycles over four windows' length;
-* first burst by ``rank_sched_first_pick`` and its ``_int4``, ``_slow`` and
-  ``_refill`` variants (BF16, INT4, the new tenant's rows on one bank, every
-  tenant's rows on one bank, 1 KiB rows for the others);
-* window close by ``rank_window`` and ``rank_dram_sched_window``;
-* results by ``model_golden`` for the model, and ``rank_formats``,
-  ``rank_det_random_5``, ``sys_det_r1`` and ``sys_accuracy`` for the design.
+The README's results name the rank test that measures each target. At unit
+level, ``rank_dram_sched_perf`` checks bus use, ``rank_sched_fair`` burst
+share, ``rank_sched_first_pick`` and its ``_int4``, ``_slow`` and ``_refill``
+variants the first burst, and ``rank_dram_sched_window`` the window close.
+``rank_fairness`` measures two back-to-back windows, and
+``rank_fairness_sliding`` steps the window by 1,024 cycles over four windows'
+length.
 
 Cover points
 ------------
@@ -374,15 +354,14 @@ Cover points are cover properties and covergroups in two bound modules,
 ``cnmp_rank_cover`` and ``cnmp_host_cover``, and ``make coverage`` takes its
 list from them. Verilator merges the points of generate copies, so a point per
 tenant or per beat is written out once for each. A point that no passed test
-hits fails, unless ``dv/coverage/cover_known.tsv`` lists it with its reason.
-Hits in the merge unit testbench do not count for the host top, because an
-idle port could make a tie-off count.
+hits fails, unless ``dv/coverage/cover_known.tsv`` gives its reason. Hits in
+the merge unit testbench do not count for the host top, because an idle port
+could make a tie-off count.
 
-* Formats and ops: ``cg_host_op_format.op_fmt_mode`` (30 bins, descriptors
-  taken by the splitter), ``cg_rank_format.fmt_weighted_mode`` (20 bins,
-  bursts entering the reduction), ``cg_rank_format.dim``,
-  ``cg_rank_format.row``, ``cg_host_op_format.dim``,
-  ``cp_int_param_later_burst``.
+* Formats: ``cg_host_op_format.op_fmt_mode`` (30 bins, descriptors taken by
+  the splitter), ``cg_rank_format.fmt_weighted_mode`` (20 bins, bursts entering
+  the reduction), ``cg_rank_format.dim``, ``cg_rank_format.row``,
+  ``cg_host_op_format.dim``, ``cp_int_param_later_burst``.
 * Bags: ``cg_host_bag_length.length`` (0, 1, 4, 5 and over 64, per bag at the
   merge), ``cp_empty_bag``, ``cp_repeat_index``, ``cp_bag_ranks_1``, ``_2``
   and ``_24``, ``cp_same_row_two_tenants``, ``cp_term_fifo_full_dim16`` to
@@ -390,59 +369,54 @@ idle port could make a tie-off count.
 * Causes: ``cp_cause_<name>_logged`` for each cause that the descriptor fetch
   or the merge logs (``bounds``, ``owner``, ``ecc``, ``timeout``, ``axi_rd``,
   ``axi_wr``, ``offsets``, ``bag_len``, ``teardown``, ``desc``, ``link``,
-  ``abort``), ``cp_cause_protocol_counted`` for cause 11, and
-  ``cg_rank_cause`` for the rank's error responses.
-* Windows and ECC: ``cp_window_close_mid_row``,
-  ``cp_window_close_banks_open``, ``cp_window_close_banks_closed``,
-  ``cp_window_close_act_select``, ``cp_ecc_corrected_beat_0`` to ``_15``,
-  ``cp_ecc_uncorr_det_last_burst``, ``cp_ecc_uncorr_only_burst``,
+  ``abort``), ``cp_cause_protocol_counted`` for cause 11, ``cg_rank_cause`` for
+  the rank's error responses.
+* Windows and ECC: ``cp_window_close_mid_row``, ``_banks_open``,
+  ``_banks_closed`` and ``_act_select``, ``cp_ecc_corrected_beat_0`` to
+  ``_15``, ``cp_ecc_uncorr_det_last_burst``, ``cp_ecc_uncorr_only_burst``,
   ``cp_ecc_uncorr_param_burst_int8`` and ``_int4``.
 * Wraps: ``cp_credit_wrap`` (256), ``cp_generation_wrap`` (16),
   ``cp_epoch_wrap`` (skipping 0), ``cp_submission_ring_wrap``,
   ``cp_completion_ring_phase_flip``.
-* Queues and limits: ``cp_slot_quota_reached``, ``cp_mailbox_at_depth_t0`` to
-  ``_t15``, ``cp_mailbox_depth_zero``, ``cp_chunk_read_not_complete``,
+* Limits: ``cp_slot_quota_reached``, ``cp_mailbox_at_depth_t0`` to ``_t15``,
+  ``cp_mailbox_depth_zero``, ``cp_chunk_read_not_complete``,
   ``cp_read_queues_both_full``, ``cp_read_queue_full_sc0`` and ``_sc1``,
   ``cp_return_buffer_full``, ``cp_read_queue_one_left_sc0`` and ``_sc1``,
-  ``cp_return_buffer_one_left``, ``cp_row_hit_cap_sc0`` and ``_sc1``, and
+  ``cp_return_buffer_one_left``, ``cp_row_hit_cap_sc0`` and ``_sc1``,
   ``cp_binding_t_rcd``, ``_t_rp``, ``_t_ras``, ``_t_rc``, ``_t_ccd_s``,
   ``_t_ccd_l``, ``_t_rrd_s``, ``_t_rrd_l``, ``_t_faw``.
-* Meeting requests: ``cp_stale_gen_after_reuse``,
-  ``cp_two_chunks_one_merge_chunk``, ``cp_abort_slot_chunk_read_issued``,
-  ``cp_term_count_zero_open``, ``cp_abort_last_chunk``,
-  ``cp_teardown_every_channel``.
-* AXI: ``cp_axi_ar_backpressure``, ``cp_axi_aw_backpressure``,
-  ``cp_axi_w_backpressure``, ``cp_axi_r_valid_gap``, ``cp_axi_b_delayed``,
-  ``cp_axi_b_backpressure`` (B held while the host is not ready),
-  ``cp_axi_rresp_error``, ``cp_axi_bresp_error``,
+* Meetings: ``cp_stale_gen_after_reuse``, ``cp_two_chunks_one_merge_chunk``,
+  ``cp_abort_slot_chunk_read_issued``, ``cp_term_count_zero_open``,
+  ``cp_abort_last_chunk``, ``cp_teardown_every_channel``.
+* AXI: ``cp_axi_ar_backpressure``, ``_aw_backpressure``, ``_w_backpressure``,
+  ``_r_valid_gap``, ``_b_delayed``, ``_b_backpressure`` (B held while the host
+  is not ready), ``_rresp_error`` and ``_bresp_error``,
   ``cp_completion_ring_full_other_posts``.
-* Special values: ``cp_fp_<kind>_<format>`` for the kinds ``pos_zero``,
-  ``neg_zero``, ``subnormal``, ``inf``, ``nan`` and ``overflow`` in ``fp32``,
-  ``fp16``, ``bf16``, ``int8`` and ``int4`` (30 points).
+* Special values: ``cp_fp_<kind>_<format>`` for ``pos_zero``, ``neg_zero``,
+  ``subnormal``, ``inf``, ``nan`` and ``overflow`` in ``fp32``, ``fp16``,
+  ``bf16``, ``int8`` and ``int4`` (30 points).
 
-These points are counted by the following rules:
+These points follow the rules below.
 
-* A timing parameter binds a command issued exactly that many cycles after
-  the command that starts it. ``tCCD_S`` and ``tRRD_S`` count only after a
-  command in another bank group, and ``tFAW`` is measured from the fourth ACT
-  back.
-* A close is mid-row when the subchannel's last RD was neither among the
-  first two nor the last two bursts of a 1 KiB row.
-* A stale chunk is one the merge drops for its generation.
-* A ring wraps when its head or tail index returns to entry 0.
+* A timing parameter binds a command issued exactly that many cycles after the
+  command that starts it. ``tCCD_S`` and ``tRRD_S`` count only after a command
+  in another bank group, and ``tFAW`` counts from the fourth ACT back.
+* A close is mid-row when the subchannel's last RD was neither among the first
+  two nor the last two bursts of a 1 KiB row.
+* A stale chunk is one the merge drops for its generation. A ring wraps when
+  its head or tail index returns to entry 0.
 * A term FIFO is full when ``term_avail`` times dim is at most 1,024 and one
   more term would not fit.
 * A repeated index equals an earlier one of its bag in the same item or the
-  item before.
-* Two tenants read the same row when a read queue request goes to a DRAM
-  location last requested by another tenant.
-* Abort slot meets an issued chunk read when it arrives in the cycle of a
-  chunk read of that slot or while such a read is unanswered.
+  item before. Two tenants read the same row when a read queue request goes to
+  a DRAM location last requested by another tenant.
+* Abort slot meets an issued chunk read when it arrives in the cycle of a chunk
+  read of that slot or while such a read is unanswered.
 * A zero term count with the slot open counts the first term of a slot whose
   count fell to zero while it stayed open and not aborted.
-* An abort meets a last chunk when a timeout report, a flagged chunk of
-  another source or a teardown start reaches the merge within two cycles of
-  the chunk that completes a default-mode bag.
+* An abort meets a last chunk when a timeout report, another source's flagged
+  chunk or a teardown start reaches the merge within two cycles of the chunk
+  that completes a default-mode bag.
 * An input kind is taken as a burst enters the reduction, from the elements
   below ``dim`` or from an INT row's scale and bias (an FP16 subnormal
   parameter arrives as an FP32 below 2^-14). A result overflows when an
@@ -451,22 +425,51 @@ These points are counted by the following rules:
 * R backpressure is a cycle without ``rvalid`` after a beat that was not its
   burst's last, because the host keeps ``rready`` high.
 * Two chunks for one merge chunk count when both are offered in one cycle.
-* The teardown point takes every channel of the build, both ranks of channel
-  0 in CI (``sys_teardown``). ``make coverage`` merges the data of
-  ``sys_teardown_all`` when it has passed in the same build folder.
+* The teardown point takes every channel of the build (both ranks of channel 0
+  in CI). ``make coverage`` merges the data of ``sys_teardown_all`` when it has
+  passed in the same build folder.
+
+Coverage
+--------
+
+``make coverage`` runs no simulation. It merges the data files that passed
+tests wrote from builds with ``--coverage-line --coverage-user``, and prints
+the line and branch figures of both tops (floor 90%), the missed lines and
+branches (``BUILD_DIR/coverage/<top>.missed``) and every cover point, one check
+each. ``dv/coverage/coverage.vlt`` turns line points off in the checkers, cover
+modules and testbenches. A point is a source position (file, line, column,
+kind, arm), summed over every instance in every testbench. A top owns the
+points of its instances in files under ``rtl/`` outside ``rtl/*/chk/``, so the
+common library counts in both tops.
+
+* A line is a source line that a line or branch point spans, as in the ``DA``
+  records of ``coverage.info``, and it is hit when any of its points is.
+* A branch is one arm of a decision. An arm of ``if``, ``else if`` or ``else``
+  and every ``case`` item (``default`` included) is a line point named ``if``,
+  ``elsif``, ``else`` or ``case``, or a branch point named ``if`` or
+  ``else``. An ``if`` without ``else`` gets a branch point for its implicit
+  ``else``. A conditional operator forming a whole right-hand side or an arm of
+  another gets ``cond_then`` and ``cond_else``, and one inside a larger
+  expression is not counted. A ``case`` without ``default`` counts its items
+  only. The ``BRDA`` records group points by line, so they are not used.
+
+Expression and toggle coverage are off. Every exclusion is a row of
+``dv/coverage/exclusions.tsv`` with its reason, and a row that matches no point
+fails both figures of both tops. The only rows are the two behavioral RAM
+models, which are not in the netlist. Covergroup bins are read from the data
+file, because ``get_coverage()`` returns 0 in Verilator 5.052.
 
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on one harness per unit in ``dv/formal/``. A
 harness constrains the unit's inputs with assumptions, keeps the ghost state
-its properties need and asserts them, and each property is also concurrent
-SVA in a bound checker that every Verilator test of the unit runs. The merge
-slot, release order, DRAM scheduler and credit harnesses read a copy of
-``cnmp_pkg`` with smaller sizes. A small size must leave a spare value in its
-index field, because the RTL compares indices against casts such as
-``DEST_W'(NUM_DEST)``, so the merge harness has 4 destinations in a 3-bit
-source field.
+its properties need and asserts them, and each property is also concurrent SVA
+in a bound checker that every Verilator test of the unit runs. The merge slot,
+release order, DRAM scheduler and credit harnesses read a copy of ``cnmp_pkg``
+with smaller sizes. A small size must leave a spare value in its index field,
+because the RTL compares indices against casts such as ``DEST_W'(NUM_DEST)``,
+so the merge harness has 4 destinations in a 3-bit source field.
 
 A ``prove`` task is complete by k-induction, a ``bmc`` task holds up to its
 depth from reset, and a ``cover`` task fails unless every cover statement is
@@ -569,38 +572,31 @@ or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - complete, depth 3
      - ``a_credit_within_sent``, ``a_credit_positive``
 
-The merge proof closes with 14 helper invariants that tie the slot table to
-the ghost state. They name harness state and have no SVA copy. A generation
-update that does not advance on a free fails the induction step at
-``a_gen_uses``, so they are not vacuous. Each small harness also has a cover
-task, and every event of the release and DRAM covers falls inside the depth
-of its bounded proof.
+The merge proof closes with 14 helper invariants that tie the slot table to the
+ghost state. They name harness state and have no SVA copy. A generation update
+that does not advance on a free fails the induction step at ``a_gen_uses``, so
+they are not vacuous.
 
-=================================== ================================================================
-Cover task                          Events, with the step at which each is first reached
-=================================== ================================================================
-``host_mg_slots_reach``, depth 16   a chunk accepted (3), a slot taken again after its free (8), a
-                                     slot whose generation has wrapped taken for its third use (14)
-``rank_rr_release_reach``, depth 10 an entry allocated again (5), a poisoned data burst released
-                                     (6), the second release of one slot (7)
-``rank_dram_sched_reach``, depth 16 PREA (3), RD (5), a bank at its row-hit cap (12), a PRE that
-                                     the cap forced while hits of the open row waited (13)
-``host_cp_poll_reach``, depth 24    a credit return taken by the splitter (20), one taken while a
-                                     packet of the same tenant is still uncounted at the rank (20)
-=================================== ================================================================
-
-The mailbox harness has one more cover task, ``flags_reach``, outside
+Each small harness also has a cover task. ``host_mg_slots_reach`` (depth 16)
+reaches an accepted chunk at step 3, a slot taken again after its free at 8,
+and a wrapped slot's third use at 14. ``rank_rr_release_reach`` (depth 10)
+reaches an entry allocated again at 5, a poisoned data burst released at 6 and
+a slot's second release at 7. ``rank_dram_sched_reach`` (depth 16) reaches
+PREA at 3, RD at 5, a bank at its row-hit cap at 12 and a PRE forced by the cap
+with hits waiting at 13. ``host_cp_poll_reach`` (depth 24) reaches a credit
+return taken by the splitter at 20, also while a packet of the tenant is still
+uncounted at the rank. The mailbox cover task ``flags_reach`` runs outside
 ``make formal``. A refill from the wrong entry fails the entry task at step 7
 and ``a_next_entry`` in ``rank_random_2``, but not the order proof at depth 6.
+
 The small configurations leave out the following:
 
 * The first-pick proof has three tenants at weights up to 7, so the
-  1,500-cycle target with 15 tenants stays with the tests. Its bound allows
-  two turns of others, because a tenant chosen as next just before the
-  newcomer was marked new takes its turn first.
-* The mailbox proofs cover two tenants and four rank slots. The refill after
-  the head holds only while a region lies within the 128 entries, as the
-  specification requires.
+  1,500-cycle target with 15 tenants stays with the tests. Its bound allows two
+  turns of others, because a tenant chosen as next just before the newcomer
+  was marked new takes its turn first.
+* The mailbox proofs cover two tenants and four rank slots, and the refill
+  after the head holds only while a region lies within the 128 entries.
 * The release proof has no INT rows and no default-mode release, and it
   reaches an entry reuse but no wrap of the allocation numbers.
 * The DRAM proof has the other subchannel answering PREA at once and no
@@ -612,74 +608,37 @@ The small configurations leave out the following:
   checked by ``a_credit_no_underflow`` and ``a_credit_bound`` in the tests
   only.
 
-Coverage
---------
-
-``make coverage`` runs no simulation. It merges the data files that passed
-tests wrote from builds with ``--coverage-line --coverage-user``, and prints
-the line and branch figures of both tops (floor 90%), the missed lines and
-branches (``BUILD_DIR/coverage/<top>.missed``) and every cover point, one check
-each. ``dv/coverage/coverage.vlt`` turns line points off in the checkers,
-cover modules and testbenches.
-
-A point is a source position (file, line, column, kind and arm), and its hits
-are summed over every instance in every testbench. A top owns the points of
-its instances in files under ``rtl/`` outside ``rtl/*/chk/``, so the common
-library counts in both tops.
-
-* A line is a source line that a line or branch point spans, as in the ``DA``
-  records of ``coverage.info``, and it is hit when any of its points is.
-* A branch is one arm of a decision. An arm of an ``if``, ``else if`` or
-  ``else`` and every ``case`` item (``default`` included) is a line point
-  named ``if``, ``elsif``, ``else`` or ``case``, or a branch point named
-  ``if`` or ``else``. An ``if`` without ``else`` gets a second branch point
-  for its implicit ``else``. A conditional operator forming a whole
-  right-hand side or one arm of another gets ``cond_then`` and ``cond_else``,
-  and one inside a larger expression is not counted. A ``case`` without
-  ``default`` counts its items only. The ``BRDA`` records group points by
-  line, so the branch figure is not taken from them.
-
-Expression and toggle coverage are off. Every exclusion is a row of
-``dv/coverage/exclusions.tsv`` with its reason, and one that matches no point
-fails both figures of both tops. The only rows are the two behavioral RAM
-models, which are not in the netlist. Covergroup bins are read from the data
-file, because ``get_coverage()`` returns 0 in Verilator 5.052.
-
 Planted bugs
 ------------
 
-Planted one-line bugs show that the bound checkers, model checks and target
-monitors fire. ``dv/planted/planted_bugs.tsv`` holds one row per bug (file,
-old and new text, the check that must fire, test, last result).
-``make planted`` applies each row to a ``git archive`` copy and runs its test,
-outside CI. A bug is caught only when its test fails on a checker assertion, a
-model check, a monitor figure or the cycle watchdog.
+Planted one-line bugs show that the checkers, model checks and target monitors
+fire. ``dv/planted/planted_bugs.tsv`` has one row per bug (file, old and new
+text, the check that must fire, test, last result), and ``make planted``
+applies each to a ``git archive`` copy and runs its test, outside CI. A bug is
+caught only when its test fails on a checker assertion, a model check, a
+monitor figure or the cycle watchdog.
 
 * ``ds_window`` is not caught. By reasoning the edit changes no command,
   because an ACT also needs ``win_ds_act_allow``, an RD or PRE needs an open
   bank, and every bank is closed outside a window. No equivalence check has
   been run, and ``ds_act_close`` is planted on the window rule instead.
 * ``sched_new_first`` is caught only by ``rank_first_burst_large_rows``, whose
-  new tenant at weight 1 needs four quanta for its eight-burst rows. Plain
-  deficit round robin reaches the new tenant of ``rank_first_burst`` within
-  two rounds.
+  new tenant at weight 1 needs four quanta for its eight-burst rows.
 * ``regs_tras_reset`` is caught only by the figure of ``rank_window_close``,
   because ``a_last_command_bound`` applies only under the default timing set,
   which this bug changes.
-* No bug is planted for ``a_chunk_once``. The merge drops a repeated chunk
-  before the checker would count it, so by reasoning no one-line fault in the
-  merge alone reaches it.
+* No bug is planted for ``a_chunk_once``, because the merge drops a repeated
+  chunk before the checker would count it, so by reasoning no one-line fault
+  in the merge alone reaches it.
 
 Mutants
 -------
 
-A mutant is a one-line RTL change, applied to its own copy of the design and
-run against one test. ``dv/mutants/mutants.tsv`` has one row per mutant (unit,
-class, file and line, old and new text, test, waiver reason, last result).
+``dv/mutants/mutants.tsv`` has one row per one-line RTL mutant (unit, class,
+file and line, old and new text, test, waiver reason, last result).
 ``dv/mutants/run_mutant.sh`` extracts the committed tree into a copy, replaces
-the old text once on the line nearest the recorded one, and runs
-``make test-<test>`` there. An edit that moves a mutated line must update its
-row.
+the old text once on the line nearest the recorded one, and runs ``make
+test-<test>`` there. An edit that moves a mutated line must update its row.
 
 * A mutant passes when it is killed (its test fails on a checker assertion, a
   model or testbench check or the cycle watchdog), proved equivalent (its row
@@ -689,40 +648,36 @@ row.
 * A row fails when its old text is not found, its new text leaves the file
   unchanged, or its test is a known issue.
 
-The lines were drawn once, at commit e4a2f24, with
-``dv/mutants/candidates.sh <files of the unit> | shuf`` per unit, without a
-seed. A candidate is an ``assign``, an assignment, an ``if`` or ``case``
-condition, a case item or a ``return`` outside the reset branch of a flop. The
-30 mutants were shared among the units by candidate count (largest
-remainder), leaving out the tops and the generated reciprocal table. Each
-shuffled list was walked from the top into a control share (valid, ready,
-enable, state, flag, count, pointer or condition) and a datapath share, so 15
-of the 30 are control. The fault is an inverted condition, an off-by-one, a
-wrong operand or bit, a stuck value or enable, or a dropped term.
+The lines were drawn once, at commit e4a2f24, with ``dv/mutants/candidates.sh
+<files of the unit> | shuf`` per unit, without a seed. A candidate is an
+``assign``, an assignment, an ``if`` or ``case`` condition, a case item or a
+``return`` outside the reset branch of a flop. The 30 mutants were shared among
+the units by candidate count (largest remainder), leaving out the tops and the
+generated reciprocal table, and each shuffled list was walked from the top
+into a control share (valid, ready, enable, state, flag, count, pointer or
+condition) and a datapath share, so 15 of the 30 are control.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit (files)
+   * - Unit (files beyond its prefix)
      - Candidates
      - Mutants
-   * - Host descriptor fetch, splitter, channel port, merge (``cnmp_host_df_``,
-       ``_sp_``, ``_cp_``, ``_mg_`` with the unit's top module)
+   * - Host descriptor fetch, splitter, channel port, merge
      - 549, 567, 548, 620
      - 4 each
-   * - Host registers (``cnmp_host_regs*``)
+   * - Host registers
      - 310
      - 2
-   * - Rank mailbox and decoder, scheduler (with ``cnmp_rank_slots``), address
+   * - Rank mailbox and decoder, scheduler (``cnmp_rank_slots``), address
        generator
      - 238, 134, 134
      - 1 each
-   * - Rank DRAM scheduler (with ``cnmp_rank_ds_*``, ``cnmp_rank_window``),
-       read return, reduction (with ``cnmp_rank_rd_*``, ``cnmp_rank_unpack``,
-       ``cnmp_rank_acc``)
+   * - Rank DRAM scheduler (``cnmp_rank_ds_*``, ``cnmp_rank_window``), read
+       return, reduction (``cnmp_rank_rd_*``, ``_unpack``, ``_acc``)
      - 217, 144, 217
      - 1 each
-   * - Rank result and registers (with ``cnmp_rank_res_fold``)
+   * - Rank result and registers (``cnmp_rank_res_fold``)
      - 244
      - 2
    * - Common library, FP units
@@ -731,19 +686,18 @@ wrong operand or bit, a stuck value or enable, or a dropped term.
 
 The rank rows name the shortest rank test that kills them.
 
-* ``cp_last_chunk`` frees a slot on an empty response, which a rank gives
-  after a rank reset that the port has not yet seen.
-  ``host_chan_rank_reset_read`` resets rank 1 once a dim-16 slot shows
-  complete, and ``a_free_not_held`` fires.
+* ``cp_last_chunk`` frees a slot on an empty response, which a rank gives after
+  a rank reset that the port has not yet seen. ``host_chan_rank_reset_read``
+  resets rank 1 once a dim-16 slot shows complete, and ``a_free_not_held``
+  fires.
 * ``df_beat_error`` is waived. It passes the beats after a failed beat of a
   head read to the prefetch, which counts fill, errors and the offsets
   frontier only while the stream error is clear. The failed beat, or the pop
-  that makes its read head, sets that error one cycle before any later beat
-  of the read, and only a drain clears it, after every read of the tenant has
-  retired. The fault therefore cannot be seen at the descriptor fetch ports.
-  This is argued, not proved, because an equivalence check over matched
-  registers does not hold the invariant between the read contexts and the
-  stream state.
+  that makes its read head, sets that error a cycle before any later beat of
+  the read, and only a drain after every read of the tenant has retired clears
+  it, so the fault cannot be seen at the descriptor fetch ports. This is
+  argued, not proved, because an equivalence check over matched registers does
+  not hold the invariant between the read contexts and the stream state.
 * ``mb_pick_row`` drops the marker check from the decoder's row pick, and
   ``rank_abort`` kills it on ``a_pick_outcome``.
 
@@ -756,38 +710,24 @@ with OpenSTA at 1,876 ps at the slow corner, with input and output delays of
 20% of the period on every port. Each run writes ``synth_summary.txt`` under
 ``build/synth/reports/asap7/<design>/base/``.
 
-* The rank is synthesized in one hierarchical run (``SYNTH_HIERARCHICAL = 1``,
-  keeping every module above 1,000 NAND2 equivalents), because a flat top is
-  one ABC call that does not finish in 40 minutes on the reduction alone.
-  Instance caching in the slang front end maps the 32 lanes once.
-* The host is built bottom-up, because it has not finished as one Yosys run
-  on this machine. Each part named in ``SYNTH_HOST_PARTS`` (the channel port
-  once, the descriptor fetch, the splitter, the host registers, and the
-  merge's input, slot, trace, order, adder and writer units) is synthesized
-  alone at its defaults in its own flow run, and the top is synthesized with
-  the parts as black boxes (``SYNTH_BLACKBOXES``), up to ``SYNTH_JOBS`` runs
-  at a time. ``syn/cnmp_stitch.py`` joins the netlists and fails unless every
-  instantiated module is defined once and every instance pin is a port of its
-  module. The stitched netlist replaces synthesis in the flow
-  (``SYNTH_NETLIST_FILES``) and is timed whole, so every path between parts
-  is timed. Logic is not optimized across a part boundary, so the channel
-  number on a port's input is not propagated into it.
+* The rank is one hierarchical run (``SYNTH_HIERARCHICAL = 1``, keeping every
+  module above 1,000 NAND2 equivalents), because a flat top is one ABC call
+  that does not finish in 40 minutes on the reduction alone.
+* The host is built bottom-up, because it has not finished as one Yosys run.
+  Each part in ``SYNTH_HOST_PARTS`` is synthesized alone in its own flow run
+  and the top with the parts as black boxes (``SYNTH_BLACKBOXES``), up to
+  ``SYNTH_JOBS`` at a time. ``syn/cnmp_stitch.py`` joins the netlists and
+  fails unless every instantiated module is defined once and every instance
+  pin is a port of its module. The stitched netlist replaces synthesis in the
+  flow (``SYNTH_NETLIST_FILES``) and is timed whole. Logic is not optimized
+  across a part boundary.
 
-================= ============ =============== ======
-Top               Cells        Cell area (µm²) Macros
-================= ============ =============== ======
-``cnmp_rank_top`` 1,227,101    157,575         34
-``cnmp_host_top`` not measured
-================= ============ =============== ======
-
-The slack of each top is in the README's results and known issues.
-
-``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run named modules alone from the
-configuration and constraints of their top, for example
-``make synth-rank_acc SYNTH_RANK_UNITS=cnmp_rank_acc``. The port delays stand
-in for the neighbouring units, so a path that crosses units is timed only in a
-whole-top run. Each row below is one run on a tree whose RTL of that unit is
-the present one.
+The whole rank has 1,227,101 cells of 157,575 µm² and 34 macros, and its slack
+is in the README's results. ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run
+named modules alone from the configuration and constraints of their top (for
+example ``make synth-rank_acc SYNTH_RANK_UNITS=cnmp_rank_acc``), where the port
+delays stand in for the neighbouring units. Each row below is one run on a
+tree whose RTL of that unit is the present one, and area excludes macros.
 
 ======================================== ======= ========== ====== ===========
 Unit, synthesized alone                  Cells   Area (µm²) Macros Setup slack
@@ -809,11 +749,12 @@ Unit, synthesized alone                  Cells   Area (µm²) Macros Setup slack
 ``cnmp_fp32_add`` (lane, fold and merge) 2,596   309        0      +598 ps
 ======================================== ======= ========== ====== ===========
 
-Area is that of the standard cells, without macros. The DRAM scheduler,
-``cnmp_rank_acc``, ``cnmp_rank_unpack``, ``cnmp_rank_rd_slots``,
-``cnmp_rank_rd_step`` and ``cnmp_rank_slots`` have not been synthesized alone
-on their present RTL, and the descriptor fetch, splitter and merge have not
-been synthesized whole as units.
+The DRAM scheduler, ``cnmp_rank_acc``, ``cnmp_rank_unpack``,
+``cnmp_rank_rd_slots``, ``cnmp_rank_rd_step`` and ``cnmp_rank_slots`` have not
+been synthesized alone on their present RTL, and the descriptor fetch,
+splitter and merge have not been synthesized whole as units. The worst paths
+of the mailbox and the scheduler start at each other's outputs after the 20%
+input delay, although in the whole top the pick comes from a flop.
 
 Layout
 ------
@@ -823,21 +764,20 @@ Layout
 configuration and constraints of their top, because neither top fits the
 flow's run time and memory whole.
 
-* A unit is synthesized flat for layout.
-* The floorplan is sized at 40% core utilization with a placement density of
-  0.60, and macros get a 2 µm halo. ``cnmp_rank_rd_step`` is set to 25%,
-  because at 40% its 2,455 pins do not fit the 2,016 pin sites.
+* A unit is synthesized flat. The floorplan is sized at 40% core utilization
+  with a placement density of 0.60 and a 2 µm macro halo, and
+  ``cnmp_rank_rd_step`` at 25%, because at 40% its 2,455 pins do not fit the
+  2,016 pin sites.
 * Hold is repaired with a 20 ps margin, because the flow repairs it on
   estimated parasitics and sign-off uses extracted ones.
 * After detailed route, ``syn/pnr_check.tcl`` reports the worst setup and hold
   slack at the WC and BC corners on OpenRCX parasitics, the unrouted nets, the
-  router's DRC count and the constraint check.
+  router's DRC count and the constraint check. A unit passes with every net
+  routed, no DRC violation, a clean constraint check and no negative slack at
+  either corner. A missing summary or a line of unknown form fails it.
 
-A unit passes with every net routed, no DRC violation, a clean constraint
-check and no negative slack at either corner. A missing summary or a line of
-unknown form fails the unit. Each row is one run of ``make pnr-<unit>``, with
-cells excluding fillers, taps and decaps. ``cnmp_rank_slots`` has changed
-since its run.
+Each row is one run of ``make pnr-<unit>``, with cells excluding fillers, taps
+and decaps. ``cnmp_rank_slots`` has changed since its run.
 
 ========================== ===== ========= ========= =========== ========= === ======
 Target                     Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC Result
@@ -851,15 +791,13 @@ Target                     Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC R
 ``pnr-cnmp_host_mg_abort`` 561   +932.1 ps +96.1 ps  +1,032.4 ps +44.8 ps  0   PASS
 ========================== ===== ========= ========= =========== ========= === ======
 
-The other units of the lists have not been laid out, ``cnmp_host_df_rings``
-(57,339 cells) among them. ``cnmp_rank_addr_gen`` and ``cnmp_host_sp_sel``
-have more port bits than such a die has pin sites.
-
+The other units of the lists have not been laid out. ``cnmp_rank_addr_gen``
+and ``cnmp_host_sp_sel`` have more port bits than such a die has pin sites.
 The largest units (``cnmp_rank_acc``, ``cnmp_rank_read_return``,
 ``cnmp_rank_res_fold``, ``cnmp_host_regs``, ``cnmp_host_chan_port`` and the
 merge's input, order, adder, slot and writer units) are more than the flow can
-route here and take no size parameters, so only ``make synth`` times them.
-The merge adder lane is laid out as ``cnmp_fp32_add``.
+route here and take no size parameters, so only ``make synth`` times them. The
+merge adder lane is laid out as ``cnmp_fp32_add``.
 
 Gate-level checks
 -----------------
@@ -869,40 +807,31 @@ Gate-level checks
 outside CI with a limit of ``GATE_TIMEOUT`` (7,200 s). The RAM macros use the
 models in ``syn/asap7/ram/models/``.
 
-* ``gate_rank_reset`` and ``gate_host_reset`` run the netlist in Icarus from
-  X. ``rst_n`` is held low for 16 cycles with every input idle, and in each of
-  the 200 cycles after release every control output below must be 0 or 1.
-  Every combinational cell is read as assignments that
-  ``dv/gate/cnmp_gate_inline.py`` builds from the platform's model of the
-  cell, because the models as they are need about 14 GB for the rank. The 169
-  cells were compared with their inlined form over every 0, 1, X and Z input.
-* ``gate_rank_smoke`` runs ``rank_smoke`` in Verilator on the rank netlist,
-  with only the checkers on the top's ports.
-* ``gate_sys_smoke`` runs ``sys_smoke`` on the host netlist, with
-  ``dv/gate/cnmp_host_top.sv`` holding the unbuilt channels idle.
+* ``gate_rank_reset`` and ``gate_host_reset`` run the netlist in Icarus from X.
+  ``rst_n`` is held low for 16 cycles with every input idle, and in each of the
+  200 cycles after release every control output must be 0 or 1. For the rank
+  these are ``rank_ctl_pkt_rsp_valid``, ``rank_ctl_win_released``,
+  ``rank_dram_cmd_valid`` and every bit of ``rank_dram_cmd``. For the host they
+  are every AXI valid and ready the host drives, ``s_apb_pready``,
+  ``host_ctl_req_valid`` and ``irq``.
+* ``gate_rank_smoke`` runs ``rank_smoke`` in Verilator on the rank netlist with
+  only the checkers on the top's ports, and ``gate_sys_smoke`` runs
+  ``sys_smoke`` on the host netlist with ``dv/gate/cnmp_host_top.sv`` holding
+  the unbuilt channels idle.
 
-================= ==================================================================================
-Top               Control outputs checked from X
-================= ==================================================================================
-``cnmp_rank_top`` ``rank_ctl_pkt_rsp_valid``, ``rank_ctl_win_released``, ``rank_dram_cmd_valid`` and
-                   every bit of ``rank_dram_cmd``
-``cnmp_host_top`` ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``,
-                   ``m_axi_rready``, ``s_axi_db_awready``, ``s_axi_db_wready``, ``s_axi_db_bvalid``,
-                   ``s_axi_db_arready``, ``s_axi_db_rvalid``, ``s_apb_pready``,
-                   ``host_ctl_req_valid`` and ``irq``
-================= ==================================================================================
+The macro models read X from a word never written and the wrappers do not
+reset their read-hold register, so the reset checks show that no control
+output depends on RAM contents before they are written. In Icarus every
+combinational cell is read as assignments that ``dv/gate/cnmp_gate_inline.py``
+builds from the platform's model of the cell, because the models as they are
+need about 14 GB for the rank. The 169 cells were compared with their inlined
+form over every 0, 1, X and Z input. For Verilator, flops come from
+``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus over
+20,000 random steps), ``dv/gate/cnmp_gate_share.py`` merges repeated modules,
+and the C++ is compiled ``GATE_BLOCK_JOBS`` (2) files at a time to stay within
+memory.
 
-The RAM macro models read X from a word never written, and the wrappers do not
-reset their read-hold register, so the checks show that no control output
-depends on RAM contents before they are written. For Verilator, flops come
-from ``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus over
-20,000 random steps), and ``dv/gate/cnmp_gate_share.py`` merges repeated
-modules, because a whole netlist does not fit one Verilator model. The
-netlist's C++ is compiled ``GATE_BLOCK_JOBS`` (2) files at a time to keep a
-large netlist within memory.
-
-Icarus takes about 7 kB a cell to compile a netlist, most of it for the
-inlined cells, so ``gate_host_reset`` on the whole host (an estimated 1.8
-million cells) needs about 13 GB. ``gate_host_reset`` and ``gate_sys_smoke``
-have not been run, because no host netlist exists yet, and
+Icarus takes about 7 kB a cell, so ``gate_host_reset`` on the whole host (an
+estimated 1.8 million cells) needs about 13 GB. ``gate_host_reset`` and
+``gate_sys_smoke`` have not been run, because no host netlist exists yet, and
 ``gate_rank_smoke`` has not been run on a rank netlist of the present tree.
