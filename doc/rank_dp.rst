@@ -8,14 +8,6 @@ which filled entry goes next. ``cnmp_rank_reduce`` owns the lanes, the
 accumulators and the per-slot state that the result unit reads. Their ports
 are those of the rank unit interfaces.
 
-.. code-block:: text
-
-   dram[s] -> rr_ecc[s] -> write port -> return buffer -> rr_release -> reduce
-   ds_rr_rd[s] --^ (issue FIFO)             ^ alloc, free list (ag, sched)
-
-   reduce: rd_step -> rd_lane x32 (dequant, unpack, mul, add) -> write-back buffer -> acc banks
-              ^ rd_slots (slot rows, counts, term ring)              result read port ^
-
 Read return
 -----------
 
@@ -23,13 +15,11 @@ Each subchannel has its own ``cnmp_rank_rr_ecc``. The eight beats of a cycle
 are registered, decoded by eight ``cnmp_hsiao_dec`` and registered again. The
 first half of a burst waits in a staging register, and the whole burst then
 moves into a one-burst register with the entry index popped from a 24-deep
-FIFO of issued RDs. Read data comes back in RD order, so the FIFO head names
-the burst.
-
-Both subchannel registers share the single write port of the return buffer
-(128 x 512), and subchannel 0 wins a tie. A subchannel completes at most one
-burst every two cycles, so the loser is written in the next cycle and nothing
-stalls the DRAM side (design review R3).
+FIFO of issued RDs, whose head names the burst because data returns in RD
+order. Both subchannel registers share the single write port of the return
+buffer (128 x 512), and subchannel 0 wins a tie. A subchannel completes at most
+one burst every two cycles, so the loser is written in the next cycle and
+nothing stalls the DRAM side.
 
 ``cnmp_rank_rr_release`` keeps every entry's ``rb_meta_t`` and these flags in
 flops:
@@ -38,44 +28,43 @@ flops:
   for a marker), ``picked`` once handed over;
 * ``dropped`` when a DRAM scheduler discarded the queued burst of an aborted
   slot. The entry counts as filled and leaves as a marker with ``poison`` and
-  cause ``CAUSE_ABORT`` unless already poisoned. A dropped parameter burst
-  also releases its row's data bursts;
+  ``CAUSE_ABORT`` unless already poisoned. A dropped parameter burst also
+  releases its row's data bursts;
 * ``ecc_poison`` when a beat was uncorrectable, so the burst leaves with
-  ``poison`` and cause ``CAUSE_ECC`` unless already poisoned;
+  ``poison`` and ``CAUSE_ECC`` unless already poisoned;
 * ``param_ready`` for INT data bursts, set once the row's parameter burst is
   written;
 * ``det_head`` for the oldest unreleased entry of a deterministic slot.
 
-The lowest free entry is registered as ``rr_ag_free_idx``. A parameter
-burst's write captures bytes 56 to 63, which are row bytes R-8 to R-1. INT8
-takes the FP32 scale and bias at bytes 56 and 60, and INT4 converts the FP16
-values at bytes 60 and 62. They are attached to every burst of the row as it
-is handed over.
+The lowest free entry is registered as ``rr_ag_free_idx``. A parameter burst's
+write captures bytes 56 to 63, which are row bytes R-8 to R-1. INT8 takes the
+FP32 scale and bias at bytes 56 and 60, and INT4 converts the FP16 values at
+bytes 60 and 62. They are attached to every burst of the row as it is handed
+over.
 
 An entry is eligible when it is busy, filled and not picked, and an INT data
 burst also needs ``param_ready`` and a deterministic one ``det_head``. A
-128-way ``cnmp_arb_rr`` picks one per cycle, and the burst goes into a
-three-deep output FIFO that drives ``rr_rd_*``. A pick is made only while the
-FIFO has room counting the burst in flight.
+128-way ``cnmp_arb_rr`` picks one per cycle into a three-deep output FIFO that
+drives ``rr_rd_*``, only while the FIFO has room counting the burst in flight.
+Default-mode entries are released in any order, and deterministic ones per
+slot in allocation order, at most one burst every two cycles per slot.
 
 In the handover cycle a data burst or marker frees its own entry. Every burst
-of an INT row counts one on the parameter entry, which is freed when the
-count reaches ``row_bursts``. The up to two frees a cycle are reported on
-``rr_sched_rb_free`` one cycle later. Deterministic entries form a linked
-list per slot, so one deterministic slot releases at most one burst every two
-cycles without holding back other slots. Corrected beats are counted per
-burst on ``rr_regs_ecc_corr_*``, and a burst with an uncorrectable beat is
-reported once on ``rr_regs_ecc_uncorr_*``.
+of an INT row counts one on the parameter entry, which is freed when the count
+reaches ``row_bursts``. The up to two frees a cycle are reported on
+``rr_sched_rb_free`` one cycle later. Corrected beats are counted per burst on
+``rr_regs_ecc_corr_*``, and a burst with an uncorrectable beat is reported
+once on ``rr_regs_ecc_uncorr_*``.
 
 Reduction pipeline
 ------------------
 
 A burst is taken into ``cnmp_rank_rd_step`` and issued as one or more steps,
-one a cycle. Each step carries a ``rd_step_t`` record down a shift register
-that moves with the FP units. Each of the 32 lanes (``cnmp_rank_rd_lane``,
-kept with ``keep_hierarchy``) registers its own copy of the step fields it
-uses, one stage ahead, so no step flop drives more than 32 loads. Flattened,
-synthesis would merge the copies back into one flop.
+one a cycle, each carrying a ``rd_step_t`` record down a shift register that
+moves with the FP units. Each of the 32 lanes (``cnmp_rank_rd_lane``, kept
+with ``keep_hierarchy``) registers its own copy of the step fields one stage
+ahead, so no step flop drives more than 32 loads. Flattened, synthesis would
+merge the copies back into one flop.
 
 ======= =====================================================================
 Stage   Work
@@ -90,53 +79,47 @@ Stage   Work
 11      sum pushed into the write-back buffer, slot counts updated
 ======= =====================================================================
 
-FP16 and BF16 bursts take one step, FP32 one step on the 16 lanes of one
-half, INT8 two and INT4 four. A step whose elements all lie at or past
-``dim`` is not issued. A burst with no element (a marker, a poisoned burst, a
-parameter-only burst or a burst of an aborted slot) still takes one empty
-step so that it is counted in order. The multiply by 1.0 makes every NaN
-canonical before the first-term write.
+FP16 and BF16 bursts take one step, FP32 one step on the 16 lanes of one half,
+INT8 two and INT4 four. A step whose elements all lie at or past ``dim`` is not
+issued. A burst with no element (a marker, a poisoned burst, a parameter-only
+burst or a burst of an aborted slot) still takes one empty step so that it is
+counted in order. The multiply by 1.0 makes every NaN canonical before the
+first-term write.
 
-Two conditions stop the whole pipeline, both decided one cycle ahead so that
-the enable is one flop:
+Two conditions stop the whole pipeline, both decided a cycle ahead so that the
+enable is one flop (``a_advance_exact``):
 
 * a result read takes every bank in the cycle after its request, so a step
   that needs its accumulator read then is held for one cycle;
-* a sum that finds the write-back buffer full with no entry of its own
-  address holds the pipeline until a bank drains one.
-
-The checker asserts that the registered enable equals these conditions
-(``a_advance_exact``).
+* a sum that finds the write-back buffer full with no entry of its own address
+  holds the pipeline until a bank drains one.
 
 Accumulators
 ------------
 
-Each copy is a bank of 256 x 1024 bits at address ``slot*8 + word``, word
-``w`` holding elements ``32w`` to ``32w+31``, built from two 256 x 512 RAMs
-with a shared address, so a step writes only the halves it covers. The
-16-element half is the unit of every hazard check.
+Each copy is a bank of 256 x 1024 bits at address ``slot*8 + word``, word ``w``
+holding elements ``32w`` to ``32w+31``, built from two 256 x 512 RAMs with a
+shared address, so a step writes only the halves it covers. The 16-element
+half is the unit of every hazard check.
 
 A copy's sum starts from its first term. ``cnmp_rank_rd_slots`` keeps an
 ``init`` bit per slot, copy and half (2,048 flops), cleared on
 ``slots_rd_open``. A step on a half whose bit is clear adds its term to -0.0
 and sets the bit at issue, and a step whose halves are all first issues no
-read. The init bits, the term ring tail and the count of bursts issued form
-the slot's row (``slot_row_t``), which the step unit holds while a burst's
-steps issue and writes back one cycle after each issue. An open always finds
-the slot with no row write in flight (``a_row_write_not_open``).
+read. The init bits, the term ring tail and the count of bursts issued form the
+slot's row (``slot_row_t``), which the step unit holds while a burst's steps
+issue and writes back one cycle after each issue. An open always finds the
+slot with no row write in flight (``a_row_write_not_open``).
 
-The write-back buffer has eight one-word entries with a half mask. A push to
-an address already in the buffer merges into its entry, so forwarding needs
-no age order. Per bank a result read comes first, then the reduction's read,
-and the buffer drains into a bank that neither uses. Read data is patched
-half by half from the buffer and then from the newer stage 11 sum.
-
-The stage 6 read sees sums that reach stage 11 one cycle later. A step three
-stages behind another on the same half takes the stage 11 sum into the adder
-input at stage 8. A step that needs a read waits in stage 0 while a step with
-an overlapping half of the same slot, copy and word is in stage 1 or 2.
-Stalls freeze every stage, so these distances hold, and read data that
-arrives during a stall is parked in a hold register.
+The write-back buffer has eight one-word entries with a half mask, and a push
+to an address already in it merges into its entry. Per bank a result read
+comes first, then the reduction's read, and the buffer drains into a bank that
+neither uses. Read data is patched half by half from the buffer and then from
+the newer stage 11 sum. A step three stages behind another on the same half
+takes the stage 11 sum into the adder input at stage 8. A step that needs a
+read waits in stage 0 while a step with an overlapping half of the same slot,
+copy and word is in stage 1 or 2. Stalls freeze every stage, and read data
+that arrives during a stall is parked in a hold register.
 
 Slot state
 ----------
@@ -146,40 +129,38 @@ Per slot the reduction keeps the allocations outstanding (+1 on
 mark flag, the poison flag with its first cause, and ``touched`` per copy.
 ``rd_res_complete`` is the end mark with no allocation outstanding while the
 slot is active, and a result read from the next cycle on sees every sum. The
-end mark and the term count are dropped while the slot is inactive, because
-the open notice arrives one cycle after ``slots_state`` shows the new bag and
-terms left by an aborted slot must not show for the new one. The data of a
-poisoned burst, or of a burst of a slot that is aborted or not active, is not
-added, but the burst is counted.
+end mark and the term count are dropped while the slot is inactive, because the
+open notice arrives one cycle after ``slots_state`` shows the new bag. The data
+of a poisoned burst, or of a burst of a slot that is aborted or not active, is
+not added, but the burst is counted.
 
 Deterministic terms
 -------------------
 
 A deterministic slot uses its 4 KiB as a ring of 64 halves of 16 FP32. Ring
 position ``H`` is copy ``H[5:4]``, word ``H[3:1]`` and half ``H[0]``, and term
-``k`` element ``e`` lies at ``H = (base_k + e/16) mod 64``. Terms are packed,
+``k`` element ``e`` lies at ``H = (base_k + e/16) mod 64``. Terms are packed at
 ``dim/16`` halves each, so the ring holds ``floor(64 / (dim/16))`` terms. The
-scheduler admits a deterministic row only while its slot has a place,
-counting places back on ``rd_sched_term_free`` (``a_term_place_free``).
+scheduler admits a deterministic row only while its slot has a place
+(``a_term_place_free``).
 
-Bursts of a term arrive in allocation order and are written without an add
-at the slot's tail, which moves by ``dim/16`` after the row's last
-allocation. A term that starts on an odd half straddles two words and is
-issued as two single-half steps with the lane halves swapped. A poisoned
-marker advances the ring like a term, and an end-only marker has no term.
-``rd_res_term_avail`` counts terms whose last step has been pushed, and
-``res_rd_term_pop`` removes the head at ``rd_res_term_head``.
+Bursts of a term arrive in allocation order and are written without an add at
+the slot's tail, which moves by ``dim/16`` after the row's last allocation. A
+term that starts on an odd half straddles two words and is issued as two
+single-half steps with the lane halves swapped. A poisoned marker advances the
+ring like a term, and an end-only marker has no term. ``rd_res_term_avail``
+counts terms whose last step has been pushed, and ``res_rd_term_pop`` removes
+the head at ``rd_res_term_head``.
 
 Testbench
 ---------
 
-The reduction testbench (``dv/unit/rank_reduce``) drives bursts of every
-format into ``cnmp_rank_reduce`` with random gaps and allocations that run
-ahead of the data, acts as the result unit, and compares every element bit
-for bit against a C model (binary32 SSE arithmetic, ``fmaf`` for
-dequantization, canonical NaN) that adds in acceptance order. It also checks
-completion against the end mark and the allocation count, and the error,
-cause and touched flags.
+The reduction testbench (``dv/unit/rank_reduce``) drives bursts of every format
+into ``cnmp_rank_reduce`` with random gaps and allocations that run ahead of
+the data, acts as the result unit, and compares every element bit for bit with
+a C model (binary32 SSE arithmetic, ``fmaf`` for dequantization, canonical
+NaN) that adds in acceptance order. It also checks completion against the end
+mark and the allocation count, and the error, cause and touched flags.
 
 ====================== =============================================================================
 Test                   Stimulus and check
