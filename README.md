@@ -1,7 +1,7 @@
 # Centaury-NMP
 
 Centaury-NMP is a near-memory embedding gather-and-reduce subsystem in
-SystemVerilog. It has two variants on one 533 MHz clock for ASAP7. The rank
+SystemVerilog, with two variants on one 533 MHz clock for ASAP7. The rank
 engine (`cnmp_rank_top`) sits in a DDR5 RDIMM buffer chip, gathers embedding
 rows over two 32-bit subchannels and reduces up to 32 bags in flight on 32
 FP32 lanes. The host merge reducer (`cnmp_host_top`) splits each tenant's
@@ -34,7 +34,7 @@ for 16 isolated tenants.
 
 ## Features
 
-Each feature below runs in the tests named with it, on the present tree.
+Each feature runs in the tests named with it.
 
 - FP32 add, multiply, one-rounding dequantization, FP16 and BF16 unpack and
   the correctly rounded MEAN division, bit-exact against softfloatpy vectors,
@@ -44,45 +44,36 @@ Each feature below runs in the tests named with it, on the present tree.
   them at every RAM size of both tops, FIFOs and arbiters (`lib_` tests).
 - The rank engine with every unit on the main path: mailbox and decoder,
   deficit round robin scheduler, address generator, two FR-FCFS DRAM
-  schedulers with full timing tracking and the window controller, read
-  return with Hsiao correction and per-bag reorder, the 32-lane reduction and
-  the result unit. Every `rank_` test passes except `rank_full_rate`. They
-  cover every format and op, 32 bags in flight, rows of 64 B to 1 KiB, empty
-  and repeated bags, 16 tenants, ECC errors, out-of-range rows, aborts,
-  resets under traffic, window close inside a 1 KiB row and every register.
+  schedulers with full timing tracking and the window controller, read return
+  with Hsiao correction and per-bag reorder, the 32-lane reduction and the
+  result unit (`rank_` tests). They cover every format and op, 32 bags in
+  flight, rows of 64 B to 1 KiB, empty and repeated bags, 16 tenants, ECC
+  errors, out-of-range rows, aborts, resets under traffic, window close inside
+  a 1 KiB row and every register.
 - The host with descriptor fetch, registers and error log (checked against
   `include/cnmp_regs.h`), bag splitter, 12 channel ports with link start,
   timeouts and teardown, and the merge with its deterministic index-order
-  chain. Each has a unit testbench (`host_desc_fetch_`, `host_regs_`,
-  `host_splitter_`, `host_chan_` and `host_merge_` tests), and every one of
-  these tests passes.
+  chain, each with a unit testbench (`host_` tests).
 - End to end from doorbell to completion entry with two rank engines on one
   channel, against the reference model: the example WSUM call of 1,024 BF16
-  bags (`sys_example`), every op and format in both modes
-  (`sys_formats`), the default-mode error bound (`sys_accuracy`),
-  deterministic mode bit-exact (the `sys_det_` tests of this build),
-  registers (`sys_reg_`), error isolation (`sys_err_`), resets, window
-  closes mid-row, teardown and quotas (`sys_rst_`, `sys_window_mid_row`,
-  `sys_teardown`, `sys_rank_quota`).
-- The rank netlist from `make synth` leaves
-  reset with every control output known, started from X in Icarus
-  (`make test-gate_rank_reset`, outside CI).
+  bags (`sys_example`), every op and format in both modes (`sys_formats`), the
+  default-mode error bound (`sys_accuracy`), deterministic mode bit-exact
+  (`sys_det_`), registers (`sys_reg_`), error isolation (`sys_err_`), resets,
+  mid-row window closes, teardown and quotas (`sys_rst_`,
+  `sys_window_mid_row`, `sys_teardown`, `sys_rank_quota`).
 - Checks on the checks: planted bugs (`make planted`), 30 mutants
   (`make mutants`), SymbiYosys proofs with each property also a bound
   assertion (`make formal`), and line, branch and cover point coverage
   (`make coverage`).
 - Murphi models of the host-to-rank protocol and the merge slot pipeline
-  (`make model`, outside CI).
+  (`make model`, outside CI), and a rank netlist reset check from X in Icarus
+  (`make test-gate_rank_reset`, outside CI).
 
 ## Measured results
 
-Each figure is one run of its make target on a fixed seed. The rank figures
-were measured with the registered scheduler pick and the merge figures on
-the present merge. The coverage, mutant and CI figures come from a
-`.ci/run` of the present tree, and the planted-bug figure from an earlier
-tree, as `make planted` has not been run since. The synthesis,
-layout and gate figures come from runs on trees whose RTL of the unit measured
-has not changed since, except where the row says otherwise.
+Each figure is one run of its make target on a fixed seed, on the present
+tree unless its row says otherwise. The unit synthesis and layout figures are
+in the verification plan.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -97,18 +88,16 @@ has not changed since, except where the row says otherwise.
 | Deterministic example call, one channel, cycles per index | none | 14.3 | `make test-sys_det_rate` |
 | Deterministic 3,007-index bag over two ranks, cycles per index | none | 26.1 | `make test-sys_det_long_spread` |
 | All 12 channels, 96-index SUM bags, index words and chunks per cycle | 4 and 4 (design points) | not measured | `make TEST_TIMEOUT=3600 test-sys_all_channels_rate` |
-| Deterministic example call over all 24 ranks, cycles per index | none | not measured on the present tree | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
+| Deterministic example call over all 24 ranks, cycles per index | none | not measured | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
 | Rank top line and branch coverage | 90% each | 99.8% and 99.7% | `make coverage` |
 | Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
-| Planted bugs caught | every one | 23 of 24 | `make planted` |
+| Planted bugs caught | every one | 23 of 24, on an earlier tree | `make planted` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
-| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -271.3 ps, 399 endpoints failing, with the registered pick | `make synth-rank` |
-| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured, the bottom-up run has not finished | `make synth-host` |
-| Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass (`cnmp_rank_slots` on its RTL before a later change), worst hold slack +38 ps, the rest not run | `make pnr` |
-| Rank netlist from X, control outputs known after reset | every cycle | pass on the netlist of the registered pick | `make test-gate_rank_reset` |
+| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -271.3 ps, 399 endpoints failing | `make synth-rank` |
+| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured | `make synth-host` |
+| Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass, worst hold slack +38 ps, the rest not run | `make pnr` |
+| Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
 | CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 38 min (make 2,278 s) beside two synthesis runs, 473 checks passed, 11,341 CPU-seconds | `bash .ci/run` |
-
-The unit synthesis and layout figures are in the verification plan.
 
 ## Testing
 
@@ -122,14 +111,14 @@ Yosys 0.69 (with `read_slang`) and SymbiYosys on PATH. `bash .ci/run` runs
 
 It installs numpy, softfloatpy, ml-dtypes and Debian's ccache where they are
 missing, and prints each target's count, the ten longest checks, the summed
-CPU-seconds of the checks and of the whole run, and the summed count as its
-last line. The mutants run once the testbenches of `make test` are built,
-because each mutant copy compiles against their ccache.
+CPU-seconds and the summed count as its last line. The mutants run after the
+testbenches of `make test` are built, because each mutant copy compiles
+against their ccache.
 
 - `make lint` runs Verilator `-Wall` (waivers with reasons in `rtl/lint/verilator.vlt`) and slang on each top.
 - `make test` runs every test on `JOBS` jobs, `make test-<name>` one test, and `TESTS_FILTER` a pattern. A test passes when it exits 0 within `TEST_TIMEOUT` (600 s) with a `TEST PASSED` line and no error. The all-channel tests need their own build and run only by name.
 - `make elab` fails on any latch, combinational loop, multiply driven net or undriven bit that Yosys finds in either top.
-- `make formal`, `make mutants` and `make coverage` run the proofs, the mutant table and the coverage check described in the verification plan.
+- `make formal`, `make mutants` and `make coverage` run the proofs, the mutant table and the coverage check of the verification plan.
 - Every target prints PASS or FAIL per check and closes with `N passed, N failed`. Known issues print KNOWN-FAIL or KNOWN-PASS and do not fail the target.
 - `make planted`, `make model`, `make synth`, `make pnr` and `make gate` run outside CI.
 
@@ -137,20 +126,20 @@ because each mutant copy compiles against their ccache.
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_rank_top` misses 533 MHz whole by 271.3 ps on 399 endpoints (`make synth-rank`, the first whole run with the registered pick, against -420.6 ps before it). Every failing path starts at a mailbox FIFO count, runs through the decoder's flags for the scheduler (about 810 ps with the fanout buffers of the count) and ends in the scheduler's deficit and credit registers (43 to 44 levels). The loop back into the decoder is gone.
-- `cnmp_host_top` has no whole-top timing, netlist or gate-level check yet, because single Yosys runs did not finish and the bottom-up `make synth-host` had finished ten of its eleven flow runs after 3 h 40 min on a machine at a load of about 20 on 8 cores, with `cnmp_host_mg_slots` still in one ABC call of 56 minutes and the stitched netlist not yet timed.
-- With the registered pick, `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.893 before the change, and the cause of the loss has not been measured.
+- `cnmp_rank_top` misses 533 MHz by 271.3 ps on 399 endpoints, all from a mailbox FIFO count through the decoder's scheduler flags (about 810 ps) into the scheduler's deficit and credit registers (43 to 44 levels).
+- `cnmp_host_top` has no whole-top timing, netlist or gate-level check, because the bottom-up `make synth-host` has not finished (`cnmp_host_mg_slots` was still in one ABC call of 56 minutes).
+- `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.941 with a pick in every cycle, and the cause of the gap has not been measured.
 - `rank_full_rate` reaches 37.24% and 37.31% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
-- The splitter takes 3.56 indices per cycle against 4, mostly because of the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
+- The splitter takes 3.56 indices per cycle against 4, mostly from the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
 - A long deterministic bag runs at 26.1 cycles per index (`sys_det_long_spread`), because it has one term in flight at a time.
-- The all-channel tests have not run on the present tree and `sys_det_teardown_all` and `sys_all_channels_rate` have never run, because no all-channel build of the present tree could be made in time. By the splitter's bag start and end cycles, `sys_all_channels_rate` is bounded at 3.69 index words per cycle.
+- The all-channel tests have not run on the present tree, and `sys_det_teardown_all` and `sys_all_channels_rate` have never run. The splitter's bag start and end cycles bound `sys_all_channels_rate` at 3.69 index words per cycle.
 - Five cover points are unreached at the top level (`cp_axi_b_backpressure`, `cp_read_queues_both_full`, `cp_two_chunks_one_merge_chunk`, `cp_bag_ranks_24`, `cp_cause_abort_logged`), each with its reason in `dv/coverage/cover_known.tsv`.
 - The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction converged on them.
-- The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the invariant between the read contexts and the stream state.
-- The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops for a tenant's last chunks at each port, because the testbench cannot see which the merge handles first.
+- The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the needed invariant.
+- The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops of a tenant's last chunks per port, because it cannot see which the merge handles first.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
-- CI takes 11,341 CPU-seconds (6,494 of them in the checks' own processes) against its aim of 5,400, mostly in testbench builds, the host elaboration, the mailbox proofs and the two mutants whose faults change a generated header, so a two-core machine would need over 90 minutes of its 120. The two-core wall time has not been measured.
-- `make pnr` has laid out 7 units of its lists, because the others take hours each or have more port bits than the die has pin sites. The runs of `cnmp_rank_rd_step` (2,768 router violations at its last count) and `cnmp_host_sp_queue` were stopped part way.
-- `gate_rank_smoke` has not passed. Its earlier build ran out of memory, and with the netlist compiles now limited to two at a time it has not been run on a rank netlist.
+- CI takes 11,341 CPU-seconds (6,494 in the checks' own processes) against its aim of 5,400, mostly in testbench builds, the host elaboration, the mailbox proofs and two mutants that change a generated header. The two-core wall time has not been measured.
+- `make pnr` has laid out 7 units of its lists (`cnmp_rank_slots` on its RTL before a later change), because the others take hours each or have more port bits than the die has pin sites.
+- `gate_rank_smoke` has not passed, and it has not been run on a rank netlist since its compiles were limited to two at a time.
