@@ -27,34 +27,30 @@ snapshot queue, so a packet written in the same cycle is not seen. A packet
 written in the cycle before is still in the mailbox input register, so the
 slot table and the mailbox add the slot it opens and the FIFO entry it takes
 to the snapshot. The s1 decision is the single point where per-slot state is
-read and written, so back-to-back reads of one slot need no bypass. A slot
-whose last chunk has been read is marked done until the slot table lowers
-``active``, so a repeated read gets an empty response.
+read and written. A slot whose last chunk has been read is marked done until
+the slot table lowers ``active``, so a repeated read gets an empty response.
 
 Chunk reads
 -----------
 
 A chunk read of a default-mode slot returns a chunk only if the slot is
 active, not aborted, complete and not yet freed, and the chunk is below
-``dim/16``. Any other chunk read gets ``RSP_EMPTY``. Reading chunk
-``dim/16 - 1`` sends ``res_slots_free`` one cycle after the decision. The unit
-records each slot's table from the row stream (``mbx_ag_row``) and takes
-``dim`` from that descriptor at read time. A table that is not valid, or of
-``dim`` 0, gives the slot no length, so every read of it is in range, none is
-its last, and each is flagged with the bag's first cause or ``CAUSE_OWNER``.
+``dim/16``. Any other chunk read gets ``RSP_EMPTY``. Reading chunk ``dim/16 -
+1`` sends ``res_slots_free`` one cycle after the decision. The unit records
+each slot's table from the row stream (``mbx_ag_row``) and takes ``dim`` from
+that descriptor at read time. A table that is not valid, or of ``dim`` 0,
+gives the slot no length, so every read of it is in range, none is its last,
+and each is flagged with the bag's first cause or ``CAUSE_OWNER``.
 
 Chunk ``c`` is half ``c mod 2`` of accumulator word ``c/2``. The fold
-(``cnmp_rank_res_fold``) adds the 16 lanes of that half as
-``(c0 + c1) + (c2 + c3)`` with 48 instances of ``cnmp_fp32_add``. A copy that
-the bag did not touch enters as -0.0, which gives exactly the result of
-skipping it, because every NaN in an accumulator is already canonical. A slot
-completed with no copy touched reads as +0.0.
-
-Every accumulator read loads all four copies of the word into a staging
-register tagged with slot and word, so chunks ``2w`` and ``2w+1`` cost one
-accumulator read. The tag is dropped when its slot stops being readable or
-its last chunk is read. A term read leaves the tag invalid, because the
-reduction may still be writing the other half of the word.
+(``cnmp_rank_res_fold``) adds the 16 lanes of that half as ``(c0 + c1) + (c2 +
+c3)`` with 48 instances of ``cnmp_fp32_add``. A copy that the bag did not
+touch enters as -0.0, which gives exactly the result of skipping it, because
+every NaN in an accumulator is already canonical. A slot completed with no
+copy touched reads as +0.0. Every accumulator read loads all four copies of
+the word into a staging register tagged with slot and word, so chunks ``2w``
+and ``2w+1`` cost one accumulator read. The tag is dropped when its slot stops
+being readable, when its last chunk is read, and on a term read.
 
 Deterministic terms
 -------------------
@@ -62,20 +58,17 @@ Deterministic terms
 Chunk ``c`` of the head term is at ring position ``rd_res_term_head + c``
 modulo 64, so a term may wrap from copy 3 back to copy 0, and the fold passes
 that half through with the other copies at -0.0. A chunk read returns a term
-only while the slot is active, not aborted and has a term ready. Reading
-chunk ``dim/16 - 1`` pops the head term and, if the slot is complete and this
-was its last term, frees the slot. ``term_seq`` counts the pops since the slot
+only while the slot is active, not aborted and has a term ready. Reading chunk
+``dim/16 - 1`` pops the head term and, if the slot is complete and this was
+its last term, frees the slot. ``term_seq`` counts the pops since the slot
 opened.
 
-A deterministic slot whose last packet is end-only can complete after its
-last term was popped. It is freed without a read once it is complete with no
-term left and no pop on its way. The reduction's head and count lag the
-decision by two cycles, so the decision adds the previous cycle's pop back in
-and the status snapshot subtracts the pops of the two latest decisions from
+A deterministic slot whose last packet is end-only can complete after its last
+term was popped. It is freed without a read once it is complete with no term
+left and no pop on its way. The reduction's head and count lag the decision by
+two cycles, so the decision adds the previous cycle's pop back in and the
+status snapshot subtracts the pops of the two latest decisions from
 ``term_avail``.
-
-Aborted slots
--------------
 
 An aborted slot is freed without a read once its abort end marker has been
 reduced. The address generator reports the marker's allocation on
@@ -87,14 +80,13 @@ term frees, which go first.
 Registers
 ---------
 
-``cnmp_rank_regs`` decodes the register map of the interface specification
-from ``mbx_regs_*``. A write updates the addressed flops in the next cycle. A
-read finishes in the cycle after ``mbx_regs_rd_valid``, when
-``regs_res_rd_seq`` increments and ``regs_res_rd_addr`` and
-``regs_res_rd_data`` take the register. Addresses that are not a multiple of
-4 are unmapped. The error counters are 32 bits and wrap, and each kind has one
-adder shared by the 16 tenants, so a counter changes two cycles after its
-event.
+``cnmp_rank_regs`` decodes the register map of the interface specification from
+``mbx_regs_*``. A write updates the addressed flops in the next cycle. A read
+finishes in the cycle after ``mbx_regs_rd_valid``, when ``regs_res_rd_seq``
+increments and ``regs_res_rd_addr`` and ``regs_res_rd_data`` take the
+register. Addresses that are not a multiple of 4 are unmapped. The error
+counters are 32 bits and wrap, and each kind has one adder shared by the 16
+tenants, so a counter changes two cycles after its event.
 
 ===================== ============================ ==========================
 Counter               Event                        Step
