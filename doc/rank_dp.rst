@@ -11,15 +11,13 @@ are those of the rank unit interfaces.
 Read return
 -----------
 
-Each subchannel has its own ``cnmp_rank_rr_ecc``. The eight beats of a cycle
-are registered, decoded by eight ``cnmp_hsiao_dec`` and registered again. The
-first half of a burst waits in a staging register, and the whole burst then
-moves into a one-burst register with the entry index popped from a 24-deep
-FIFO of issued RDs, whose head names the burst because data returns in RD
-order. Both subchannel registers share the single write port of the return
-buffer (128 x 512), and subchannel 0 wins a tie. A subchannel completes at most
-one burst every two cycles, so the loser is written in the next cycle and
-nothing stalls the DRAM side.
+Each subchannel has its own ``cnmp_rank_rr_ecc``, which decodes the eight
+beats of a cycle between two registers, stages the first half of a burst and
+moves the whole burst into a one-burst register with the entry index from a
+24-deep FIFO of issued RDs. Both subchannels share the single write port of
+the return buffer (128 x 512), and subchannel 0 wins a tie. A subchannel
+completes at most one burst every two cycles, so the loser is written in the
+next cycle and nothing stalls the DRAM side.
 
 ``cnmp_rank_rr_release`` keeps every entry's ``rb_meta_t`` and these flags in
 flops:
@@ -61,10 +59,10 @@ Reduction pipeline
 
 A burst is taken into ``cnmp_rank_rd_step`` and issued as one or more steps,
 one a cycle, each carrying a ``rd_step_t`` record down a shift register that
-moves with the FP units. Each of the 32 lanes (``cnmp_rank_rd_lane``, kept
-with ``keep_hierarchy``) registers its own copy of the step fields one stage
-ahead, so no step flop drives more than 32 loads. Flattened, synthesis would
-merge the copies back into one flop.
+moves with the FP units. Each of the 32 lanes (``cnmp_rank_rd_lane``) keeps
+its own registered copy of the step fields. The lanes are kept with
+``keep_hierarchy``, because a flat synthesis merges the copies back into one
+flop with 32 times the load.
 
 ======= =====================================================================
 Stage   Work
@@ -98,28 +96,25 @@ Accumulators
 ------------
 
 Each copy is a bank of 256 x 1024 bits at address ``slot*8 + word``, word ``w``
-holding elements ``32w`` to ``32w+31``, built from two 256 x 512 RAMs with a
-shared address, so a step writes only the halves it covers. The 16-element
-half is the unit of every hazard check.
+holding elements ``32w`` to ``32w+31``, built from two 256 x 512 RAMs so that
+a step writes only the halves it covers. The 16-element half is the unit of
+every hazard check.
 
 A copy's sum starts from its first term. ``cnmp_rank_rd_slots`` keeps an
-``init`` bit per slot, copy and half (2,048 flops), cleared on
-``slots_rd_open``. A step on a half whose bit is clear adds its term to -0.0
-and sets the bit at issue, and a step whose halves are all first issues no
-read. The init bits, the term ring tail and the count of bursts issued form the
-slot's row (``slot_row_t``), which the step unit holds while a burst's steps
-issue and writes back one cycle after each issue. An open always finds the
-slot with no row write in flight (``a_row_write_not_open``).
+``init`` bit per slot, copy and half, cleared on ``slots_rd_open``. A step on a
+half whose bit is clear adds its term to -0.0 and sets the bit at issue, and a
+step whose halves are all first issues no read. The init bits, the term ring
+tail and the count of bursts issued form the slot's row (``slot_row_t``). An
+open always finds the slot with no row write in flight
+(``a_row_write_not_open``).
 
 The write-back buffer has eight one-word entries with a half mask, and a push
 to an address already in it merges into its entry. Per bank a result read
 comes first, then the reduction's read, and the buffer drains into a bank that
-neither uses. Read data is patched half by half from the buffer and then from
-the newer stage 11 sum. A step three stages behind another on the same half
-takes the stage 11 sum into the adder input at stage 8. A step that needs a
-read waits in stage 0 while a step with an overlapping half of the same slot,
-copy and word is in stage 1 or 2. Stalls freeze every stage, and read data
-that arrives during a stall is parked in a hold register.
+neither uses. Read data is patched from the buffer and then from the newer
+stage 11 sum, a step three stages behind another on the same half takes the
+stage 11 sum at stage 8, and a step that needs a read waits in stage 0 while an
+overlapping half of the same slot, copy and word is in stage 1 or 2.
 
 Slot state
 ----------
