@@ -39,10 +39,10 @@ packet of one rank never holds back the other. A packer opens a packet on
 ``[32k+31:32k]``, and closes it on ``pkt_last`` or ``ENTRY_CLOSE``.
 ``ENTRY_END`` becomes a packet of its own with count 0 and ``last`` set.
 
-Each rank's requests are taken in this order: a control packet (reset rank,
+Each rank's requests go in this priority: a control packet (reset rank,
 register access, abort tenant), abort slot, a status read, then chunk reads
 and instruction packets in turn. A round-robin arbiter picks one rank per
-cycle into the request register, which is held stable while not ready.
+cycle into the request register, which holds while not ready.
 
 At most 8 reads are in flight per rank, one of them a status read. A chunk
 read is issued only while a place in the 16-entry chunk buffer is free, and
@@ -65,11 +65,10 @@ is sent. A status that shows an ended default-mode slot complete hands it to
 the read sequencer, which reads chunks 0 to ``dim/16 - 1`` in order. The slot
 is reported free once the response to its last chunk has arrived unflagged.
 
-A flagged response does not show whether the rank freed the slot, so the port
-fences the slot, sends abort slot and reports the slot free once a later
-status shows it free. The flagged chunk still goes to the merge. The port does
-this on its own, because the merge counts a source as read once its last chunk
-is in, so a one-chunk bag gets no abort from the merge.
+On a flagged response the port fences the slot, sends abort slot and reports
+the slot free once a later status shows it free, and the flagged chunk still
+goes to the merge. The port does this on its own, because the merge sends no
+abort for a source whose last chunk is in.
 
 A deterministic slot is reported free once a status issued after its last
 packet shows it free. The slot table keeps three counts per deterministic
@@ -80,11 +79,10 @@ slot:
 * recent, the pops issued after the status read in flight.
 
 A status sets the available count to its ``term_avail`` less the owed and
-recent terms, and a grant takes one off in the next cycle, so the merge never
-sees a term twice. The read sequencer reads chunks 0 to ``dim/16 - 1`` of the
-head term of an owed slot with ``term`` and ``term_seq``, and waits one cycle
-after a term. The timer of a deterministic slot runs only while the slot has
-no term available or owed, because the merge takes a bag's terms in index
+recent terms, and a grant takes one off in the next cycle. The read sequencer
+reads chunks 0 to ``dim/16 - 1`` of the head term of an owed slot and waits
+one cycle after a term. A deterministic slot's timer runs only while the slot
+has no term available or owed, because the merge takes a bag's terms in index
 order over every rank.
 
 Link start
@@ -149,10 +147,10 @@ free report the testbench also checks the rank's own slot table.
 
 The unit testbench joins one port to two ``cnmp_rank_top`` through a
 controller model with random request backpressure. The DRAM model returns
-``(n mod 7) + 1`` for every element of local row ``n`` with valid check bits.
-A splitter model packs random bags with every form of packet end, and a merge
-model checks the tags, source, slot and value of every chunk and drives
-aborts. Every test runs on seeds 1 and 2 from random initial state.
+``(n mod 7) + 1`` for every element of local row ``n``. A splitter model packs
+random bags with every form of packet end, and a merge model checks the tags,
+source, slot and value of every chunk and drives aborts. Every test runs on
+seeds 1 and 2 from random initial state.
 
 .. list-table::
    :header-rows: 1
