@@ -803,5 +803,4 @@ Code Cause                                                Detected in           
 ==== ==================================================== ======================== =====================================
 
 A single-bit ECC error is corrected and counted in ``ERR_ECC_CORR`` of the
-tenant whose row it hit. An aborted bag's vector is not written, and every
-cause is logged against the tenant that owns the bag and no other.
+tenant whose row it hit.
