@@ -710,17 +710,12 @@ with OpenSTA at 1,876 ps at the slow corner, with input and output delays of
 20% of the period on every port. Each run writes ``synth_summary.txt`` under
 ``build/synth/reports/asap7/<design>/base/``.
 
-* The rank is one hierarchical run (``SYNTH_HIERARCHICAL = 1``, keeping every
-  module above 1,000 NAND2 equivalents), because a flat top is one ABC call
-  that does not finish in 40 minutes on the reduction alone.
+* The rank is one hierarchical run (``SYNTH_HIERARCHICAL = 1``), because a
+  flat top is one ABC call that does not finish in 40 minutes.
 * The host is built bottom-up, because it has not finished as one Yosys run.
-  Each part in ``SYNTH_HOST_PARTS`` is synthesized alone in its own flow run
-  and the top with the parts as black boxes (``SYNTH_BLACKBOXES``), up to
-  ``SYNTH_JOBS`` at a time. ``syn/cnmp_stitch.py`` joins the netlists and
-  fails unless every instantiated module is defined once and every instance
-  pin is a port of its module. The stitched netlist replaces synthesis in the
-  flow (``SYNTH_NETLIST_FILES``) and is timed whole. Logic is not optimized
-  across a part boundary.
+  Each part in ``SYNTH_HOST_PARTS`` is synthesized alone and the top with the
+  parts as black boxes, and ``syn/cnmp_stitch.py`` joins the netlists, which
+  are then timed whole. Logic is not optimized across a part boundary.
 
 The whole rank has 1,227,101 cells of 157,575 µm² and 34 macros, and its slack
 is in the README's results. ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run
@@ -752,9 +747,7 @@ Unit, synthesized alone                  Cells   Area (µm²) Macros Setup slack
 The DRAM scheduler, ``cnmp_rank_acc``, ``cnmp_rank_unpack``,
 ``cnmp_rank_rd_slots``, ``cnmp_rank_rd_step`` and ``cnmp_rank_slots`` have not
 been synthesized alone on their present RTL, and the descriptor fetch,
-splitter and merge have not been synthesized whole as units. The worst paths
-of the mailbox and the scheduler start at each other's outputs after the 20%
-input delay, although in the whole top the pick comes from a flop.
+splitter and merge have not been synthesized whole as units.
 
 Layout
 ------
@@ -764,10 +757,9 @@ Layout
 configuration and constraints of their top, because neither top fits the
 flow's run time and memory whole.
 
-* A unit is synthesized flat. The floorplan is sized at 40% core utilization
-  with a placement density of 0.60 and a 2 µm macro halo, and
-  ``cnmp_rank_rd_step`` at 25%, because at 40% its 2,455 pins do not fit the
-  2,016 pin sites.
+* A unit is synthesized flat and placed at 40% core utilization with a
+  density of 0.60 and a 2 µm macro halo (``cnmp_rank_rd_step`` at 25%, because
+  at 40% its 2,455 pins do not fit the 2,016 pin sites).
 * Hold is repaired with a 20 ps margin, because the flow repairs it on
   estimated parasitics and sign-off uses extracted ones.
 * After detailed route, ``syn/pnr_check.tcl`` reports the worst setup and hold
@@ -822,16 +814,14 @@ models in ``syn/asap7/ram/models/``.
 The macro models read X from a word never written and the wrappers do not
 reset their read-hold register, so the reset checks show that no control
 output depends on RAM contents before they are written. In Icarus every
-combinational cell is read as assignments that ``dv/gate/cnmp_gate_inline.py``
-builds from the platform's model of the cell, because the models as they are
-need about 14 GB for the rank. The 169 cells were compared with their inlined
-form over every 0, 1, X and Z input. For Verilator, flops come from
-``dv/gate/cnmp_gate_seq_cells.v`` (checked against the UDPs in Icarus over
-20,000 random steps), ``dv/gate/cnmp_gate_share.py`` merges repeated modules,
-and the C++ is compiled ``GATE_BLOCK_JOBS`` (2) files at a time to stay within
-memory.
+combinational cell is replaced by assignments that
+``dv/gate/cnmp_gate_inline.py`` builds from the platform's cell model, because
+the models as they are need about 14 GB for the rank. All 169 cells were
+compared with their inlined form over every 0, 1, X and Z input. For
+Verilator, flops come from ``dv/gate/cnmp_gate_seq_cells.v``, checked against
+the UDPs in Icarus over 20,000 random steps.
 
-Icarus takes about 7 kB a cell, so ``gate_host_reset`` on the whole host (an
-estimated 1.8 million cells) needs about 13 GB. ``gate_host_reset`` and
-``gate_sys_smoke`` have not been run, because no host netlist exists yet, and
-``gate_rank_smoke`` has not been run on a rank netlist of the present tree.
+``gate_host_reset`` and ``gate_sys_smoke`` have not been run, because no host
+netlist exists yet. ``gate_host_reset`` on the whole host (an estimated 1.8
+million cells) would need about 13 GB. ``gate_rank_smoke`` has not been run on
+a rank netlist of the present tree.
