@@ -80,8 +80,8 @@ slot:
 
 A status sets the available count to its ``term_avail`` less the owed and
 recent terms, and a grant takes one off in the next cycle. The read sequencer
-reads chunks 0 to ``dim/16 - 1`` of the head term of an owed slot and waits
-one cycle after a term. A deterministic slot's timer runs only while the slot
+reads chunks 0 to ``dim/16 - 1`` of the head term of an owed slot with
+``term`` and ``term_seq``, and waits one cycle after a term. A deterministic slot's timer runs only while the slot
 has no term available or owed, because the merge takes a bag's terms in index
 order over every rank.
 
