@@ -44,7 +44,7 @@ Plan review
      - high
      - Quantum of ``weight * 2`` bursts, a new tenant goes next, only a head
        row that fits is picked, and one queue entry is reserved per
-       backlogged tenant. Added later without a second review: a new tenant
+       backlogged tenant. Not reviewed separately: a new tenant
        takes one row on credit, oldest first, the turn holder leaves room for
        it, and its first burst passes older misses.
      - ``rank_first_burst`` and its ``_int4``, ``_one_bank``,
