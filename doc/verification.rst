@@ -486,20 +486,26 @@ or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - Kind
      - SVA in the tests
    * - ``rank_sched_credits``
-     - Read queue and return buffer free counts equal their size less the
-       entries picked and not given back. Every pick is of a backlogged
-       tenant.
+     - The free counts that a pick sees (the stored counts less the charge of
+       the pick in flight) equal their size less the entries picked and not
+       given back, and the stored counts exceed them by exactly that charge.
+       Every pick is of a backlogged tenant and takes no entry held past
+       capacity.
      - 16 tenants, any weights, rows of 1 to 16 bursts and markers, any
        return pattern
      - complete, depth 2
      - ``a_rq_capacity``, ``a_rq_not_negative``, ``a_rb_capacity``,
-       ``a_rb_not_negative``, ``a_pick_backlogged``
+       ``a_rb_not_negative``, ``a_pick_backlogged``,
+       ``a_rq_charge_in_flight``, ``a_rb_charge_in_flight``
    * - ``rank_sched_deficit``
-     - Every signed deficit stays from -32 (one early row from one row of
-       debt) to 45 (a carry of 15 and a quantum of 30).
+     - Every signed deficit that a decision sees stays from -32 (one early row
+       from one row of debt) to 45 (a carry of 15 and a quantum of 30). The
+       stored deficit of the pick's tenant exceeds it by exactly the pick's
+       charge (0 to 16), and every other stored deficit equals it.
      - as above
      - complete, depth 6
-     - ``a_deficit_bound``
+     - ``a_deficit_bound``, ``a_deficit_charge_in_flight``,
+       ``a_charge_bound``
    * - ``rank_sched_first_pick``
      - A tenant backlogged from idle gets its first row within 40 cycles, with
        at most 112 rows of others picked meanwhile (two turns of 45 bursts and
@@ -526,8 +532,9 @@ or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - bounded, depth 8
      - ``a_head_entry``, ``a_next_entry``
    * - ``rank_mailbox_flags``
-     - The registered head flags (slot aborted, term fits, marker on offer)
-       and ``mbx_sched_ready`` equal a lookup of the slot table and term
+     - The registered compares of every FIFO count (0, 1, 2, 3, nonzero, two
+       or more) equal the count. The registered head flags (slot aborted, term
+       fits, marker on offer) and ``mbx_sched_ready`` equal a lookup of the slot table and term
        rings. A queued packet's slot neither opens nor frees in the cycle of
        its flags. The pick in flight is carried out only for a tenant with a
        queued packet at the offered cost, an offered marker is live, and no
@@ -536,7 +543,7 @@ or ERROR, or runs past ``FORMAL_TIMEOUT`` (900 s) fails.
      - bounded, depth 8
      - ``a_marker_flags``, ``a_aborted_flags``, ``a_ready_flags``,
        ``a_head_slot_stable``, ``a_pick_has_row``, ``a_pick_cost``,
-       ``a_marker_live``, ``a_ring_bound``
+       ``a_marker_live``, ``a_ring_bound``, ``a_count_flags``
    * - ``rank_rr_release_order``
      - The bursts of each deterministic slot go to the reduction in
        allocation order, each once, and a poisoned, uncorrectable or
@@ -601,8 +608,8 @@ The small configurations leave out the following:
   reaches an entry reuse but no wrap of the allocation numbers.
 * The DRAM proof has the other subchannel answering PREA at once and no
   discards, and it holds one row-hit cap of a bank, not two.
-* The merge proof is of the slot table alone, its neighbours modeled by their
-  port contracts. The full 256 slots and 4-bit generation are checked by the
+* The merge proof is of the slot table alone (read through its 16 slot
+  groups), its neighbours modeled by their port contracts. The full 256 slots and 4-bit generation are checked by the
   same properties as SVA in the tests.
 * The credit proof is of one rank's poll unit. The splitter's counters are
   checked by ``a_credit_no_underflow`` and ``a_credit_bound`` in the tests
@@ -638,7 +645,10 @@ Mutants
 file and line, old and new text, test, waiver reason, last result).
 ``dv/mutants/run_mutant.sh`` extracts the committed tree into a copy, replaces
 the old text once on the line nearest the recorded one, and runs ``make
-test-<test>`` there. An edit that moves a mutated line must update its row.
+test-<test>`` there. A row whose test is ``formal-<proof>`` runs that proof on
+the copy instead, where a failed assertion with its counterexample is the kill
+and a proof without a verdict or at its time limit is none. An edit that moves
+a mutated line must update its row.
 
 * A mutant passes when it is killed (its test fails on a checker assertion, a
   model or testbench check or the cycle watchdog), proved equivalent (its row
@@ -698,8 +708,11 @@ The rank rows name the shortest rank test that kills them.
   it, so the fault cannot be seen at the descriptor fetch ports. This is
   argued, not proved, because an equivalence check over matched registers does
   not hold the invariant between the read contexts and the stream state.
-* ``mb_pick_row`` drops the marker check from the decoder's row pick, and
-  ``rank_abort`` kills it on ``a_pick_outcome``.
+* ``mb_pick_row`` drops the marker check from the decoder's row pick. The
+  mailbox flags proof (depth 8) kills it on ``a_pick_has_row`` at step 7, and
+  ``rank_abort`` on ``a_pick_outcome``. The row names the proof, because the
+  fault renumbers Verilator's temporaries in the testbench class, so a rank
+  testbench copy would recompile every file.
 
 Synthesis
 ---------
@@ -716,6 +729,14 @@ with OpenSTA at 1,876 ps at the slow corner, with input and output delays of
   Each part in ``SYNTH_HOST_PARTS`` is synthesized alone and the top with the
   parts as black boxes, and ``syn/cnmp_stitch.py`` joins the netlists, which
   are then timed whole. Logic is not optimized across a part boundary.
+
+We place a table on macros where it is read and written at one index per cycle
+and exceeds 4,096 bits. Of the largest host units only the next descriptor of
+each tenant qualifies. The merge slot table's bag records (95 bits a slot)
+stay in flops, because the writer and abort records are read in the cycle
+after the registered pick, and the rest of each slot is read by all four lanes
+or by every slot at once. The ring state, the host registers and the channel
+port are read at every entry at once or are under 4,096 bits.
 
 The whole rank has 1,227,101 cells of 157,575 µm² and 34 macros, and its slack
 is in the README's results. ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run
@@ -748,6 +769,10 @@ The DRAM scheduler, ``cnmp_rank_acc``, ``cnmp_rank_unpack``,
 ``cnmp_rank_rd_slots``, ``cnmp_rank_rd_step`` and ``cnmp_rank_slots`` have not
 been synthesized alone on their present RTL, and the descriptor fetch,
 splitter and merge have not been synthesized whole as units.
+``cnmp_host_mg_slots`` (16 ``cnmp_host_mg_slot_group`` of 16
+``cnmp_host_mg_slot``) has 1,268,793 cells of 143,000 µm² and no macros
+(``make synth-netlist-host_mg_slots``), and its timing run alone has not
+finished.
 
 Layout
 ------
@@ -817,11 +842,22 @@ output depends on RAM contents before they are written. In Icarus every
 combinational cell is replaced by assignments that
 ``dv/gate/cnmp_gate_inline.py`` builds from the platform's cell model, because
 the models as they are need about 14 GB for the rank. All 169 cells were
-compared with their inlined form over every 0, 1, X and Z input. For
-Verilator, flops come from ``dv/gate/cnmp_gate_seq_cells.v``, checked against
-the UDPs in Icarus over 20,000 random steps.
+compared with their inlined form over every 0, 1, X and Z input.
+
+For Verilator, flops come from ``dv/gate/cnmp_gate_seq_cells.v`` (checked
+against the UDPs in Icarus over 20,000 random steps), and
+``dv/gate/cnmp_gate_share.py`` merges repeated modules, because a whole
+netlist does not fit one Verilator model. The asynchronously reset flop
+(``DFFASRHQNx1``) holds ``QN`` at its reset or set value for as long as
+``RESETN`` or ``SETN`` is low, as the UDP does. An edge-only model is not
+enough in a two-state simulator, because a reset synchronizer that starts at
+its reset value never makes the internal reset fall, and the flops behind it
+keep their random state until the first clock edge. The build runs in two
+steps. Verilator's first pass over the testbench and whole netlist (7.2 GB on
+the rank) only writes the makefile of the blocks, which are then verilated
+and compiled ``GATE_BLOCK_JOBS`` (2) at a time (about 4 GB each).
 
 ``gate_host_reset`` and ``gate_sys_smoke`` have not been run, because no host
 netlist exists yet. ``gate_host_reset`` on the whole host (an estimated 1.8
-million cells) would need about 13 GB. ``gate_rank_smoke`` has not been run on
-a rank netlist of the present tree.
+million cells) would need about 13 GB. ``gate_rank_smoke`` has not yet run on
+the two-step build with the level-sensitive flop model.
