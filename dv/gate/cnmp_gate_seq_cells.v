@@ -56,15 +56,18 @@ module DFFLQx4_ASAP7_75t_R (Q, D, CLK);
 endmodule
 
 // ASYNCHRONOUS SET AND RESET
-// Releasing SETN while RESETN is still low does not set QN here as it does in the UDP. Synthesis
-// ties one of the two pins high on every instance, so the case never arises in a netlist.
+// QN follows a low RESETN or SETN as a level, as the UDP does. Verilator is two-state, so a
+// reset net that starts low at its random start never falls, and an edge-only model would keep
+// its random state until the first clock edge. The stored bit takes the reset value at that edge.
 module DFFASRHQNx1_ASAP7_75t_R (QN, D, RESETN, SETN, CLK);
-  output reg QN;
+  output QN;
   input D, RESETN, SETN, CLK;
+  reg stored;
   always @(posedge CLK or negedge RESETN or negedge SETN)
-    if (!SETN) QN <= 1'b0;
-    else if (!RESETN) QN <= 1'b1;
-    else QN <= ~D;
+    if (!SETN) stored <= 1'b0;
+    else if (!RESETN) stored <= 1'b1;
+    else stored <= ~D;
+  assign QN = !SETN ? 1'b0 : !RESETN ? 1'b1 : stored;
 endmodule
 
 // LATCHES
