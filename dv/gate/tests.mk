@@ -57,6 +57,17 @@ GATE_RANK_SHARED := $(GATE_DIR)/rank_netlist
 GATE_HOST_SHARED := $(GATE_DIR)/host_netlist
 GATE_BLOCK_JOBS ?= 2
 
+# Verilator's first pass over a whole netlist (7.2 GB on the rank) stays resident while it
+# verilates the blocks at about 4 GB each, which is more than the machine can spare. The first
+# pass is therefore run with MAKE=true, so that it only writes the makefile of the blocks, and
+# the recipe runs that makefile after the pass has ended.
+define gate_verilate
+mkdir -p $(sim_dir) && MAKE=true verilator $(SIM_FLAGS) $(COVERAGE_FLAGS) --top-module $(1) -Mdir $(sim_dir) $(2)
+$(MAKE) -s --no-print-directory -C $(sim_dir) -f V$(1)_hier.mk -j$(GATE_BLOCK_JOBS) hier_verilation
+cd $(sim_dir) && $(initial_only_rules) $$(ls V$(1)*.cpp | grep -v Slow) > V$(1)_initial.mk
++$(MAKE) -s --no-print-directory -C $(sim_dir) -f V$(1).mk -f V$(1)_initial.mk $(SIM_CXX_FLAGS)
+endef
+
 # Coverage is measured on the RTL only.
 $(GATE_RANK_TB) $(GATE_SYS_TB): COVERAGE_FLAGS :=
 # The compile of a large netlist block takes gigabytes (0.47 GB for a block of 22,000 cells),
@@ -67,7 +78,7 @@ $(GATE_RANK_SHARED)/cnmp_rank_top.v: $(GATE_RANK_NETLIST) dv/gate/cnmp_gate_shar
 	rm -rf $(@D) && python3 dv/gate/cnmp_gate_share.py $< $(@D) $(GATE_DIR)/rank_blocks.vlt --top cnmp_rank_top
 
 $(GATE_RANK_TB): $(GATE_RANK_SHARED)/cnmp_rank_top.v $(RANK_TB_DEPS) $(GATE_RAMS) $(GATE_VL_CELLS) $(MODEL_DPI)
-	$(call verilate,cnmp_tb_rank,$(GATE_SIM_FLAGS) --hierarchical --build-jobs $(GATE_BLOCK_JOBS) \
+	$(call gate_verilate,cnmp_tb_rank,$(GATE_SIM_FLAGS) --hierarchical --build-jobs $(GATE_BLOCK_JOBS) \
 		$(GATE_DIR)/rank_blocks.vlt -y $(GATE_RANK_SHARED) rtl/common/cnmp_pkg.sv $(GATE_RAMS) \
 		$(GATE_VL_CELLS) +incdir+$(RANK_TB_DIR) $(RANK_TB_SRCS) $(MODEL_DPI),gate_rank)
 
@@ -79,7 +90,7 @@ $(GATE_HOST_SHARED)/cnmp_host_top_gate.v: $(GATE_HOST_NETLIST) dv/gate/cnmp_gate
 
 $(GATE_SYS_TB): $(GATE_HOST_SHARED)/cnmp_host_top_gate.v dv/gate/cnmp_host_top.sv $(RANK_SRCS) $(SYS_TB_DEPS) \
 		$(GATE_RAMS) $(GATE_VL_CELLS) $(MODEL_DPI)
-	$(call verilate,cnmp_tb_system,$(GATE_SIM_FLAGS) --hierarchical --build-jobs $(GATE_BLOCK_JOBS) \
+	$(call gate_verilate,cnmp_tb_system,$(GATE_SIM_FLAGS) --hierarchical --build-jobs $(GATE_BLOCK_JOBS) \
 		$(GATE_DIR)/host_blocks.vlt -y $(GATE_HOST_SHARED) -f $(COMMON_F) -f $(RAM_MODEL_F) -f $(RANK_F) \
 		-f $(CHK_F) -f $(RANK_CHK_F) dv/gate/cnmp_host_top.sv $(GATE_RAMS) $(GATE_VL_CELLS) \
 		+incdir+$(SYS_TB_DIR) $(SYS_TB_SRCS) $(MODEL_DPI),gate_system)
