@@ -739,7 +739,34 @@ or by every slot at once. The ring state, the host registers and the channel
 port are read at every entry at once or are under 4,096 bits.
 
 The whole rank has 1,227,101 cells of 157,575 µm² and 34 macros, and its slack
-is in the README's results. ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run
+is in the README's results.
+
+The first complete ``make synth-host`` gives 4,269,426 cells of 526,908 µm²
+and 210 macros. It took about 2.5 hours on a machine at a load of 15 to 36,
+most of it the longest part (``cnmp_host_desc_fetch``, 72 minutes), reading
+the stitched netlist into the flow (32 minutes) and the timing run (40
+minutes at a peak of 20.1 GB). Its 78,217 failing endpoints fall into these
+groups, by the unit that starts and the unit that ends each path.
+
+================================================ ========== =========
+Start to end                                     Worst      Endpoints
+================================================ ========== =========
+merge slot table to its slots                    -5,506.0   3,584
+merge input to order unit, slots, adder, stale   -4,684.7   36,001
+merge input to itself                            -2,120.3   2,333
+merge input to completion unit and writer        -1,867.3   909
+splitter to itself                               -1,328.4   6,044
+descriptor fetch to itself                       -769.7     6,027
+registers to descriptor fetch                    -696.4     9,904
+order unit to trace                              -474.7     38
+splitter to descriptor fetch                     -404.5     12,848
+splitter to order unit                           -164.4     528
+================================================ ========== =========
+
+The first two groups are the broadcast nets into the 256 slots described
+below. The merge input unit alone met the clock with +30.0 ps, so its own
+paths fail here on the load of those nets. The splitter and the descriptor
+fetch have not been timed alone on their present RTL. ``SYNTH_RANK_UNITS`` and ``SYNTH_HOST_UNITS`` run
 named modules alone from the configuration and constraints of their top (for
 example ``make synth-rank_acc SYNTH_RANK_UNITS=cnmp_rank_acc``), where the port
 delays stand in for the neighbouring units. Each row below is one run on a
@@ -770,9 +797,12 @@ The DRAM scheduler, ``cnmp_rank_acc``, ``cnmp_rank_unpack``,
 been synthesized alone on their present RTL, and the descriptor fetch,
 splitter and merge have not been synthesized whole as units.
 ``cnmp_host_mg_slots`` (16 ``cnmp_host_mg_slot_group`` of 16
-``cnmp_host_mg_slot``) has 1,268,793 cells of 143,000 µm² and no macros
-(``make synth-netlist-host_mg_slots``), and its timing run alone has not
-finished.
+``cnmp_host_mg_slot``) has 1,284,569 cells of 145,118 µm² and no macros
+(``make synth-netlist-host_mg_slots``, 6 minutes). Timed alone it misses by
+5,506.0 ps, on the nets that carry a report, a lane header or a bag record
+from the table to all 256 slots. Each reaches the slots only through module
+ports, so neither ABC nor the timing run buffers it, and the worst is driven
+by one NOR2x1 with 1,536 loads (5,242 ps on that gate alone).
 
 Layout
 ------
@@ -857,7 +887,8 @@ steps. Verilator's first pass over the testbench and whole netlist (7.2 GB on
 the rank) only writes the makefile of the blocks, which are then verilated
 and compiled ``GATE_BLOCK_JOBS`` (2) at a time (about 4 GB each).
 
-``gate_host_reset`` and ``gate_sys_smoke`` have not been run, because no host
-netlist exists yet. ``gate_host_reset`` on the whole host (an estimated 1.8
-million cells) would need about 13 GB. ``gate_rank_smoke`` has not yet run on
+``gate_host_reset`` and ``gate_sys_smoke`` have not been run. The host netlist
+of the first complete ``make synth-host`` has 4,269,426 cells, so
+``gate_host_reset`` would need about 30 GB in Icarus at the 7 kB a cell
+measured on the channel port, which is more than the machine has. ``gate_rank_smoke`` has not yet run on
 the two-step build with the level-sensitive flop model.

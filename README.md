@@ -94,7 +94,7 @@ in the verification plan.
 | Planted bugs caught | every one | 23 of 24, on an earlier tree | `make planted` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured on the present RTL | `make synth-rank` |
-| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured | `make synth-host` |
+| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,217 endpoints failing, 4,269,426 cells, bottom-up | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass, worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
 | CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 38 min (make 2,278 s) beside two synthesis runs, 473 checks passed, 11,341 CPU-seconds | `bash .ci/run` |
@@ -131,7 +131,9 @@ fault changes a generated header.
 Each test named here stays in the suite and does not fail CI.
 
 - `cnmp_rank_top` has not been timed whole since the scheduler took its charges from the pick register and the mailbox registered its count compares. Alone, with the whole run's 810 ps flag arrival as a port delay, both units meet 533 MHz (`make synth-rank_sched` and `make synth-rank_mailbox` with an uncommitted copy of the SDC).
-- `cnmp_host_top` has no whole-top timing, netlist or gate-level check, because the bottom-up `make synth-host` has not finished. `cnmp_host_mg_slots`, now 16 groups of 16 slots, takes 6 minutes alone (`make synth-netlist-host_mg_slots`), and the whole host has not been synthesized with it.
+- `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,217 endpoints (`make synth-host`, its first complete run). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
+- `make synth-host` took about 2.5 hours and 20.1 GB on a loaded machine, against about two hours and 16 GB.
+- `gate_host_reset` and `gate_sys_smoke` have not run. The host netlist has 4.3 million cells, and the Icarus reset check would need about 30 GB.
 - `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.941 with a pick in every cycle, and the cause of the gap has not been measured.
 - `rank_full_rate` reaches 37.24% and 37.31% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
@@ -144,7 +146,7 @@ Each test named here stays in the suite and does not fail CI.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops of a tenant's last chunks per port, because it cannot see which the merge handles first.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
-- CI takes 11,341 CPU-seconds (6,494 in the checks' own processes), more than the 5,400 that a two-core machine allows within its 120-minute limit, mostly in testbench builds, the host elaboration, the mailbox proofs and two mutants that change a generated header. The two-core run has not been made.
+- CI takes 11,341 CPU-seconds (6,494 in the checks' own processes), more than the 5,400 that a two-core machine allows within its 120-minute limit, mostly in testbench builds, the host elaboration, the mailbox proofs and two mutants that change a generated header. A two-core run beside the synthesis runs on a machine at a load of 15 to 36 was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
 - `make pnr` has laid out 7 units of its lists (`cnmp_rank_slots` on its RTL before a later change), because the others take hours each or have more port bits than the die has pin sites.
 - `gate_rank_smoke` has not passed. Its cycle-0 failures came from an edge-only model of the flop `DFFASRHQNx1`, which now holds its reset value by level, and the two-step rebuild with it has not finished.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
