@@ -255,6 +255,14 @@ They equal what charging each pick in its own cycle would store, so the
 decisions are those of that scheme in every cycle, while no flag reaches a
 count or deficit through a pick and a subtract. No latency or bound changes.
 
+The effective values have no cancel term, also in the cycle of a drop. The
+next stored count is the effective count plus the returns of the cycle plus
+the cost of a pick in flight that is dropped, which equals the stored count
+plus the returns. The deficit of a tenant that offers no row follows the same
+rule before the idle clamp and repay: the charge of a dropped pick is added
+back to the effective deficit. A tenant that offers a row in the cycle of the
+drop keeps its effective deficit, with the dropped charge still taken.
+
 First-burst bound
 ~~~~~~~~~~~~~~~~~
 
@@ -337,6 +345,10 @@ Checkers
   most one of the three picks is made, counts stay within capacity, a drop
   has a pick in flight, and charged deficits stay in their range. Stored
   values exceed the charged ones by exactly the charge in flight (0 to 16).
+  A shadow deficit per tenant applies the deficit rules of this section with
+  the charge taken in the pick cycle, from the turn decisions, picks and
+  drops of the scheduler, and every effective deficit must equal its shadow
+  in every cycle.
 * Slot table: each open count equals the tenant's active slots within its
   quota, and an active or opening slot never shows free.
 * The row stream holds while valid and not ready.
@@ -373,6 +385,10 @@ lacks a row or room and that no reserve passes a capacity.
    * - ``rank_sched_first_pick_drop``
      - a weight-1 newcomer of 16-burst rows beside 15 at weight 15, first
        pick dropped and backlogged again 1 to 50 cycles later, the same bounds
+   * - ``rank_sched_first_pick_drop_marker``
+     - the same newcomer back new with one row of debt, its second row on
+       credit dropped while two abort markers are loaded, and its next row
+       picked within 1,500 cycles of being backlogged again
    * - ``rank_sched_rate``
      - one tenant of 1-burst rows picked in at least 95% of cycles
    * - ``rank_sched_rate_turns``
