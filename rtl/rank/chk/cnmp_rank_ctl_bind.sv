@@ -43,6 +43,7 @@ bind cnmp_rank_mailbox cnmp_rank_mailbox_chk u_mailbox_chk (
 bind cnmp_rank_sched cnmp_rank_sched_chk u_sched_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .regs_tenant_cfg      (regs_tenant_cfg),
     .mbx_sched_ready      (mbx_sched_ready),
     .mbx_sched_ready_after(mbx_sched_ready_after),
     .mbx_sched_room       (mbx_sched_room),
@@ -62,7 +63,12 @@ bind cnmp_rank_sched cnmp_rank_sched_chk u_sched_chk (
     .deficit_q            (deficit_q),
     .rq_free              (rq_free),
     .rb_free              (rb_free),
-    .deficit              (deficit)
+    .deficit              (deficit),
+    .switch_turn          (switch_turn),
+    .nxt_new_q            (nxt_new_q),
+    .nxt_q                (nxt_q),
+    .ring_q               (ring_q),
+    .cur_early_q          (cur_early_q)
 );
 
 bind cnmp_rank_slots cnmp_rank_slots_chk u_slots_chk (

@@ -8,6 +8,7 @@ module cnmp_rank_sched_chk
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
+    input rank_tenant_cfg_t [NUM_TENANTS-1:0]             regs_tenant_cfg,
     input logic      [ NUM_TENANTS-1:0]                   mbx_sched_ready,
     input logic      [ NUM_TENANTS-1:0]                   mbx_sched_ready_after,
     input logic                                           mbx_sched_room,
@@ -27,7 +28,12 @@ module cnmp_rank_sched_chk
     input logic      [ NUM_TENANTS-1:0][DeficitWidth-1:0] deficit_q,
     input logic      [   NUM_SUBCH-1:0][ RqFreeWidth-1:0] rq_free,
     input logic      [ RbFreeWidth-1:0]                   rb_free,
-    input logic      [ NUM_TENANTS-1:0][DeficitWidth-1:0] deficit
+    input logic      [ NUM_TENANTS-1:0][DeficitWidth-1:0] deficit,
+    input logic                                           switch_turn,
+    input logic                                           nxt_new_q,
+    input logic      [    TENANT_W-1:0]                   nxt_q,
+    input logic      [    TENANT_W-1:0]                   ring_q,
+    input logic                                           cur_early_q
 );
 
   // A carry below the largest row cost plus the largest quantum, and a debt of two rows.
@@ -118,6 +124,85 @@ module cnmp_rank_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n) !ready[t] |=> ($signed(
         deficit[t]
     ) <= 0) || ready[t]);
+  end
+
+  // SHADOW DEFICIT
+  // The deficit rules applied with the charge taken in the pick cycle. The turn decisions
+  // come from the scheduler, and the arithmetic is redone here, so the effective deficit
+  // of every tenant must equal its shadow in every cycle.
+  localparam int ShadowWidth = DeficitWidth + 3;
+
+  typedef logic signed [ShadowWidth-1:0] shadow_t;
+
+  shadow_t [NUM_TENANTS-1:0] shadow_q;
+  shadow_t shadow_flight_q;  // charge of the pick in flight
+  shadow_t [NUM_TENANTS-1:0] quantum_q;
+  shadow_t pick_charge_rule;
+  logic pick_early;
+  logic [TENANT_W-1:0] search_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        quantum_q[t] <= shadow_t'(2);
+      end
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        quantum_q[t] <= (regs_tenant_cfg[t].weight == '0) ? shadow_t'(2) :
+            shadow_t'(2 * int'(regs_tenant_cfg[t].weight));
+      end
+    end
+  end
+
+  // An early pick of a marker is free, every other pick costs its rb_cost.
+  assign pick_early = pick_first || (pick_nxt && nxt_new_q) || (pick_cur && cur_early_q);
+  assign pick_charge_rule = (pick_early && (pick_cost.rq_cost == '0)) ? '0 :
+      shadow_t'(pick_cost.rb_cost);
+  assign search_start = ring_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= '0;
+      shadow_flight_q <= '0;
+    end else begin
+      shadow_flight_q <= pick_valid ? pick_charge_rule : '0;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        shadow_t base;
+        shadow_t repaid;
+        logic passed;
+
+        base = shadow_q[t];
+        passed = (TENANT_W'(t) - search_start) <= (nxt_q - search_start);
+        if (!ready[t]) begin
+          if (mbx_sched_cancel && (pick_tenant_q == TENANT_W'(t))) begin
+            base = base + shadow_flight_q;
+          end
+          repaid = base + quantum_q[t];
+          if (base > 0) begin
+            shadow_q[t] <= '0;
+          end else if (switch_turn && !nxt_new_q && passed && (nxt_q != TENANT_W'(t)) &&
+                       (base < 0)) begin
+            shadow_q[t] <= (repaid > 0) ? '0 : repaid;
+          end else begin
+            shadow_q[t] <= base;
+          end
+        end else begin
+          if (switch_turn && (nxt_q == TENANT_W'(t)) && !nxt_new_q) begin
+            base = base + quantum_q[t];
+          end
+          if (pick_valid && (pick_tenant == TENANT_W'(t))) begin
+            base = base - pick_charge_rule;
+          end
+          shadow_q[t] <= base;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_shadow
+    a_deficit_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_t'($signed(deficit[t])) == shadow_q[t]);
   end
 
 endmodule
