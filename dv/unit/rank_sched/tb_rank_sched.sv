@@ -61,6 +61,9 @@ module tb_rank_sched;
   longint cycle;
   int last_pick;
   int drop_tenant;  // the next pick of this tenant is dropped, as after a flush
+  int drop_markers;  // abort markers of the dropped tenant, loaded in its pick cycle
+  int markers[NUM_TENANTS];  // abort markers on offer ahead of the rows
+  bit last_marker;  // the last pick carried out was a marker
 
   // DOWNSTREAM MODEL
   // Rows go through an address generator of one burst per cycle, each subchannel serves
@@ -103,6 +106,7 @@ module tb_rank_sched;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       bursts_total[t] = 0;
       backlogged[t] = 1'b0;
+      markers[t] = 0;
       weight[t] = 1;
       cost[t] = 4;
     end
@@ -141,28 +145,47 @@ module tb_rank_sched;
 
   // One cycle: drive inputs at the falling edge, sample the registered pick before the
   // rising edge and advance the model. The pick seen was made in the previous cycle, and it
-  // is checked against the inputs of that cycle. A backlogged tenant has rows without end, so
-  // its flags after one more row equal its flags.
+  // is checked against the inputs of that cycle. A backlogged tenant has rows without end
+  // behind its markers, so its flags after one more row equal its flags once no marker is left.
   task automatic step();
     int picked;
+    bit dropped;
 
     @(negedge clk);
     drive_config();
 
     // A dropped pick leaves its tenant with no row in the cycle it is carried out.
     mbx_sched_cancel = 1'b0;
+    dropped = 1'b0;
     if ((drop_tenant >= 0) && sched_mbx_pick_valid &&
         (int'(sched_mbx_pick_tenant) == drop_tenant)) begin
       mbx_sched_cancel = 1'b1;
       backlogged[drop_tenant] = 1'b0;
+      markers[drop_tenant] = drop_markers;
+      dropped = 1'b1;
       drop_tenant = -1;
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      mbx_sched_ready[t] = backlogged[t];
-      mbx_sched_cost[t].rq_cost = ROW_BURSTS_W'(cost[t]);
-      mbx_sched_cost[t].rb_cost = ROW_BURSTS_W'(cost[t]);
-      mbx_sched_ready_after[t] = backlogged[t];
-      mbx_sched_cost_after[t] = mbx_sched_cost[t];
+      row_cost_t row;
+      row_cost_t marker;
+      bit in_flight;
+
+      row.rq_cost = ROW_BURSTS_W'(cost[t]);
+      row.rb_cost = ROW_BURSTS_W'(cost[t]);
+      marker.rq_cost = '0;
+      marker.rb_cost = ROW_BURSTS_W'(1);
+      mbx_sched_ready[t] = backlogged[t] || (markers[t] > 0);
+      mbx_sched_cost[t] = (markers[t] > 0) ? marker : row;
+
+      // A dropped pick leaves the head in place, so its flags after equal its flags.
+      in_flight = sched_mbx_pick_valid && (int'(sched_mbx_pick_tenant) == t) && !dropped;
+      if (in_flight && (markers[t] == 1)) begin
+        mbx_sched_ready_after[t] = backlogged[t];
+        mbx_sched_cost_after[t]  = row;
+      end else begin
+        mbx_sched_ready_after[t] = mbx_sched_ready[t];
+        mbx_sched_cost_after[t]  = mbx_sched_cost[t];
+      end
     end
     mbx_sched_room = (ag_rows.size() + int'(sched_mbx_pick_valid) < AgRowsMax);
 
@@ -233,7 +256,14 @@ module tb_rank_sched;
 
     #1;
     picked = -1;
-    if (sched_mbx_pick_valid && !mbx_sched_cancel) begin
+    last_marker = 1'b0;
+    if (sched_mbx_pick_valid && !mbx_sched_cancel && (markers[sched_mbx_pick_tenant] > 0)) begin
+      picked = int'(sched_mbx_pick_tenant);
+      markers[picked]--;
+      last_marker = 1'b1;
+      rb_held++;
+      rb_due.push_back(cycle + longint'(RbLatency));
+    end else if (sched_mbx_pick_valid && !mbx_sched_cancel) begin
       picked = int'(sched_mbx_pick_tenant);
       if (!backlogged_prev[picked]) begin
         $display("ERROR cycle %0d: pick of tenant %0d with no row", cycle, picked);
@@ -441,6 +471,80 @@ module tb_rank_sched;
              worst_cycles, worst_bursts, burst_bound);
   endtask
 
+  // FIRST PICK AFTER A DROP WITH A MARKER
+  // The newcomer takes one row on credit and empties, so it comes back new with one row of
+  // debt. Its second row on credit is flushed in the pick cycle while its two abort markers
+  // are loaded, so a marker is on offer in the cycle of the drop. After the markers it is
+  // backlogged again, and its next row must still be picked within the first-burst target.
+  // The wait is allowed to run far past the target, so that the figure is measured.
+  task automatic run_first_pick_marker(string name, int newcomer, int trials);
+    int worst_cycles;
+    int waited;
+    int limit;
+
+    limit = 40 * FirstBurstCycles;
+    worst_cycles = 0;
+    drop_markers = 2;
+    repeat (4000) step();
+    for (int trial = 0; trial < trials; trial++) begin
+      repeat ($urandom_range(3000, 6000)) step();
+
+      // First row on credit, then empty for a few cycles
+      backlogged[newcomer] = 1'b1;
+      waited = 0;
+      do begin
+        step();
+        waited++;
+      end while ((last_pick != newcomer) && (waited < limit));
+      backlogged[newcomer] = 1'b0;
+      repeat ($urandom_range(2, 4)) step();
+
+      // Second row on credit, dropped with the markers loaded
+      backlogged[newcomer] = 1'b1;
+      drop_tenant = newcomer;
+      waited = 0;
+      while ((drop_tenant >= 0) && (waited < limit)) begin
+        step();
+        waited++;
+      end
+      if (drop_tenant >= 0) begin
+        $display("ERROR %s: trial %0d newcomer not picked for the drop", name, trial);
+        errors++;
+        drop_tenant = -1;
+      end
+      waited = 0;
+      while ((markers[newcomer] > 0) && (waited < limit)) begin
+        step();
+        waited++;
+      end
+      repeat ($urandom_range(1, 50)) step();
+
+      // Back with rows
+      backlogged[newcomer] = 1'b1;
+      waited = 0;
+      do begin
+        step();
+        waited++;
+      end while (((last_pick != newcomer) || last_marker) && (waited < limit));
+      if (waited > worst_cycles) begin
+        worst_cycles = waited;
+      end
+      if ((last_pick != newcomer) || last_marker) begin
+        $display("ERROR %s: trial %0d newcomer not picked in %0d cycles", name, trial, waited);
+        errors++;
+      end
+      repeat ($urandom_range(1, 200)) step();
+      backlogged[newcomer] = 1'b0;
+    end
+
+    if (worst_cycles > FirstBurstCycles) begin
+      $display("ERROR %s: first pick after %0d cycles, target %0d", name, worst_cycles,
+               FirstBurstCycles);
+      errors++;
+    end
+    $display("%s: worst first pick %0d cycles", name, worst_cycles);
+  endtask
+
   // RATE
   // One-burst rows with room always available are picked every cycle, across turn changes.
   task automatic run_rate(string name);
@@ -475,6 +579,7 @@ module tb_rank_sched;
     errors = 0;
     last_pick = -1;
     drop_tenant = -1;
+    drop_markers = 0;
     if (!$value$plusargs("scenario=%s", scenario)) begin
       scenario = "fair";
     end
@@ -577,6 +682,18 @@ module tb_rank_sched;
         end
         drive_config();
         run_first_pick("first_pick_drop", 6, 20, 1'b1);
+      end
+
+      // The same newcomer with one row of debt, dropped while its abort markers are loaded.
+      "first_pick_drop_marker": begin
+        drain_period = 2;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          weight[t] = (t == 6) ? 1 : 15;
+          cost[t] = (t == 6) ? 16 : 4;
+          backlogged[t] = (t != 6);
+        end
+        drive_config();
+        run_first_pick_marker("first_pick_drop_marker", 6, 8);
       end
 
       "rate": begin
