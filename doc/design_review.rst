@@ -322,3 +322,61 @@ Registered scheduler pick
      - low
      - The bound is 124 cycles, still not set by the return buffer.
      - ``rank_first_burst_int4``, ``rank_sched_first_pick_int4``
+
+Charge in flight of the rank scheduler
+--------------------------------------
+
+The scheduler charges a pick one cycle late from its pick register and decides
+on effective values that net out the charge in flight. Rows C4 and later are
+cases that were worked without a fault and that a named test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - C1
+     - In the cycle of a drop the notes gave two rules for the next count. Read
+       one way, each dropped 16-burst row leaks 16 entries of every read queue.
+     - low
+     - No RTL change. The notes give one rule: no cancel term in the effective
+       value, and the next value adds back the cost of a dropped pick.
+     - ``rank_sched_first_pick_drop``, ``formal-rank_sched_credits``
+   * - C2
+     - A turn start that adds the quantum to the stored deficit of a tenant
+       with its own pick in flight gives it an extra row, and no check fails.
+     - low
+     - The scheduler checker keeps a shadow deficit per tenant from the rules
+       and asserts that every effective deficit equals it.
+     - ``a_deficit_shadow`` in every ``rank_sched_*`` test and the rank top
+       tests
+   * - C3
+     - A newcomer with one row of debt is picked on credit and flushed while
+       its abort marker is loaded. The marker counts as a row, so the charge
+       is kept, and back later the tenant waits for its place in the round.
+     - low
+     - Open, because the whole-rank netlist of this landing is built on the
+       present RTL. The fix gives the charge of a dropped pick back in every
+       case and clamps only a tenant with no row. The test waits 11,134
+       cycles against 1,500 and is listed as a known issue.
+     - ``rank_sched_first_pick_drop_marker``
+   * - C4
+     - Drop in the cycle of a return.
+     - none
+     - Counts equal those of a charge in the pick cycle.
+     - ``rank_sched_first_pick_drop``
+   * - C5
+     - Turn switch in the cycle after the holder's charge.
+     - none
+     - The next holder picks on its own quantum.
+     - ``rank_sched_rate_turns``
+   * - C6
+     - Picks, shares and pick rate against the scheme without a charge in
+       flight.
+     - none
+     - Picks are equal in every cycle.
+     - ``rank_sched_fair``, ``rank_fairness``, ``rank_pick_rate``
