@@ -343,8 +343,8 @@ cases that were worked without a fault and that a named test covers.
      - In the cycle of a drop the notes gave two rules for the next count. Read
        one way, each dropped 16-burst row leaks 16 entries of every read queue.
      - low
-     - No RTL change. The notes give one rule: no cancel term in the effective
-       value, and the next value adds back the cost of a dropped pick.
+     - No RTL change. The notes now give one rule. The effective value has no
+       cancel term, and the next value adds back the cost of a dropped pick.
      - ``rank_sched_first_pick_drop``, ``formal-rank_sched_credits``
    * - C2
      - A turn start that adds the quantum to the stored deficit of a tenant
@@ -352,8 +352,8 @@ cases that were worked without a fault and that a named test covers.
      - low
      - The scheduler checker keeps a shadow deficit per tenant from the rules
        and asserts that every effective deficit equals it.
-     - ``a_deficit_shadow`` in every ``rank_sched_*`` test and the rank top
-       tests
+     - ``a_deficit_shadow`` in every scheduler checker. A copy with the slip
+       fails ``rank_sched_rate``.
    * - C3
      - A newcomer with one row of debt is picked on credit and flushed while
        its abort marker is loaded. The marker counts as a row, so the charge
