@@ -134,6 +134,7 @@ Each test named here stays in the suite and does not fail CI.
 - `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,217 endpoints (`make synth-host`, its first complete run). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
 - `make synth-host` took about 2.5 hours and 20.1 GB on a loaded machine, against about two hours and 16 GB.
 - `gate_host_reset` and `gate_sys_smoke` have not run. The host netlist has 4.3 million cells, and the Icarus reset check would need about 30 GB.
+- `rank_sched_first_pick_drop_marker` waits 11,134 cycles for a newcomer's next row against the first-burst target of 1,500, because the scheduler gives back the charge of a dropped pick only to a tenant that offers no row, and an abort marker loaded in the pick cycle counts as one.
 - `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.941 with a pick in every cycle, and the cause of the gap has not been measured.
 - `rank_full_rate` reaches 37.24% and 37.31% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
