@@ -358,9 +358,9 @@ cases that were worked without a fault and that a named test covers.
      - A newcomer with one row of debt is picked on credit and flushed while
        its abort marker is loaded. The marker counts as a row, so the charge
        is kept, and back later the tenant waits for its place in the round.
-     - low
-     - Open, because the whole-rank netlist of this landing is built on the
-       present RTL. The fix gives the charge of a dropped pick back in every
+     - medium
+     - Open. The whole-rank timing and netlist were made on the present RTL,
+       so the fix waits for the next change of the scheduler. It gives the charge of a dropped pick back in every
        case and clamps only a tenant with no row. The test waits 11,134
        cycles against 1,500 and is listed as a known issue.
      - ``rank_sched_first_pick_drop_marker``
@@ -378,5 +378,5 @@ cases that were worked without a fault and that a named test covers.
      - Picks, shares and pick rate against the scheme without a charge in
        flight.
      - none
-     - Picks are equal in every cycle.
+     - Every figure of these tests equals that of the scheme before.
      - ``rank_sched_fair``, ``rank_fairness``, ``rank_pick_rate``

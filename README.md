@@ -93,7 +93,7 @@ in the verification plan.
 | Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
 | Planted bugs caught | every one | 23 of 24, on an earlier tree | `make planted` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
-| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | not measured on the present RTL | `make synth-rank` |
+| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | +91.0 ps, no failing endpoint | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,217 endpoints failing, 4,269,426 cells, bottom-up | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass, worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
@@ -130,7 +130,6 @@ fault changes a generated header.
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_rank_top` has not been timed whole since the scheduler took its charges from the pick register and the mailbox registered its count compares. Alone, with the whole run's 810 ps flag arrival as a port delay, both units meet 533 MHz (`make synth-rank_sched` and `make synth-rank_mailbox` with an uncommitted copy of the SDC).
 - `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,217 endpoints (`make synth-host`, its first complete run). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
 - `make synth-host` took about 2.5 hours and 20.1 GB on a loaded machine, against about two hours and 16 GB.
 - `gate_host_reset` and `gate_sys_smoke` have not run. The host netlist has 4.3 million cells, and the Icarus reset check would need about 30 GB.
