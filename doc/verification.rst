@@ -211,6 +211,21 @@ cycles without a handshake at any port other than a status poll. The budgets
 of ``sys_example`` (600,000 cycles) and ``sys_accuracy`` (800,000) exceed
 their 300 s limit, so a slow run stops on the wall clock first.
 
+The all-channel build runs at about 45 cycles per second. Its tests last ran
+on the tree before the scheduler's charge in flight and the merge slot groups,
+each by name with at most one other beside it.
+
+=========================== ======== =========== ========== ======
+Test                        Cycles   Wall time   Peak RSS   Result
+=========================== ======== =========== ========== ======
+``sys_det_teardown_all``    27,232   588 s       497 MB     PASS
+``sys_teardown_all``        28,929   686 s       486 MB     PASS
+``sys_det_formats_all``     41,118   936 s       395 MB     PASS
+``sys_all_channels_rate``   50,161   1,201 s     696 MB     PASS
+``sys_all_channels``        59,000   1,454 s     492 MB     PASS
+``sys_det_rate_all``        not run
+=========================== ======== =========== ========== ======
+
 * Every default-mode vector is also checked against the bound alone, and the
   worst error is reported per format (``sys_worst_error_over_bound_<format>``).
 * On a rank reset the controller model closes the rank's banks, ends its

@@ -39,7 +39,3 @@ sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
 TESTS_OUTSIDE_CI += sys_det_teardown_all
 sys_det_teardown_all_DEPS := $(SYS_TB_ALL)
 sys_det_teardown_all_CMD := $(call sys_all_run,sys_det_teardown_all,89)
-
-# Known issues, one reason each
-# sys_det_teardown_all: not run yet, so it counts as failing.
-KNOWN_FAIL += sys_det_teardown_all

@@ -87,8 +87,8 @@ in the verification plan.
 | Deterministic call at dim 128, merge alone, cycles per term | none | 3.74 | `make test-host_merge_det_rate` |
 | Deterministic example call, one channel, cycles per index | none | 14.3 | `make test-sys_det_rate` |
 | Deterministic 3,007-index bag over two ranks, cycles per index | none | 26.1 | `make test-sys_det_long_spread` |
-| All 12 channels, 96-index SUM bags, index words and chunks per cycle | 4 and 4 (design points) | not measured | `make TEST_TIMEOUT=3600 test-sys_all_channels_rate` |
-| Deterministic example call over all 24 ranks, cycles per index | none | not measured | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
+| All 12 channels, 96-index SUM bags, index words and chunks per cycle | 4 and 4 (design points) | 2.46 and 2.57, on the tree before the charge in flight and the slot groups | `make TEST_TIMEOUT=3600 test-sys_all_channels_rate` |
+| Deterministic example call over all 24 ranks, cycles per index | none | not measured, the run needs about 75 min alone | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
 | Rank top line and branch coverage | 90% each | 99.8% and 99.7% | `make coverage` |
 | Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
 | Planted bugs caught | every one | 23 of 24, on an earlier tree | `make planted` |
@@ -139,7 +139,9 @@ Each test named here stays in the suite and does not fail CI.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
 - The splitter takes 3.56 indices per cycle against 4, mostly from the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
 - A long deterministic bag runs at 26.1 cycles per index (`sys_det_long_spread`), because it has one term in flight at a time.
-- The all-channel tests have not run on the present tree, and `sys_det_teardown_all` and `sys_all_channels_rate` have never run. The splitter's bag start and end cycles bound `sys_all_channels_rate` at 3.69 index words per cycle.
+- The all-channel tests ran on the tree before the scheduler's charge in flight and the merge slot groups, not on the present one. `sys_all_channels`, `sys_all_channels_rate`, `sys_teardown_all`, `sys_det_formats_all` and `sys_det_teardown_all` passed there, and `sys_det_rate_all` has not run, because it needs about 75 minutes alone.
+- `sys_all_channels_rate` reaches 2.46 index words and 2.57 chunks per cycle against 4 and 4, at 39 cycles per 96-index bag against the 26 that the splitter's bag start and end cycles allow. No port backpressures it, and the ports do not show which splitter wait holds it back. Its credit-wait figure reads from two counters that are never cleared.
+- The system tests take 1.3 to 1.75 times the CPU time of the earlier tree (`sys_det_long_spread` 223 CPU-seconds against 128), and whether the merge slot groups or the -O0 rule for initial-block functions costs it has not been measured.
 - Five cover points are unreached at the top level (`cp_axi_b_backpressure`, `cp_read_queues_both_full`, `cp_two_chunks_one_merge_chunk`, `cp_bag_ranks_24`, `cp_cause_abort_logged`), each with its reason in `dv/coverage/cover_known.tsv`.
 - The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction converged on them.
 - The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the needed invariant.
