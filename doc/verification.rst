@@ -908,5 +908,7 @@ and compiled ``GATE_BLOCK_JOBS`` (2) at a time (about 4 GB each).
 ``gate_host_reset`` and ``gate_sys_smoke`` have not been run. The host netlist
 of the first complete ``make synth-host`` has 4,269,426 cells, so
 ``gate_host_reset`` would need about 30 GB in Icarus at the 7 kB a cell
-measured on the channel port, which is more than the machine has. ``gate_rank_smoke`` has not yet run on
-the two-step build with the level-sensitive flop model.
+measured on the channel port, which is more than the machine has. ``gate_rank_smoke`` passes on the
+netlist of the present rank RTL at its seed and at Verilator seeds 1 to 40.
+``gate_rank_reset`` passes on it in 387 s at a peak of 7.9 GB, and the
+Verilator build takes about an hour at a peak of 8.6 GB.

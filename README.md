@@ -66,8 +66,9 @@ Each feature runs in the tests named with it.
   assertion (`make formal`), and line, branch and cover point coverage
   (`make coverage`).
 - Murphi models of the host-to-rank protocol and the merge slot pipeline
-  (`make model`, outside CI), and a rank netlist reset check from X in Icarus
-  (`make test-gate_rank_reset`, outside CI).
+  (`make model`, outside CI). The whole rank meets 533 MHz in `make synth-rank`,
+  and its netlist leaves reset from X in Icarus and passes `rank_smoke` in
+  Verilator (`make test-gate_rank_reset`, `make test-gate_rank_smoke`, outside CI).
 
 ## Measured results
 
@@ -97,7 +98,8 @@ in the verification plan.
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,217 endpoints failing, 4,269,426 cells, bottom-up | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass, worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
-| CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 38 min (make 2,278 s) beside two synthesis runs, 473 checks passed, 11,341 CPU-seconds | `bash .ci/run` |
+| Rank netlist, `rank_smoke` in Verilator | pass | 40 of 40 Verilator seeds pass | `make test-gate_rank_smoke` |
+| CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 42 min (make 2,492 s) beside a gate-level build, 473 checks passed, 12,115 CPU-seconds | `bash .ci/run` |
 
 ## Testing
 
@@ -148,7 +150,6 @@ Each test named here stays in the suite and does not fail CI.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops of a tenant's last chunks per port, because it cannot see which the merge handles first.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
-- CI takes 11,341 CPU-seconds (6,494 in the checks' own processes), more than the 5,400 that a two-core machine allows within its 120-minute limit, mostly in testbench builds, the host elaboration, the mailbox proofs and two mutants that change a generated header. A two-core run beside the synthesis runs on a machine at a load of 15 to 36 was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
+- CI takes 12,115 CPU-seconds (6,864 in the checks' own processes) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0. A two-core run beside the synthesis runs, on a machine at a load of 15 to 36, was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
 - `make pnr` has laid out 7 units of its lists (`cnmp_rank_slots` on its RTL before a later change), because the others take hours each or have more port bits than the die has pin sites.
-- `gate_rank_smoke` has not passed. Its cycle-0 failures came from an edge-only model of the flop `DFFASRHQNx1`, which now holds its reset value by level, and the two-step rebuild with it has not finished.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
