@@ -1,8 +1,15 @@
 set clock_period 1876
-set io_delay [expr {0.2 * $clock_period}]
+
+# PORT DELAYS
+# The neighbouring logic takes 20% of the period on each side of a port for setup. For hold
+# no external budget is assumed, so an input may change right at the edge and an output
+# must hold until it.
+set io_max_delay [expr {0.2 * $clock_period}]
+set io_min_delay 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# PORT DELAYS
-set_input_delay $io_delay -clock clk [all_inputs -no_clocks]
-set_output_delay $io_delay -clock clk [all_outputs]
+set_input_delay -max $io_max_delay -clock clk [all_inputs -no_clocks]
+set_input_delay -min $io_min_delay -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max_delay -clock clk [all_outputs]
+set_output_delay -min $io_min_delay -clock clk [all_outputs]
