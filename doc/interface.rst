@@ -504,10 +504,10 @@ where no arithmetic touches it.
 * The term is ``p = w*x`` (rounded) for a weighted bag and ``p = x``
   otherwise.
 * Default mode, rank. Copy ``c`` of a bag starts from its first term (not
-  from +0.0) and adds later terms of the copy in data-return order. A chunk
-  read returns ``(c0 + c1) + (c2 + c3)``, where an empty copy is skipped, not
-  added (one copy is returned as it is, and ``c0`` and ``c2`` alone give
-  ``c0 + c2``).
+  from +0.0) and adds the copy's later terms in an order that is free. A
+  chunk read returns ``(c0 + c1) + (c2 + c3)``, where an empty copy is
+  skipped, not added (one copy is returned as it is, and ``c0`` and ``c2``
+  alone give ``c0 + c2``).
 * Default mode, host. The first partial of a chunk is written, and later ones
   are added in arrival order.
 * Deterministic mode. The rank returns each row's ``p`` unsummed in index
