@@ -91,7 +91,7 @@ Link start
 The port runs link start as the interface specification gives it, with tags
 counting from 1 and skipping 0. After its own reset it discards responses
 until none has arrived for 64 cycles, and then starts every populated rank.
-Instructions, aborts and chunk reads are sent only while the link is up. A
+Instructions, aborts and chunk reads are picked only while the link is up. A
 status with another tag drops link up and restarts link start:
 
 * every slot in use is fenced, and each one whose bag the merge has not

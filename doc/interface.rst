@@ -64,6 +64,11 @@ slot of every earlier ``first`` packet as taken and counts every earlier
 instruction packet in its tenant's FIFO, even one cycle after the write. A
 completion or a term shows only once its rows have been reduced.
 
+This order governs what a read shows. A status issued before the response of
+a chunk read that frees a slot may still show the slot taken, and the host
+reuses a slot, or the quota it held, only after that read's unflagged
+response.
+
 Window handshake
 ~~~~~~~~~~~~~~~~
 
@@ -392,7 +397,9 @@ assigned, it aborts every bag with state at that rank, sends reset rank with a
 new tag, and polls until a status shows that tag, every slot free and every
 FIFO empty. It takes that status's credit counters as its baseline before it
 sends any instruction. A status issued after reset rank that shows another tag
-means the rank was reset again, and reset rank is sent anew.
+means the rank was reset again, and reset rank is sent anew. An instruction
+already presented when a status shows another tag is still sent, and the rank
+drops it under tag 0. None is presented after it.
 
 A rank in reset answers no read. Reads the rank has not answered when its
 ``rst_n`` falls, and reads issued while it is in reset or in the 4 cycles
@@ -437,7 +444,8 @@ Where requests meet
      - No ACT issues from the cycle close is sampled. An RD or PRE selected in
        that cycle may issue.
    * - Packet write and read request in the same cycle
-     - The read is ordered before the write.
+     - The read is ordered before the write. A slot freed by a chunk read is
+       reused only as stated in Packet port.
    * - Rank register write against traffic
      - Timing, address map and a tenant's configuration or tables may be
        changed only while no window is open or that tenant is idle.
