@@ -150,10 +150,10 @@ specification map onto unit signals:
   error the position kept from ``sp_regs_desc_*`` for its descriptor slot.
 
 The doorbell slave (``cnmp_host_regs_db``) takes one write burst and one read
-burst at a time, with beat addresses following the burst type. A beat at
-offset 0 of page ``t`` writes the strobed bytes of the tail, other beats are
-dropped, and every response is OKAY. Reads return the tail at offset 0 and 0
-elsewhere.
+burst at a time, with beat addresses following the burst type. A beat
+addressed to bytes 0 to 3 of page ``t`` writes the strobed bytes of the tail,
+other beats are dropped, and every response is OKAY. Reads return the tail at
+bytes 0 to 3 and 0 elsewhere.
 
 Checks and tests
 ----------------

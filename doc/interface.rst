@@ -564,7 +564,8 @@ Bits   Field            Meaning
 15:0   ``tag``          from the descriptor
 19:16  ``status``       0 OK, 1 some bags aborted, 2 descriptor refused, 3 AXI read error
 23:20  ``first_cause``  cause of the first aborted bag or of the refusal
-63:32  ``desc_index``   submission ring position of the descriptor
+63:32  ``desc_index``   the descriptor's place in the submission ring, its position
+                        modulo ``2^SQ_LOG2``
 95:64  ``bags_written`` vectors written with an OKAY response
 127:96 ``bags_aborted`` bags not written
 511    ``phase``        1 on the first pass of the completion ring, flipping on each wrap
@@ -586,7 +587,8 @@ Each tenant has a submission ring of ``2^SQ_LOG2`` descriptors at ``SQ_BASE``
 and a completion ring of ``2^CQ_LOG2`` entries at ``CQ_BASE``, both 64-byte
 aligned. Software writes descriptors at the tail and then writes the new tail
 (a free-running 32-bit count) to offset 0 of the tenant's doorbell page
-(``s_axi_db`` address ``0x1000*t``). The block reads descriptors from
+(``s_axi_db`` address ``0x1000*t``). A beat addressed to bytes 0 to 3 of page
+``t`` writes its strobed bytes of the tail. The block reads descriptors from
 ``SQ_HEAD`` onward and publishes ``SQ_HEAD`` as it fetches them. Completion
 entries are written at ``CQ_TAIL`` in descriptor order per tenant. While
 ``CQ_TAIL - CQ_HEAD`` equals the ring size, the tenant's next completion waits
@@ -662,8 +664,8 @@ Address                  Name                 Fields (reset value)
                                               number, read-only (0)
 0x1068 + 0x100t          ``ERR_CAUSES[t]``    bit ``c`` set once cause ``c`` was logged, write 1 to clear
                                               (0)
-0x106C + 0x100t          ``ERR_DESC[t]``      submission ring position of the descriptor of the last
-                                              error, read-only (0)
+0x106C + 0x100t          ``ERR_DESC[t]``      place in the submission ring of the descriptor of the last
+                                              error, as in ``desc_index``, read-only (0)
 0x1070 + 0x100t          ``BAGS_DONE[t]``     vectors written, read-only, wraps (0)
 0x1074 + 0x100t          ``BAGS_ABORTED[t]``  bags not written, as counted in ``bags_aborted``, read-only,
                                               wraps (0)
@@ -685,7 +687,8 @@ the request) gets a completion entry. One that has not finished completes with
 status 1, every bag not written counted as aborted, and first cause 9 unless
 an earlier bag of it was aborted for another cause. A refused descriptor keeps
 status 2 and one stopped by an AXI read error status 3. A descriptor not yet
-fetched gets no completion entry.
+fetched gets no completion entry. Once the request is removed, fetching
+resumes at ``SQ_HEAD``.
 
 Teardown done is set once every such completion entry has posted, every bag of
 the tenant has been aborted or written and no unit holds work of the tenant,
@@ -743,10 +746,11 @@ completion entry write error                                                    
 =============================================================================== ============ ========== ===========
 
 The bag number is the bag's position within its descriptor, and the
-descriptor is named by its submission ring position, as in ``desc_index``. The
-destination is the rank that flagged the chunk, whose channel port reported
-the timeout or link restart, or whose link the splitter saw go down under the
-bag (the lowest such destination when there are several).
+descriptor is named by its place in the submission ring, as in
+``desc_index``. The destination is the rank that flagged the chunk, whose
+channel port reported the timeout or link restart, or whose link the splitter
+saw go down under the bag (the lowest such destination when there are
+several).
 
 The descriptor fetch and the merge can each log one error per cycle, and the
 merge can also log the never-dispatched bags of one descriptor in the same
