@@ -14,6 +14,8 @@ Conventions
 * Both variants run on one clock ``clk`` of 533 MHz (1,876 ps) and one
   active-low asynchronous reset ``rst_n``, released inside each top through
   ``cnmp_rst_sync``. Inputs are sampled and outputs driven on the rising edge.
+* The host's ``rst_n`` also resets its AXI4 interconnect, the doorbell and APB
+  masters, and they leave reset together.
 * Multi-byte fields in memory, packets and DRAM rows are little-endian. Byte
   ``k`` of a 64-byte payload is bits ``[8k+7:8k]``.
 * A valid with no ready has no backpressure, and the sender guarantees room
@@ -97,6 +99,11 @@ A command is legal only in a cycle in which grant is high and released is low.
 Read data of an RD issued inside a window can return after the window closes.
 Reads that did not issue stay queued for the next window, so a row's bursts
 can span windows.
+
+A rank reset ends its window at once, with its banks left open. The
+controller holds grant and close low from the fall of the rank's ``rst_n``
+until 4 cycles after it rises, and closes every bank itself (PREA once tRAS
+is met, then tRP) before it grants again.
 
 DRAM command and data ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -226,7 +233,7 @@ Host to rank header (``pkt_hdr_t``)
 Bits   Field          Meaning
 ====== ============== ==============================================================================
 3:0    ``pkt_type``   1 instruction, 2 register write, 3 register read, 4 abort slot, 5 abort
-                       tenant, 6 reset rank
+                       tenant, 6 reset rank. Packets of other types are ignored.
 7:4    ``tenant``     owner of the packet
 12:8   ``rank_slot``  rank bag slot (instruction, abort slot)
 20:13  ``merge_slot`` host merge slot of the bag
@@ -455,7 +462,8 @@ Rank registers
 
 Rank registers are 32 bits wide, reached only through register write and
 register read packets, at byte addresses in ``reg_addr``. A read of an
-unmapped address returns 0, and a write to one is ignored.
+unmapped address returns 0, and a write to one is ignored. Bits not named in a
+field read 0 and ignore writes.
 
 ============ ===================== =================================================================
 Address      Name                  Fields (reset value)
@@ -477,9 +485,10 @@ Address      Name                  Fields (reset value)
 0x1000 + 16n ``TABLE_CFG[n]``      [0] valid, [7:4] owner, [11:8] format, [20:12] dim, [28:24] row
                                     bursts, 1 to 16 (all 0)
 0x1004 + 16n ``TABLE_BASE[n]``     [26:0] base burst address (0)
-0x1008 + 16n ``TABLE_ROWS[n]``     local row count (0)
+0x1008 + 16n ``TABLE_ROWS[n]``     [31:0] local row count (0)
 ============ ===================== =================================================================
 
+tCCD_S and tCCD_L are at least 2, and every other timing field is at least 1.
 Mailbox regions of different tenants must not overlap and must lie within the
 128 entries. A depth of 0 gives the tenant no FIFO.
 
@@ -643,8 +652,9 @@ Address                  Name                 Fields (reset value)
 0x1000 + 0x100t          ``TCFG[t]``          [0] enable (0), [1] teardown request (0), [7:4] weight 1 to
                                               15 (1)
 0x1004 + 0x100t          ``TSTATUS[t]``       [0] teardown done (0), [1] idle (1), read-only
-0x1008 + 0x100t          ``MERGE_QUOTA[t]``   [8:0] merge slots (0)
-0x100C + 0x100t          ``RANK_QUOTA[t]``    [5:0] rank slots per rank (0)
+0x1008 + 0x100t          ``MERGE_QUOTA[t]``   [8:0] merge slots, at least 1 for an enabled tenant (0)
+0x100C + 0x100t          ``RANK_QUOTA[t]``    [5:0] rank slots per rank, at least 1 for an enabled tenant
+                                              (0)
 0x1010 + 0x100t          ``MBX_CREDITS[t]``   [7:0] mailbox depth of the tenant at every rank (0)
 0x1014 + 0x100t          ``PREFETCH[t]``      [8:0] base, [24:16] size, in 64-byte lines of the 32 KiB
                                               buffer (0)
