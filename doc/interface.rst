@@ -634,9 +634,11 @@ Address                  Name                 Fields (reset value)
 0x000C                   ``IRQ_ENABLE``       same bits (0)
 0x0010                   ``POLL_INTERVAL``    [15:0] cycles between status polls of a rank with work (16)
 0x0014                   ``TIMEOUT``          cycles from bag end to partial read before abort, 0 disables
-                                              (0). The abort is decided more than ``TIMEOUT`` and fewer
-                                              than ``1.25 * TIMEOUT + 1`` cycles after the bag's last
-                                              packet is sent
+                                              (0). With the controller ready and no other bag in flight
+                                              on the channel or being aborted, the abort slot request of
+                                              a timed-out default-mode slot is presented on
+                                              ``host_ctl_req`` at most ``1.25 * TIMEOUT + 9`` cycles after
+                                              the bag's last packet
 0x0018                   ``CHANNEL_MASK``     [11:0] populated channels, [23:12] channels with a second
                                               rank (0)
 0x001C                   ``RANK_REG_CTRL``    [4:0] destination ``2*channel + rank``, [8] write, [9] go
