@@ -222,3 +222,8 @@ runs on seeds 1 and 7.
    * - ``host_regs_header``
      - every macro and enumerator of ``include/cnmp_regs.h`` through DPI-C
        against ``cnmp_host_regs_pkg`` and the ``cnmp_pkg`` codes and layouts
+   * - ``host_regs_doorbell_bursts``
+     - WRAP writes and reads of 2, 4, 8 and 16 words at every start offset,
+       then 120 random INCR, FIXED and WRAP bursts of 1, 2 and 4 byte beats
+       with random strobes. The expected tail follows the AXI4 beat addresses,
+       computed in the testbench

@@ -66,6 +66,7 @@ module cnmp_host_regs_db
   db_burst_t wr_q;
   logic wr_active_q;  // address taken, data beats expected
   logic wr_resp_q;  // B pending
+  logic [7:0] wr_beat_q;
   db_burst_t rd_q;
   logic rd_active_q;
   logic [7:0] rd_beat_q;
@@ -118,6 +119,7 @@ module cnmp_host_regs_db
       wr_q <= '0;
       wr_active_q <= 1'b0;
       wr_resp_q <= 1'b0;
+      wr_beat_q <= '0;
     end else begin
       if (aw_take) begin
         wr_q.id <= s_axi_db_awid;
@@ -126,11 +128,12 @@ module cnmp_host_regs_db
         wr_q.size <= (s_axi_db_awsize > 3'd2) ? 3'd2 : s_axi_db_awsize;
         wr_q.burst <= s_axi_db_awburst;
         wr_active_q <= 1'b1;
+        wr_beat_q <= '0;
       end else if (w_take) begin
         wr_q.addr <= wr_next_addr;
-        wr_q.len  <= wr_q.len - 1'b1;
+        wr_beat_q <= wr_beat_q + 1'b1;
         // The burst ends on its counted last beat, whatever wlast says.
-        if (wr_q.len == '0) begin
+        if (wr_beat_q == wr_q.len) begin
           wr_active_q <= 1'b0;
           wr_resp_q   <= 1'b1;
         end

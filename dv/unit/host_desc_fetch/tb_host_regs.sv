@@ -877,6 +877,193 @@ module tb_host_regs;
     if (got[0] != 32'h100 || got[1] != 32'h0) fail("doorbell burst read");
   endtask
 
+  // DOORBELL BURSTS
+  // Beat addresses follow the AXI4 rules, computed here apart from the slave. The tail takes
+  // the strobed bytes of every beat that lands in word 0 of its page.
+  function automatic int unsigned axi_beat_addr(int unsigned start, int unsigned beats,
+                                                int unsigned bytes, logic [1:0] burst,
+                                                int unsigned k);
+    int unsigned aligned;
+    int unsigned container;
+    int unsigned boundary;
+    int unsigned addr;
+    aligned = (start / bytes) * bytes;
+    if (burst == 2'b00) return start;
+    if (k == 0) return start;
+    addr = aligned + k * bytes;
+    if (burst == 2'b10) begin
+      container = beats * bytes;
+      boundary  = (start / container) * container;
+      if (addr >= boundary + container) addr -= container;
+    end
+    return addr;
+  endfunction
+
+  function automatic logic [3:0] axi_beat_lanes(int unsigned addr, int unsigned bytes);
+    logic [3:0] lanes;
+    int unsigned low;
+    int unsigned high;
+    low   = addr % 4;
+    high  = ((addr / bytes) * bytes + bytes - 1) % 4;
+    lanes = '0;
+    for (int b = 0; b < 4; b++) lanes[b] = b >= low && b <= high;
+    return lanes;
+  endfunction
+
+  task automatic db_burst(logic [15:0] addr, logic [2:0] size, logic [1:0] burst,
+                          logic [31:0] data[], logic [3:0] strb[]);
+    @(negedge clk);
+    s_axi_db_awid = 4'd5;
+    s_axi_db_awaddr = addr;
+    s_axi_db_awlen = 8'(data.size() - 1);
+    s_axi_db_awsize = size;
+    s_axi_db_awburst = burst;
+    s_axi_db_awvalid = 1'b1;
+    while (!s_axi_db_awready) @(negedge clk);
+    @(negedge clk);
+    s_axi_db_awvalid = 1'b0;
+    for (int k = 0; k < data.size(); k++) begin
+      if ($urandom_range(2) == 0) @(negedge clk);
+      s_axi_db_wdata  = data[k];
+      s_axi_db_wstrb  = strb[k];
+      s_axi_db_wlast  = k == data.size() - 1;
+      s_axi_db_wvalid = 1'b1;
+      while (!s_axi_db_wready) @(negedge clk);
+      @(negedge clk);
+      s_axi_db_wvalid = 1'b0;
+    end
+    s_axi_db_bready = $urandom_range(1);
+    while (!(s_axi_db_bvalid && s_axi_db_bready)) begin
+      @(negedge clk);
+      s_axi_db_bready = 1'b1;
+    end
+    if (s_axi_db_bresp != 2'b00 || s_axi_db_bid != 4'd5) fail("doorbell burst B response");
+    @(negedge clk);
+    s_axi_db_bready = 1'b0;
+  endtask
+
+  // One burst to page t, the expected tail updated from the beat addresses.
+  task automatic db_burst_check(int unsigned t, int unsigned offset, int unsigned beats,
+                                int unsigned bytes, logic [1:0] burst, ref logic [31:0] tail[],
+                                input string what);
+    logic [31:0] data [];
+    logic [ 3:0] strb [];
+    logic [ 2:0] size;
+    size = bytes == 4 ? 3'd2 : bytes == 2 ? 3'd1 : 3'd0;
+    data = new[beats];
+    strb = new[beats];
+    for (int k = 0; k < int'(beats); k++) begin
+      int unsigned addr;
+      addr = axi_beat_addr(offset, beats, bytes, burst, k);
+      data[k] = $urandom();
+      strb[k] = axi_beat_lanes(addr, bytes);
+      if ($urandom_range(7) == 0) strb[k] &= 4'($urandom());
+      if (addr / 4 == 0) begin
+        for (int b = 0; b < 4; b++) if (strb[k][b]) tail[t][8*b+:8] = data[k][8*b+:8];
+      end
+    end
+    db_burst(16'(t * 16'h1000 + offset), size, burst, data, strb);
+    @(posedge clk);
+    if (regs_df_sq_tail[t] !== tail[t]) begin
+      fail($sformatf(
+           "%s: page %0d offset %0d, %0d beats of %0d bytes, tail %h, expected %h",
+           what,
+           t,
+           offset,
+           beats,
+           bytes,
+           regs_df_sq_tail[t],
+           tail[t]
+           ));
+    end
+  endtask
+
+  task automatic test_doorbell_bursts();
+    logic [31:0] tail[] = new[NUM_TENANTS];
+    logic [31:0] got[];
+    int unsigned lengths[] = '{2, 4, 8, 16};
+    int unsigned checks;
+    foreach (tail[t]) tail[t] = '0;
+    checks = 0;
+
+    // WRAP of words at every start offset of the container
+    foreach (lengths[i]) begin
+      for (int s = 0; s < int'(lengths[i]); s++) begin
+        int unsigned t;
+        t = $urandom_range(NUM_TENANTS - 1);
+        db_burst_check(t, 4 * s, lengths[i], 4, 2'b10, tail, "WRAP");
+        checks++;
+      end
+    end
+
+    // WRAP reads return the tail on the beat at offset 0
+    foreach (lengths[i]) begin
+      for (int s = 0; s < int'(lengths[i]); s++) begin
+        int unsigned t;
+        t = $urandom_range(NUM_TENANTS - 1);
+        @(negedge clk);
+        s_axi_db_arid = 4'd9;
+        s_axi_db_araddr = 16'(t * 16'h1000 + 4 * s);
+        s_axi_db_arlen = 8'(lengths[i] - 1);
+        s_axi_db_arsize = 3'd2;
+        s_axi_db_arburst = 2'b10;
+        s_axi_db_arvalid = 1'b1;
+        while (!s_axi_db_arready) @(negedge clk);
+        @(negedge clk);
+        s_axi_db_arvalid = 1'b0;
+        for (int k = 0; k < int'(lengths[i]); k++) begin
+          logic [31:0] want;
+          s_axi_db_rready = 1'b1;
+          while (!s_axi_db_rvalid) @(negedge clk);
+          want = axi_beat_addr(4 * s, lengths[i], 4, 2'b10, k) / 4 == 0 ? tail[t] : '0;
+          if (s_axi_db_rdata !== want) begin
+            fail($sformatf(
+                 "WRAP read page %0d offset %0d beat %0d: %h, expected %h",
+                 t,
+                 4 * s,
+                 k,
+                 s_axi_db_rdata,
+                 want
+                 ));
+          end
+          if (s_axi_db_rlast != (k == int'(lengths[i]) - 1)) fail("WRAP read rlast");
+          @(negedge clk);
+          s_axi_db_rready = 1'b0;
+        end
+        checks++;
+      end
+    end
+
+    // INCR, FIXED and narrow bursts of every type
+    for (int n = 0; n < 120; n++) begin
+      int unsigned t;
+      int unsigned bytes;
+      int unsigned beats;
+      int unsigned offset;
+      logic [1:0] burst;
+      t = $urandom_range(NUM_TENANTS - 1);
+      bytes = 1 << $urandom_range(2);
+      burst = 2'($urandom_range(2));
+      if (burst == 2'b10) begin
+        beats  = lengths[$urandom_range(3)];
+        offset = bytes * $urandom_range(beats - 1);
+      end else begin
+        beats  = $urandom_range(1, 12);
+        offset = bytes * $urandom_range(3);
+      end
+      db_burst_check(t, offset, beats, bytes, burst, tail, "mixed");
+      checks++;
+    end
+
+    // Every tail by APB and by a single read
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      expect_read(16'h1030 + 16'(t * 256), tail[t], "SQ_TAIL after bursts");
+      db_read(16'(t * 16'h1000), 1, got);
+      if (got[0] !== tail[t]) fail($sformatf("doorbell read of tail %0d", t));
+    end
+    $display("doorbell_bursts: %0d bursts checked", checks);
+  endtask
+
 
   // ERROR LOG UNDER RANDOM EVENTS
   function automatic logic [15:0] log_addr(int unsigned tenant);
@@ -1648,6 +1835,7 @@ module tb_host_regs;
       "irq": test_irq();
       "rank_access": test_rank_random();
       "header": test_header();
+      "doorbell_bursts": test_doorbell_bursts();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -29,7 +29,7 @@ HOST_REGS_BIN := $(BUILD_DIR)/sim/tb_host_regs/Vtb_host_regs
 HOST_REGS_RTL := rtl/host/cnmp_host_regs_pkg.sv rtl/host/cnmp_host_regs_db.sv \
 	rtl/host/cnmp_host_regs_log.sv rtl/host/cnmp_host_regs.sv
 HOST_REGS_CHK := rtl/host/chk/cnmp_host_regs_chk.sv
-HOST_REGS_TESTS := directed errlog irq rank_access header
+HOST_REGS_TESTS := directed errlog irq rank_access header doorbell_bursts
 
 $(HOST_REGS_BIN): $(COMMON_SRCS) $(HOST_REGS_RTL) $(HOST_REGS_CHK) $(HOST_DF_TB)/tb_host_regs.sv \
 		$(HOST_DF_TB)/tb_host_regs_hdr.c include/cnmp_regs.h
