@@ -44,7 +44,8 @@ The FIFOs share one ``cnmp_ram_1r1w`` of 128 entries, and tenant ``t`` owns
 entries ``mbx_base`` to ``mbx_base + mbx_depth - 1``. An empty FIFO restarts
 at its base, so a region moved while idle takes effect.
 Beside each RAM entry a 21-bit flop entry holds slot, count, ``last``, row
-cost (``row_bursts``, 1 for 0) and term size (``dim/16``, 1 for 0).
+cost (``row_bursts``, 1 for 0 and for 17 to 31) and term size (``dim/16``, 1
+for 0).
 
 Each tenant keeps copies of its first three entries (head, next, third),
 loaded by one rule:

@@ -57,8 +57,9 @@ refused row           ``n``            ``n``   ``n - 1``
 end-only marker       nothing returned
 ===================== ================ ======= =========
 
-Here ``n`` is ``row_bursts``, or 1 for a table with ``row_bursts`` 0, which is
-what the mailbox reserved for the row.
+Here ``n`` is what the mailbox reserved for the row. It is ``row_bursts`` for
+a table with 1 to 16 bursts, and 1 for any other value, so a misprogrammed
+table reserves one burst per row.
 
 DRAM scheduler
 --------------

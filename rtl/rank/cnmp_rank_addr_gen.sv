@@ -331,8 +331,9 @@ module cnmp_rank_addr_gen
   credit_ret_t ret_d;
   logic [ROW_BURSTS_W-1:0] refused_cost;
 
-  // A row of a table with no bursts is reserved as one burst.
-  assign refused_cost = (split_q.row_bursts == '0) ? ROW_BURSTS_W'(1) : split_q.row_bursts;
+  // A row of a table with no bursts or more than 16 is reserved as one burst.
+  assign refused_cost = ((split_q.row_bursts == '0) ||
+      (split_q.row_bursts > ROW_BURSTS_W'(MaxRowBursts))) ? ROW_BURSTS_W'(1) : split_q.row_bursts;
 
   always_comb begin
     ret_d = '0;

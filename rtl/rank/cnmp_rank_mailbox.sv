@@ -63,6 +63,7 @@ module cnmp_rank_mailbox
 );
 
   localparam int LimitWidth = MBX_DEPTH_W + 1;
+  localparam int MaxRowBursts = 16;
 
   // INPUT REGISTER
   logic wr_valid_q;
@@ -219,7 +220,8 @@ module cnmp_rank_mailbox
   assign wr_close = (wr_push || wr_discard) && wr_hdr_q.last;
 
   // Row cost looked up once per packet. A table of dim 0 is given one half per term, so
-  // its slot still holds at most 64 terms.
+  // its slot still holds at most 64 terms. A row of a table with no bursts or more than 16
+  // is refused and reads nothing, so it is charged one burst.
   logic [DIM_W-5:0] wr_term_halves;
 
   assign wr_term_halves = (regs_tables[wr_hdr_q.table_id].dim[DIM_W-1:4] == '0) ? (DIM_W - 4)'(1)
@@ -227,7 +229,7 @@ module cnmp_rank_mailbox
 
   always_comb begin
     wr_row_bursts = regs_tables[wr_hdr_q.table_id].row_bursts;
-    if (wr_row_bursts == '0) begin
+    if ((wr_row_bursts == '0) || (wr_row_bursts > ROW_BURSTS_W'(MaxRowBursts))) begin
       wr_row_bursts = ROW_BURSTS_W'(1);
     end
   end
