@@ -46,3 +46,5 @@ export PLACE_DENSITY ?= 0.60
 # Hold is repaired on estimated parasitics, so a small margin covers the change once the
 # routed nets are extracted.
 export HOLD_SLACK_MARGIN ?= 20
+export PRE_CTS_TCL = $(REPO_ROOT)/syn/asap7/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/asap7/hold_repair.tcl
