@@ -14,6 +14,7 @@ package cnmp_model_pkg;
   localparam real TWO_M24 = 5.9604644775390625e-08;
   localparam real TWO_M150 = 7.006492321624085e-46;
   localparam real FP32_MAX_REAL = 3.4028234663852886e+38;
+  localparam int ROW_BURSTS_MAX = 16;  // TABLE_CFG row bursts hold up to 31
 
   // C FLOAT ARITHMETIC
   import "DPI-C" pure function int unsigned cnmp_dpi_fp32_add(
@@ -533,7 +534,8 @@ package cnmp_model_pkg;
       term.p = new[dim];
       term.exact = new[dim];
 
-      if (!table_cfg.valid || table_cfg.owner != tenant) begin
+      if (!table_cfg.valid || table_cfg.owner != tenant || table_cfg.row_bursts == 0 ||
+          table_cfg.row_bursts > ROW_BURSTS_MAX) begin
         term.poison = 1;
         term.cause = CAUSE_OWNER;
       end else if (local_row >= table_cfg.rows) begin

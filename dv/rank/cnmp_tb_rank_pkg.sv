@@ -101,6 +101,7 @@ package cnmp_tb_rank_pkg;
   bit reread_chunks = 1;
   int unsigned bags_created;
   int unsigned bags_done;
+  int unsigned flagged_chunks;  // chunk responses with error set
 
   // FIRST-BURST ARMING
   bit first_armed[NUM_TENANTS];
@@ -256,7 +257,9 @@ package cnmp_tb_rank_pkg;
   function automatic void ensure_row(int unsigned table_id, logic [LROW_W-1:0] local_row);
     rank_table_t cfg = model.tables[table_id];
     longint unsigned key = (longint'(table_id) << 32) | longint'(local_row);
-    if (!cfg.valid || local_row >= cfg.rows || row_ready.exists(key)) return;
+    if (!cfg.valid || cfg.row_bursts == 0 || cfg.row_bursts > ROW_BURSTS_MAX || local_row >= cfg.rows ||
+        row_ready.exists(key))
+      return;
     row_ready[key] = 1;
     model.write_row(table_id, local_row, random_row(cfg.fmt, cfg.dim, 64 * cfg.row_bursts));
     for (int b = 0; b < cfg.row_bursts; b++) begin
@@ -527,6 +530,7 @@ package cnmp_tb_rank_pkg;
     cnmp_tb_bag bag = rec.bag;
     string msg;
     bag.reads_in_flight--;
+    if (rec.hdr.rsp_type == RSP_CHUNK && rec.hdr.error) flagged_chunks++;
 
     // The model compares the data of a deterministic term that is flagged only by the bag's abort
     // mark. The host discards such a bag, so only its tags and flags are compared here.

@@ -906,6 +906,71 @@
     final_checks();
   endtask
 
+  // TABLE_CFG row bursts of 17 to 31 and of 0, outside the 1 to 16 that a row may have. Tenant 0
+  // sends bags of one to three rows on each such table between its bags on a good table, and
+  // tenant 1 streams deterministic bags on its own table meanwhile. +over16=0 keeps only the table
+  // of row bursts 0.
+  task automatic test_table_bursts_over16();
+    localparam int GOOD_TABLE = 40;
+    localparam int OTHER_TABLE = 41;
+    int unsigned over16 = probe_arg("over16", 1);
+    int unsigned bad_tables[$];
+    int unsigned bad_rows = 0;
+    int unsigned flagged_want = 0;
+    logic [31:0] value;
+    watchdog_cycles = 60000;
+    start_rank();
+    set_tenant(0, 1, 4, 0, 16, 0, 4);
+    set_tenant(1, 1, 4, 16, 16, 4, 4);
+    add_table_auto(GOOD_TABLE, 0, FMT_BF16, 64, 2, 200);
+    add_table_auto(OTHER_TABLE, 1, FMT_FP32, 32, 2, 200);
+    if (over16 != 0)
+      for (int n = 17; n <= 31; n++) begin
+        add_table_auto(n - 16, 0, FMT_FP32, 64, n, 40);
+        bad_tables.push_back(n - 16);
+      end
+    add_table_auto(16, 0, FMT_FP16, 64, 0, 40);
+    bad_tables.push_back(16);
+    u_ctl.wait_writes_done();
+    reread_chunks = 0;
+    flagged_chunks = 0;
+    u_ctl.window_open();
+
+    // The other tenant, deterministic so that every term is bit-exact
+    for (int i = 0; i < 24; i++) plan_bag(random_bag(1, OTHER_TABLE, 8, 50, 100));
+
+    // Tenant 0: two bags on each bad table, each after a bag on its good table
+    foreach (bad_tables[i])
+      for (int k = 0; k < 2; k++) begin
+        cnmp_tb_bag bag = new_bag(0, bad_tables[i], $urandom_range(1, 3), $urandom_range(0, 1), k == 1);
+        plan_bag(random_bag(0, GOOD_TABLE, 6));
+        plan_bag(bag);
+        bad_rows += bag.rows.size();
+        flagged_want += bag.det ? bag.rows.size() * bag.chunks : bag.chunks;
+      end
+    plan_bag(random_bag(0, GOOD_TABLE, 6));
+    run_plan(2);
+    final_checks();
+
+    // No RD in any bad table's region, every refused row counted, every bad chunk flagged
+    foreach (bad_tables[i]) begin
+      rank_table_t cfg = model.tables[bad_tables[i]];
+      longint unsigned reads;
+      if (cfg.row_bursts == 0) continue;
+      reads = store.rd_count_range(cfg.base, cfg.base + cfg.rows * cfg.row_bursts - 1);
+      require(reads == 0, $sformatf("table %0d of row bursts %0d: %0d RD commands in its region", bad_tables[i],
+                                    cfg.row_bursts, reads));
+    end
+    u_ctl.reg_read(16'h0208, value);
+    require(value == bad_rows, $sformatf("ERR_BOUNDS[0] %0d, %0d rows refused", value, bad_rows));
+    u_ctl.reg_read(16'h0218, value);
+    require(value == 0, $sformatf("ERR_BOUNDS[1] %0d, expected 0", value));
+    require(flagged_chunks == flagged_want,
+            $sformatf("%0d chunks flagged, %0d expected from the bags on bad tables", flagged_chunks, flagged_want));
+    tb_measure_int("rank_table_bursts_over16_rows_refused", bad_rows);
+    tb_measure_int("rank_table_bursts_over16_chunks_flagged", flagged_chunks);
+  endtask
+
   // PROTOCOL ERRORS
   task automatic test_errors();
     cnmp_tb_bag bag;
@@ -1945,6 +2010,7 @@
       "rank_abort",
       "rank_errors",
       "rank_invalid_table",
+      "rank_table_bursts_over16",
       "rank_random",
       "rank_bus_busy",
       "rank_bus_busy_long",
@@ -2126,6 +2192,12 @@
   initial
     if (test_selected("rank_invalid_table")) begin
       test_invalid_table();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_table_bursts_over16")) begin
+      test_table_bursts_over16();
       end_test();
     end
 

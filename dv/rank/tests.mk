@@ -83,6 +83,11 @@ TESTS += rank_invalid_table
 rank_invalid_table_DEPS := $(RANK_TB)
 rank_invalid_table_CMD := $(call rank_run,rank_invalid_table,48)
 
+# Tables of row bursts 17 to 31 and 0 next to good tables of the same and another tenant
+TESTS += rank_table_bursts_over16
+rank_table_bursts_over16_DEPS := $(RANK_TB)
+rank_table_bursts_over16_CMD := $(call rank_run,rank_table_bursts_over16,49)
+
 # Sixteen tenants of mixed row shapes whose bags often end with an end-only packet, window open
 TESTS += rank_end_packets
 rank_end_packets_DEPS := $(RANK_TB)
