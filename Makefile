@@ -131,8 +131,8 @@ SELECTED := $(if $(strip $(TESTS_FILTER)),$(foreach t,$(TESTS),$(if $(call match
 # The tests that take longest, longest first (CPU seconds of make test on 8 cores). Make starts
 # the tests whose binary is ready in the order of its goals, so these start ahead of the rest.
 LONG_TESTS := sys_long_bag sys_det_long_spread rank_fairness_sliding sys_err_gen_wrap \
-	sys_det_one_tenant_2000 rank_bus_busy sys_reg_rank_indirect rank_fairness sys_example \
-	sys_det_slow_reader host_chan_det_backpressure sys_err_stale_reuse sys_formats
+	sys_det_one_tenant_2000 rank_bus_busy rank_bus_busy_long sys_reg_rank_indirect rank_fairness \
+	sys_example sys_det_slow_reader host_chan_det_backpressure sys_err_stale_reuse sys_formats
 SELECTED_ORDER := $(foreach t,$(LONG_TESTS),$(filter $(t),$(SELECTED))) $(filter-out $(LONG_TESTS),$(SELECTED))
 
 tab := $(shell printf '\t')

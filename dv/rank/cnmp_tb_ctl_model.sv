@@ -39,6 +39,7 @@ module cnmp_tb_ctl_model
   int unsigned poll_interval = 16;
   int unsigned poll_wait;
   int unsigned polls;
+  bit poll_overlap;  // a new status poll may go out while another is in flight
   bit rank_held = 1;  // the rank is in reset, so nothing is sent to it and nothing read from it
 
   // WINDOW CONTROL
@@ -139,10 +140,10 @@ module cnmp_tb_ctl_model
       ctl_rank_pkt_rd_req <= pkt_rd_req_t'($urandom);
     end
 
-    // Status polls, one in flight
+    // Status polls, one in flight unless overlap is allowed
     if (poll_enable && !rank_held) begin
       if (poll_wait != 0) poll_wait--;
-      else if (!status_pending()) begin
+      else if (poll_overlap || !status_pending()) begin
         issue_status_read();
         polls++;
         poll_wait = poll_interval;

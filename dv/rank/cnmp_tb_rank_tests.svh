@@ -1198,6 +1198,7 @@
     u_ctl.wait_writes_done();
     set_read_latency(20);
     reread_chunks = 0;
+    u_ctl.poll_overlap = 1;
     u_ctl.window_open();
     for (int t = 0; t < NUM_TENANTS; t++) stream_tenant(t, tables[t], bag_rows);
 
