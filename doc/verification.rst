@@ -162,6 +162,10 @@ chunk against the model.
      - bounds and owner failures, no room, quota overrun, unknown slot, depth
        0, and a table not valid, whose every chunk read carries cause 2 until
        abort slot. Other tenants are unaffected
+   * - ``rank_table_bursts_over16``
+     - tables of row bursts 17 to 31 and 0 beside good tables of the same and
+       another tenant. Every chunk of their bags carries cause 2, no RD falls
+       in their regions and ``ERR_BOUNDS`` counts each of their rows
    * - ``rank_abort``, ``rank_reset``, ``rank_link_tag``, ``rank_epoch_wrap``
      - abort slot around the last packet and against an issued chunk read,
        abort tenant with rows in flight, reset rank and ``rst_n`` under
@@ -195,6 +199,10 @@ chunk against the model.
    * - ``rank_pick_queue_room``, ``rank_pick_buffer_room``
      - tenants keeping the read queues or the return buffer full beside three
        backlogged ones, each of which gets bursts within 16,384 cycles
+   * - ``rank_bus_busy_long``
+     - 16 tenants of one 65,536-row BF16 table each, with 256-row bags keeping
+       every mailbox FIFO full, polls 2 to 4 cycles apart and read latency 20.
+       Each data bus busy at least 70% of 200,000 cycles
    * - ``rank_bus_busy``, ``rank_fairness``, ``rank_fairness_sliding``,
        ``rank_first_burst`` and its variants
      - the targets
