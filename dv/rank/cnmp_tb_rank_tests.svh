@@ -906,6 +906,71 @@
     final_checks();
   endtask
 
+  // TABLE_CFG row bursts of 17 to 31 and of 0, outside the 1 to 16 that a row may have. Tenant 0
+  // sends bags of one to three rows on each such table between its bags on a good table, and
+  // tenant 1 streams deterministic bags on its own table meanwhile. +over16=0 keeps only the table
+  // of row bursts 0.
+  task automatic test_table_bursts_over16();
+    localparam int GOOD_TABLE = 40;
+    localparam int OTHER_TABLE = 41;
+    int unsigned over16 = probe_arg("over16", 1);
+    int unsigned bad_tables[$];
+    int unsigned bad_rows = 0;
+    int unsigned flagged_want = 0;
+    logic [31:0] value;
+    watchdog_cycles = 60000;
+    start_rank();
+    set_tenant(0, 1, 4, 0, 16, 0, 4);
+    set_tenant(1, 1, 4, 16, 16, 4, 4);
+    add_table_auto(GOOD_TABLE, 0, FMT_BF16, 64, 2, 200);
+    add_table_auto(OTHER_TABLE, 1, FMT_FP32, 32, 2, 200);
+    if (over16 != 0)
+      for (int n = 17; n <= 31; n++) begin
+        add_table_auto(n - 16, 0, FMT_FP32, 64, n, 40);
+        bad_tables.push_back(n - 16);
+      end
+    add_table_auto(16, 0, FMT_FP16, 64, 0, 40);
+    bad_tables.push_back(16);
+    u_ctl.wait_writes_done();
+    reread_chunks = 0;
+    flagged_chunks = 0;
+    u_ctl.window_open();
+
+    // The other tenant, deterministic so that every term is bit-exact
+    for (int i = 0; i < 24; i++) plan_bag(random_bag(1, OTHER_TABLE, 8, 50, 100));
+
+    // Tenant 0: two bags on each bad table, each after a bag on its good table
+    foreach (bad_tables[i])
+      for (int k = 0; k < 2; k++) begin
+        cnmp_tb_bag bag = new_bag(0, bad_tables[i], $urandom_range(1, 3), $urandom_range(0, 1), k == 1);
+        plan_bag(random_bag(0, GOOD_TABLE, 6));
+        plan_bag(bag);
+        bad_rows += bag.rows.size();
+        flagged_want += bag.det ? bag.rows.size() * bag.chunks : bag.chunks;
+      end
+    plan_bag(random_bag(0, GOOD_TABLE, 6));
+    run_plan(2);
+    final_checks();
+
+    // No RD in any bad table's region, every refused row counted, every bad chunk flagged
+    foreach (bad_tables[i]) begin
+      rank_table_t cfg = model.tables[bad_tables[i]];
+      longint unsigned reads;
+      if (cfg.row_bursts == 0) continue;
+      reads = store.rd_count_range(cfg.base, cfg.base + cfg.rows * cfg.row_bursts - 1);
+      require(reads == 0, $sformatf("table %0d of row bursts %0d: %0d RD commands in its region", bad_tables[i],
+                                    cfg.row_bursts, reads));
+    end
+    u_ctl.reg_read(16'h0208, value);
+    require(value == bad_rows, $sformatf("ERR_BOUNDS[0] %0d, %0d rows refused", value, bad_rows));
+    u_ctl.reg_read(16'h0218, value);
+    require(value == 0, $sformatf("ERR_BOUNDS[1] %0d, expected 0", value));
+    require(flagged_chunks == flagged_want,
+            $sformatf("%0d chunks flagged, %0d expected from the bags on bad tables", flagged_chunks, flagged_want));
+    tb_measure_int("rank_table_bursts_over16_rows_refused", bad_rows);
+    tb_measure_int("rank_table_bursts_over16_chunks_flagged", flagged_chunks);
+  endtask
+
   // PROTOCOL ERRORS
   task automatic test_errors();
     cnmp_tb_bag bag;
@@ -1107,6 +1172,86 @@
       tb_measure($sformatf("rank_bus_busy_subch%0d", s), busy[s]);
       require(busy[s] >= 0.70, $sformatf("subchannel %0d data bus busy %0.3f, target 0.70", s, busy[s]));
     end
+  endtask
+
+  // Sixteen tenants with one table each, every mailbox FIFO kept full with 256-row bags, status
+  // polls two to four cycles apart and device read latency 20. +bag_rows gives other bag lengths.
+  task automatic test_bus_busy_long();
+    localparam int SPAN = 200000;
+    int unsigned bag_rows = probe_arg("bag_rows", 256);
+    int unsigned tables[NUM_TENANTS][$];
+    real busy[NUM_SUBCH];
+    longint unsigned samples = 0;
+    longint unsigned full_samples[NUM_TENANTS];
+    longint unsigned backlog_sum[NUM_SUBCH];
+    longint unsigned span_cycles = 0;
+    int unsigned polls_before;
+    int unsigned bags_before;
+    real full_min = 1.0;
+    watchdog_cycles = 320000;
+    start_rank();
+    plain_tenants(NUM_TENANTS, 2, 8);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      add_table_auto(t + 1, t, FMT_BF16, 128, 4, 65536);
+      tables[t].push_back(t + 1);
+    end
+    u_ctl.wait_writes_done();
+    set_read_latency(20);
+    reread_chunks = 0;
+    u_ctl.poll_overlap = 1;
+    u_ctl.window_open();
+    for (int t = 0; t < NUM_TENANTS; t++) stream_tenant(t, tables[t], bag_rows);
+
+    // Poll spacing, and samples of the load at every status
+    foreach (full_samples[t]) full_samples[t] = 0;
+    foreach (backlog_sum[s]) backlog_sum[s] = 0;
+    fork
+      begin
+        int unsigned seen_seq = last_status_seq;
+        while (!stop_traffic && !ended) begin
+          u_ctl.poll_interval = $urandom_range(1, 3);
+          @(posedge clk);
+          if (u_mon.busy_on) begin
+            span_cycles++;
+            for (int s = 0; s < NUM_SUBCH; s++) backlog_sum[s] += subch_sent[s] - subch_read[s];
+            if (last_status_seq != seen_seq) begin
+              samples++;
+              for (int t = 0; t < NUM_TENANTS; t++) if (credits_free(t) == 0) full_samples[t]++;
+            end
+          end
+          seen_seq = last_status_seq;
+        end
+      end
+    join_none
+
+    repeat (3000) @(posedge clk);
+    polls_before = u_ctl.polls;
+    bags_before = bags_done;
+    u_mon.busy_start();
+    repeat (SPAN) @(posedge clk);
+    u_mon.busy_stop();
+    stop_traffic = 1;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      busy[s] = u_mon.busy_fraction(s);
+      tb_measure($sformatf("rank_bus_busy_long_subch%0d", s), busy[s]);
+    end
+    tb_measure("rank_bus_busy_long_poll_gap", real'(SPAN) / real'(u_ctl.polls - polls_before));
+    tb_measure_int("rank_bus_busy_long_bags_done", bags_done - bags_before);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      real full = samples == 0 ? 0.0 : real'(full_samples[t]) / real'(samples);
+      if (full < full_min) full_min = full;
+    end
+    tb_measure("rank_bus_busy_long_fifo_full_min", full_min);
+    // The ports do not show read queue or return buffer occupancy. This mean counts bursts of
+    // rows the mailbox has taken and not yet read, wherever they wait in the rank.
+    for (int s = 0; s < NUM_SUBCH; s++)
+      tb_measure($sformatf("rank_bus_busy_long_bursts_unread_subch%0d", s),
+                 span_cycles == 0 ? 0.0 : real'(backlog_sum[s]) / real'(span_cycles));
+    for (int s = 0; s < NUM_SUBCH; s++)
+      require(busy[s] >= 0.70, $sformatf("subchannel %0d data bus busy %0.3f, target 0.70", s, busy[s]));
+    wait_senders();
+    wait_bags_done();
+    final_checks();
   endtask
 
   // Design review R6: one- and two-row bags keep the accumulator banks busiest, because every
@@ -1866,8 +2011,10 @@
       "rank_abort",
       "rank_errors",
       "rank_invalid_table",
+      "rank_table_bursts_over16",
       "rank_random",
       "rank_bus_busy",
+      "rank_bus_busy_long",
       "rank_full_rate",
       "rank_fairness",
       "rank_first_burst",
@@ -2050,6 +2197,12 @@
     end
 
   initial
+    if (test_selected("rank_table_bursts_over16")) begin
+      test_table_bursts_over16();
+      end_test();
+    end
+
+  initial
     if (test_selected("rank_errors")) begin
       test_errors();
       end_test();
@@ -2064,6 +2217,12 @@
   initial
     if (test_selected("rank_bus_busy")) begin
       test_bus_busy();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_bus_busy_long")) begin
+      test_bus_busy_long();
       end_test();
     end
 

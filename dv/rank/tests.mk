@@ -83,6 +83,11 @@ TESTS += rank_invalid_table
 rank_invalid_table_DEPS := $(RANK_TB)
 rank_invalid_table_CMD := $(call rank_run,rank_invalid_table,48)
 
+# Tables of row bursts 17 to 31 and 0 next to good tables of the same and another tenant
+TESTS += rank_table_bursts_over16
+rank_table_bursts_over16_DEPS := $(RANK_TB)
+rank_table_bursts_over16_CMD := $(call rank_run,rank_table_bursts_over16,49)
+
 # Sixteen tenants of mixed row shapes whose bags often end with an end-only packet, window open
 TESTS += rank_end_packets
 rank_end_packets_DEPS := $(RANK_TB)
@@ -159,6 +164,11 @@ rank_large_row_share_CMD := $(call rank_run,rank_large_row_share,42)
 TESTS += rank_bus_busy
 rank_bus_busy_DEPS := $(RANK_TB)
 rank_bus_busy_CMD := $(call rank_run,rank_bus_busy,32)
+
+# Sixteen tenants of 256-row bags, every mailbox FIFO full, read latency 20
+TESTS += rank_bus_busy_long
+rank_bus_busy_long_DEPS := $(RANK_TB)
+rank_bus_busy_long_CMD := $(call rank_run,rank_bus_busy_long,59)
 
 TESTS += rank_full_rate
 rank_full_rate_DEPS := $(RANK_TB)
