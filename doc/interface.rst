@@ -489,6 +489,8 @@ Address      Name                  Fields (reset value)
 ============ ===================== =================================================================
 
 tCCD_S and tCCD_L are at least 2, and every other timing field is at least 1.
+A row of a table whose row bursts is 0 or over 16 fails the owner check and
+reads nothing.
 Mailbox regions of different tenants must not overlap and must lie within the
 128 entries. A depth of 0 gives the tenant no FIFO.
 
