@@ -95,10 +95,26 @@ enable is one flop (``a_advance_exact``):
 Accumulators
 ------------
 
-Each copy is a bank of 256 x 1024 bits at address ``slot*8 + word``, word ``w``
-holding elements ``32w`` to ``32w+31``, built from two 256 x 512 RAMs so that
-a step writes only the halves it covers. The 16-element half is the unit of
-every hazard check.
+The accumulators are four single-port banks of 256 x 1024 bits, each built
+from two 256 x 512 RAMs so that a step writes only the halves it covers. Word
+``w`` of a copy holds elements ``32w`` to ``32w+31``, and the 16-element half
+is the unit of every hazard check. Copy ``c`` of word ``w`` of slot ``s`` is
+placed at address ``s*8 + w`` of bank ``(c + w + s) mod 4`` (``acc_bank`` in
+``cnmp_pkg``). The four copies of one address fill the four banks, rotated by
+``(w + s) mod 4``, so a result read of one address returns every copy.
+
+The rotation spreads successive read-modify-writes over the banks. The bursts
+of a row go to successive words and so to successive banks, and the same row
+of bags in neighbouring slots goes to different banks. Note that with one bank
+per copy every burst of a row, and the same row of bags that advance together,
+would read one bank, and the write-backs to that bank could not drain while it
+is read.
+
+A step carries its ``copy`` from stage 0 and its ``bank`` from stage 2, where
+the bank is computed from the registered stage 1 record to keep the sum off the
+issue path. The read-after-write gap at stage 0 compares slot, copy, word and
+half. The stage 8 forward, the buffer and the read patch compare bank and
+address. Both tests are exact because the placement is one to one.
 
 A copy's sum starts from its first term. ``cnmp_rank_rd_slots`` keeps an
 ``init`` bit per slot, copy and half, cleared on ``slots_rd_open``. A step on a
@@ -110,11 +126,14 @@ open always finds the slot with no row write in flight
 
 The write-back buffer has eight one-word entries with a half mask, and a push
 to an address already in it merges into its entry. Per bank a result read
-comes first, then the reduction's read, and the buffer drains into a bank that
-neither uses. Read data is patched from the buffer and then from the newer
-stage 11 sum, a step three stages behind another on the same half takes the
-stage 11 sum at stage 8, and a step that needs a read waits in stage 0 while an
-overlapping half of the same slot, copy and word is in stage 1 or 2.
+comes first, then the reduction's read, and the buffer drains one entry into
+every bank that neither uses. Read data is patched from the buffer and then
+from the newer stage 11 sum, a step three stages behind another on the same
+half takes the stage 11 sum at stage 8, and a step that needs a read waits in
+stage 0 while an overlapping half of the same slot, copy and word is in stage
+1 or 2. The checker keeps the newest pushed value of every half by slot, copy
+and word, and asserts that a half read at stage 8 and not forwarded equals it
+(``a_read_newest``).
 
 Slot state
 ----------

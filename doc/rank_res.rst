@@ -44,9 +44,11 @@ and each is flagged with the bag's first cause or ``CAUSE_OWNER``.
 
 Chunk ``c`` is half ``c mod 2`` of accumulator word ``c/2``. The fold
 (``cnmp_rank_res_fold``) adds the 16 lanes of that half as ``(c0 + c1) + (c2 +
-c3)`` with 48 instances of ``cnmp_fp32_add``. A copy that the bag did not
-touch enters as -0.0, which gives exactly the result of skipping it, because
-every NaN in an accumulator is already canonical. A slot completed with no
+c3)`` with 48 instances of ``cnmp_fp32_add``. The accumulator word of slot
+``s`` arrives in bank order, and the s5 operand select takes copy ``c`` from
+bank ``(c + w + s) mod 4``, with the rotation computed at s1. A copy that the
+bag did not touch enters as -0.0, which gives exactly the result of skipping
+it, because every NaN in an accumulator is already canonical. A slot completed with no
 copy touched reads as +0.0. Every accumulator read loads all four copies of
 the word into a staging register tagged with slot and word, so chunks ``2w``
 and ``2w+1`` cost one accumulator read. The tag is dropped when its slot stops

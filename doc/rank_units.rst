@@ -223,8 +223,9 @@ Reduction and result
    * - ``rd_res_acc_rd_valid``, ``rd_res_acc_rd_data``
      - 1, 4 x 1024
      - rd, res
-     - the four copies, exactly ``ACC_RD_LATENCY`` (3) cycles after the
-       request
+     - the four banks at address ``slot*8 + w`` (bank ``b`` holds copy
+       ``(b - w - slot) mod 4``), exactly ``ACC_RD_LATENCY`` (3) cycles after
+       the request
    * - ``res_rd_term_pop_valid``, ``res_rd_term_pop_slot``
      - 1, 5
      - res, rd

@@ -67,6 +67,14 @@ package cnmp_pkg;
   localparam int ACC_BANK_DEPTH = 256;
   localparam int ACC_RD_LATENCY = 3;  // accumulator read for the result unit
 
+  // Bank of copy c of word w of slot s, at address s*8 + w in every bank. The copies of one
+  // address fill the four banks, rotated by (w + s) mod 4.
+  function automatic logic [COPY_W-1:0] acc_bank(input logic [COPY_W-1:0] copy,
+                                                 input logic [COPY_W-1:0] word_low,
+                                                 input logic [COPY_W-1:0] slot_low);
+    return copy + word_low + slot_low;
+  endfunction
+
   // DRAM
   localparam int NUM_SUBCH = 2;
   localparam int BG_W = 3;

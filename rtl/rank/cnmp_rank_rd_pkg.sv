@@ -43,7 +43,8 @@ package cnmp_rank_rd_pkg;
   typedef struct packed {
     logic valid;
     logic [RSLOT_W-1:0] slot;
-    logic [COPY_W-1:0] bank;
+    logic [COPY_W-1:0] copy;
+    logic [COPY_W-1:0] bank;  // placed from stage 2 on
     logic [WORD_W-1:0] word;
     logic [HALVES-1:0] halves;  // halves written
     logic [HALVES-1:0] first;  // half takes the term as it is

@@ -161,13 +161,13 @@ module cnmp_rank_rd_step
     end
   end
 
-  logic [COPY_W-1:0] bank;
+  logic [COPY_W-1:0] copy;
   logic [WORD_W-1:0] word;
   logic [HALFWORDS_PER_COPY-1:0] init_copy;
 
-  assign bank = pos_step[TERM_POS_W-1-:COPY_W];
+  assign copy = pos_step[TERM_POS_W-1-:COPY_W];
   assign word = pos_step[WORD_W:1];
-  assign init_copy = row_q.init[bank];
+  assign init_copy = row_q.init[copy];
   assign first = meta.det ? '1 : ~init_copy[{word, 1'b0}+:HALVES];
   assign read = |(halves & ~first);
 
@@ -178,7 +178,7 @@ module cnmp_rank_rd_step
     hazard = 1'b0;
     for (int stage = 1; stage < HAZARD_GAP; stage++) begin
       if (read && pipe_step_recent[stage].valid && pipe_step_recent[stage].slot == meta.rank_slot
-          && pipe_step_recent[stage].bank == bank && pipe_step_recent[stage].word == word
+          && pipe_step_recent[stage].copy == copy && pipe_step_recent[stage].word == word
           && |(pipe_step_recent[stage].halves & halves)) begin
         hazard = 1'b1;
       end
@@ -237,7 +237,7 @@ module cnmp_rank_rd_step
   always_comb begin
     row_d = row_q;
     if (issue && has_data && !meta.det) begin
-      row_d.init[bank][{word, 1'b0}+:HALVES] = init_copy[{word, 1'b0}+:HALVES] | halves;
+      row_d.init[copy][{word, 1'b0}+:HALVES] = init_copy[{word, 1'b0}+:HALVES] | halves;
     end
     if (term_step) begin
       if (row_last) begin
@@ -276,7 +276,7 @@ module cnmp_rank_rd_step
     step_pipe_step = '0;
     step_pipe_step.valid = 1'b1;
     step_pipe_step.slot = meta.rank_slot;
-    step_pipe_step.bank = bank;
+    step_pipe_step.copy = copy;
     step_pipe_step.word = word;
     step_pipe_step.halves = halves;
     step_pipe_step.first = first;

@@ -119,12 +119,23 @@ module cnmp_rank_reduce
   );
 
   // STEP RECORDS
+  // The bank of a step is placed from the registered stage 1 record, which keeps the sum off
+  // the issue path. Nothing reads it before the accumulator read at stage 6.
+  rd_step_t placed_step;
+
+  always_comb begin
+    placed_step = step_q[1];
+    placed_step.bank =
+        acc_bank(step_q[1].copy, step_q[1].word[COPY_W-1:0], step_q[1].slot[COPY_W-1:0]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= '0;
     end else if (advance) begin
       step_q[1] <= step_pipe_valid ? step_pipe_step : '0;
-      for (int stage = 2; stage <= STAGE_DONE; stage++) begin
+      step_q[2] <= placed_step;
+      for (int stage = 3; stage <= STAGE_DONE; stage++) begin
         step_q[stage] <= step_q[stage-1];
       end
     end

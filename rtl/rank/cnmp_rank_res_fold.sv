@@ -14,6 +14,7 @@ module cnmp_rank_res_fold
     input logic                  in_hit,     // take the word from staging
     input logic                  in_half,    // odd chunk of the word
     input logic [ACC_COPIES-1:0] in_copies,  // copies that enter the fold
+    input logic [    COPY_W-1:0] in_rotate,  // bank that holds copy 0
     input logic                  in_zero,    // no copy, the chunk reads as +0.0
 
     output logic                              out_valid,
@@ -26,7 +27,8 @@ module cnmp_rank_res_fold
   localparam logic [FP32_W-1:0] NegZero = 32'h8000_0000;
 
   logic [ACC_COPIES-1:0][ACC_WORD_W-1:0] staging_q;
-  logic [ACC_COPIES-1:0][1:0][CHUNK_FP32-1:0][FP32_W-1:0] word_s5;  // copy, half, lane
+  logic [ACC_COPIES-1:0][1:0][CHUNK_FP32-1:0][FP32_W-1:0] bank_word_s5;  // bank, half, lane
+  logic [ACC_COPIES-1:0][1:0][CHUNK_FP32-1:0][FP32_W-1:0] copy_word_s5;  // copy, half, lane
   logic [ACC_COPIES-1:0][CHUNK_FP32-1:0][FP32_W-1:0] operand_s5;
   logic [ACC_COPIES-1:0][CHUNK_FP32-1:0][FP32_W-1:0] operand_s6_q;
   logic valid_s6_q;
@@ -45,15 +47,19 @@ module cnmp_rank_res_fold
   end
 
   // OPERAND SELECT
-  // A skipped copy enters as -0.0, which leaves every other operand unchanged under round to
+  // The word arrives in bank order, and copy c is taken from bank (c + in_rotate) mod 4. A
+  // skipped copy enters as -0.0, which leaves every other operand unchanged under round to
   // nearest even, so one adder tree serves every set of touched copies. With no copy at all the
   // operands are +0.0 so that the chunk reads as +0.0.
   always_comb begin
     for (int c = 0; c < ACC_COPIES; c++) begin
-      word_s5[c] = in_hit ? staging_q[c] : acc_data[c];
+      bank_word_s5[c] = in_hit ? staging_q[c] : acc_data[c];
+    end
+    for (int c = 0; c < ACC_COPIES; c++) begin
+      copy_word_s5[c] = bank_word_s5[COPY_W'(c)+in_rotate];
       for (int l = 0; l < CHUNK_FP32; l++) begin
         if (in_copies[c]) begin
-          operand_s5[c][l] = word_s5[c][in_half][l];
+          operand_s5[c][l] = copy_word_s5[c][in_half][l];
         end else begin
           operand_s5[c][l] = in_zero ? PosZero : NegZero;
         end

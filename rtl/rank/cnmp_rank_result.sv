@@ -81,6 +81,7 @@ module cnmp_rank_result
     logic                  half;
     logic [ACC_COPIES-1:0] copies;
     logic                  zero;
+    logic [COPY_W-1:0]     rotate;
   } fold_ctl_t;
 
   typedef struct packed {
@@ -317,6 +318,7 @@ module cnmp_rank_result
   // A term sits in one copy, so the fold passes it through with the other copies at -0.0.
   always_comb begin
     fold_ctl_s1.hit = hit_s1;
+    fold_ctl_s1.rotate = acc_bank('0, word_s1[COPY_W-1:0], slot_s1[COPY_W-1:0]);
     if (det_s1) begin
       fold_ctl_s1.half   = term_pos_s1.half;
       fold_ctl_s1.copies = ACC_COPIES'(1) << term_pos_s1.copy;
@@ -488,6 +490,7 @@ module cnmp_rank_result
       .in_half  (fold_ctl_q[FoldStage].half),
       .in_copies(fold_ctl_q[FoldStage].copies),
       .in_zero  (fold_ctl_q[FoldStage].zero),
+      .in_rotate(fold_ctl_q[FoldStage].rotate),
       .out_valid(fold_out_valid),
       .out_sum  (fold_sum)
   );

@@ -486,13 +486,19 @@ module tb_rank_reduce;
     int word;
     bit term;
     int chunk;
-    int bank;
+    int copy;
     int half;
     bit last_chunk;
   } read_req_t;
 
   read_req_t read_queue[$];
   read_req_t read_pipe [$];
+
+  // The accumulator port gives the four banks of one address, and copy c of word w of slot s
+  // lies in bank (c + w + s) mod 4.
+  function automatic int bank_of(int copy, int word, int slot);
+    return (copy + word + slot) % ACC_COPIES;
+  endfunction
 
   function automatic void check_default_word(read_req_t req);
     int slot = req.slot;
@@ -501,7 +507,7 @@ module tb_rank_reduce;
       if (!bag[slot].touched[copy]) continue;
       for (int lane = 0; lane < LANES; lane++) begin
         int element = 32 * req.word + lane;
-        logic [31:0] got = rd_res_acc_rd_data[copy][32*lane+:32];
+        logic [31:0] got = rd_res_acc_rd_data[bank_of(copy, req.word, slot)][32*lane+:32];
         if (element >= bag[slot].dim) continue;
         if (got !== bag[slot].acc[copy][element]) begin
           fail($sformatf(
@@ -525,7 +531,8 @@ module tb_rank_reduce;
   function automatic void check_term_chunk(read_req_t req);
     int slot = req.slot;
     term_t term = bag[slot].terms[0];
-    logic [HalfLanes*32-1:0] got = rd_res_acc_rd_data[req.bank][512*req.half+:512];
+    logic [HalfLanes*32-1:0] got =
+        rd_res_acc_rd_data[bank_of(req.copy, req.word, slot)][512*req.half+:512];
     if (term.poisoned) return;
     for (int lane = 0; lane < 16; lane++) begin
       int element = 16 * req.chunk + lane;
@@ -764,7 +771,7 @@ module tb_rank_reduce;
             req.slot = slot;
             req.term = 1'b1;
             req.chunk = chunk;
-            req.bank = position / 16;
+            req.copy = position / 16;
             req.word = (position / 2) % 8;
             req.half = position % 2;
             req.last_chunk = chunk == bag[slot].dim / 16 - 1;

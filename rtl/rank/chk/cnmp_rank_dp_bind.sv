@@ -82,6 +82,16 @@ bind cnmp_rank_reduce cnmp_rank_reduce_chk #(
       step_q[STAGE_ADD+1].word
     }),
     .next_halves({step_q[STAGE_ADD+2].halves, step_q[STAGE_ADD+1].halves}),
+    .push_valid(u_acc.wb_push),
+    .push_index({step_q[STAGE_DONE].slot, step_q[STAGE_DONE].copy, step_q[STAGE_DONE].word}),
+    .push_halves(step_q[STAGE_DONE].halves),
+    .push_data(done_data),
+    .add_index({step_q[STAGE_ADD].slot, step_q[STAGE_ADD].copy, step_q[STAGE_ADD].word}),
+    .add_first(step_q[STAGE_ADD].first),
+    .add_forward(step_q[STAGE_DONE].valid && step_q[STAGE_DONE].slot == step_q[STAGE_ADD].slot
+        && step_q[STAGE_DONE].copy == step_q[STAGE_ADD].copy
+        && step_q[STAGE_DONE].word == step_q[STAGE_ADD].word ? step_q[STAGE_DONE].halves : '0),
+    .add_data(acc_pipe_rd_data),
     .step_mul_valid(step_q[STAGE_MUL].valid),
     .step_add_valid(step_q[STAGE_ADD].valid),
     .step_done_valid(step_q[STAGE_DONE].valid),

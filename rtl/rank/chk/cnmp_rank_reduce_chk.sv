@@ -53,6 +53,16 @@ module cnmp_rank_reduce_chk
     input logic [                      1:0][RSLOT_W+COPY_W+WORD_W-1:0] next_addr,
     input logic [                      1:0][               HALVES-1:0] next_halves,
 
+    // Newest sum of every half: buffer pushes, and the read data of the step in the add stage
+    input logic                                                    push_valid,
+    input logic [RSLOT_W+COPY_W+WORD_W-1:0]                        push_index,   // slot, copy, word
+    input logic [               HALVES-1:0]                        push_halves,
+    input logic [               HALVES-1:0][ACC_WORD_W/HALVES-1:0] push_data,
+    input logic [RSLOT_W+COPY_W+WORD_W-1:0]                        add_index,
+    input logic [               HALVES-1:0]                        add_first,
+    input logic [               HALVES-1:0]                        add_forward,
+    input logic [               HALVES-1:0][ACC_WORD_W/HALVES-1:0] add_data,
+
     // Lane pipeline alignment
     input logic             step_mul_valid,
     input logic             step_add_valid,
@@ -142,6 +152,30 @@ module cnmp_rank_reduce_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         add_valid && add_read && next_valid[ahead] && next_addr[ahead] == add_addr
         |-> (next_halves[ahead] & add_halves) == '0);
+  end
+
+  // NEWEST VALUE
+  // The shadow is indexed by slot, copy and word, not by bank, so a placement that puts two
+  // copies in one place reads a value other than the newest. A half that the step reads and
+  // does not take from stage 11 must come from the bank or the buffer exactly as last pushed.
+  localparam int HalfWidth = ACC_WORD_W / HALVES;
+  localparam int Places = 2 ** (RSLOT_W + COPY_W + WORD_W);
+
+  logic [HalfWidth-1:0] newest_q[Places][HALVES];
+
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      for (int half = 0; half < HALVES; half++) begin
+        if (push_halves[half]) newest_q[push_index][half] <= push_data[half];
+      end
+    end
+  end
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_newest
+    a_read_newest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        add_valid && add_read && add_halves[half] && !add_first[half] && !add_forward[half]
+        |-> add_data[half] == newest_q[add_index][half]);
   end
 
   // LANES
