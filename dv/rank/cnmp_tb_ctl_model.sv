@@ -38,6 +38,7 @@ module cnmp_tb_ctl_model
   bit poll_enable;
   int unsigned poll_interval = 16;
   int unsigned poll_wait;
+  int unsigned polls;
   bit rank_held = 1;  // the rank is in reset, so nothing is sent to it and nothing read from it
 
   // WINDOW CONTROL
@@ -143,6 +144,7 @@ module cnmp_tb_ctl_model
       if (poll_wait != 0) poll_wait--;
       else if (!status_pending()) begin
         issue_status_read();
+        polls++;
         poll_wait = poll_interval;
       end
     end

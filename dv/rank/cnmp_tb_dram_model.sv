@@ -24,6 +24,7 @@ module cnmp_tb_dram_model
 
   cnmp_tb_beat_store store;
   string name;
+  int unsigned read_latency = READ_LATENCY;  // a test may set another value before traffic
 
   // BANK AND TIMING STATE
   longint now;
@@ -94,9 +95,19 @@ module cnmp_tb_dram_model
     prea_in_window = 0;
     released_q = 1;
     grant_q = 0;
-    if (READ_LATENCY < 2 || READ_LATENCY > DRAM_RL_MAX)
-      device_error($sformatf("read latency %0d outside 2 to %0d", READ_LATENCY, DRAM_RL_MAX));
+    check_read_latency();
   end
+
+  function automatic void check_read_latency();
+    if (read_latency < 2 || read_latency > DRAM_RL_MAX)
+      device_error($sformatf("read latency %0d outside 2 to %0d", read_latency, DRAM_RL_MAX));
+  endfunction
+
+  function automatic void set_read_latency(int unsigned latency);
+    if (data_due.size() != 0) device_error("read latency changed with read data in flight");
+    read_latency = latency;
+    check_read_latency();
+  endfunction
 
   // COMMANDS
   function automatic void do_act(int unsigned b, int unsigned group, logic [DRAM_ROW_W-1:0] row);
@@ -137,10 +148,10 @@ module cnmp_tb_dram_model
     addr = burst_address_of(col_bits, SUBCH[0], BG_W'(group), BANK_W'(b % 4), open_row[b], col);
     coded = store.read(addr);
     store.count_rd(addr);
-    if (data_due.exists(now + READ_LATENCY) || data_due.exists(now + READ_LATENCY + 1))
+    if (data_due.exists(now + read_latency) || data_due.exists(now + read_latency + 1))
       device_error("read data of two RD commands overlap on the data bus");
-    data_due[now+READ_LATENCY] = coded[0+:DRAM_DATA_W];
-    data_due[now+READ_LATENCY+1] = coded[DRAM_DATA_W+:DRAM_DATA_W];
+    data_due[now+read_latency] = coded[0+:DRAM_DATA_W];
+    data_due[now+read_latency+1] = coded[DRAM_DATA_W+:DRAM_DATA_W];
   endfunction
 
   function automatic void do_pre(int unsigned b);

@@ -263,6 +263,13 @@ module cnmp_tb_rank;
     if (link) link_start();
   endtask
 
+  // Device read latency of both subchannels, set before any RD
+  function automatic void set_read_latency(int unsigned latency);
+    g_dram[0].u_dram.set_read_latency(latency);
+    g_dram[1].u_dram.set_read_latency(latency);
+    data_latency = latency;
+  endfunction
+
   task automatic set_tenant(int unsigned tenant, int unsigned weight, int unsigned quota,
                             int unsigned mbx_base, int unsigned depth, int unsigned first_slot,
                             int unsigned slots);

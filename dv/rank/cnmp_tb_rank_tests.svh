@@ -1109,6 +1109,85 @@
     end
   endtask
 
+  // Sixteen tenants with one table each, every mailbox FIFO kept full with 256-row bags, status
+  // polls two to four cycles apart and device read latency 20. +bag_rows gives other bag lengths.
+  task automatic test_bus_busy_long();
+    localparam int SPAN = 200000;
+    int unsigned bag_rows = probe_arg("bag_rows", 256);
+    int unsigned tables[NUM_TENANTS][$];
+    real busy[NUM_SUBCH];
+    longint unsigned samples = 0;
+    longint unsigned full_samples[NUM_TENANTS];
+    longint unsigned backlog_sum[NUM_SUBCH];
+    longint unsigned span_cycles = 0;
+    int unsigned polls_before;
+    int unsigned bags_before;
+    real full_min = 1.0;
+    watchdog_cycles = 320000;
+    start_rank();
+    plain_tenants(NUM_TENANTS, 2, 8);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      add_table_auto(t + 1, t, FMT_BF16, 128, 4, 65536);
+      tables[t].push_back(t + 1);
+    end
+    u_ctl.wait_writes_done();
+    set_read_latency(20);
+    reread_chunks = 0;
+    u_ctl.window_open();
+    for (int t = 0; t < NUM_TENANTS; t++) stream_tenant(t, tables[t], bag_rows);
+
+    // Poll spacing, and samples of the load at every status
+    foreach (full_samples[t]) full_samples[t] = 0;
+    foreach (backlog_sum[s]) backlog_sum[s] = 0;
+    fork
+      begin
+        int unsigned seen_seq = last_status_seq;
+        while (!stop_traffic && !ended) begin
+          u_ctl.poll_interval = $urandom_range(1, 3);
+          @(posedge clk);
+          if (u_mon.busy_on) begin
+            span_cycles++;
+            for (int s = 0; s < NUM_SUBCH; s++) backlog_sum[s] += subch_sent[s] - subch_read[s];
+            if (last_status_seq != seen_seq) begin
+              samples++;
+              for (int t = 0; t < NUM_TENANTS; t++) if (credits_free(t) == 0) full_samples[t]++;
+            end
+          end
+          seen_seq = last_status_seq;
+        end
+      end
+    join_none
+
+    repeat (3000) @(posedge clk);
+    polls_before = u_ctl.polls;
+    bags_before = bags_done;
+    u_mon.busy_start();
+    repeat (SPAN) @(posedge clk);
+    u_mon.busy_stop();
+    stop_traffic = 1;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      busy[s] = u_mon.busy_fraction(s);
+      tb_measure($sformatf("rank_bus_busy_long_subch%0d", s), busy[s]);
+    end
+    tb_measure("rank_bus_busy_long_poll_gap", real'(SPAN) / real'(u_ctl.polls - polls_before));
+    tb_measure_int("rank_bus_busy_long_bags_done", bags_done - bags_before);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      real full = samples == 0 ? 0.0 : real'(full_samples[t]) / real'(samples);
+      if (full < full_min) full_min = full;
+    end
+    tb_measure("rank_bus_busy_long_fifo_full_min", full_min);
+    // The ports do not show read queue or return buffer occupancy. This mean counts bursts of
+    // rows the mailbox has taken and not yet read, wherever they wait in the rank.
+    for (int s = 0; s < NUM_SUBCH; s++)
+      tb_measure($sformatf("rank_bus_busy_long_bursts_unread_subch%0d", s),
+                 span_cycles == 0 ? 0.0 : real'(backlog_sum[s]) / real'(span_cycles));
+    for (int s = 0; s < NUM_SUBCH; s++)
+      require(busy[s] >= 0.70, $sformatf("subchannel %0d data bus busy %0.3f, target 0.70", s, busy[s]));
+    wait_senders();
+    wait_bags_done();
+    final_checks();
+  endtask
+
   // Design review R6: one- and two-row bags keep the accumulator banks busiest, because every
   // bag is folded and read back by the host while the next bursts are added.
   task automatic test_full_rate();
@@ -1868,6 +1947,7 @@
       "rank_invalid_table",
       "rank_random",
       "rank_bus_busy",
+      "rank_bus_busy_long",
       "rank_full_rate",
       "rank_fairness",
       "rank_first_burst",
@@ -2064,6 +2144,12 @@
   initial
     if (test_selected("rank_bus_busy")) begin
       test_bus_busy();
+      end_test();
+    end
+
+  initial
+    if (test_selected("rank_bus_busy_long")) begin
+      test_bus_busy_long();
       end_test();
     end
 

@@ -160,6 +160,11 @@ TESTS += rank_bus_busy
 rank_bus_busy_DEPS := $(RANK_TB)
 rank_bus_busy_CMD := $(call rank_run,rank_bus_busy,32)
 
+# Sixteen tenants of 256-row bags, every mailbox FIFO full, read latency 20
+TESTS += rank_bus_busy_long
+rank_bus_busy_long_DEPS := $(RANK_TB)
+rank_bus_busy_long_CMD := $(call rank_run,rank_bus_busy_long,59)
+
 TESTS += rank_full_rate
 rank_full_rate_DEPS := $(RANK_TB)
 rank_full_rate_CMD := $(call rank_run,rank_full_rate,58)
