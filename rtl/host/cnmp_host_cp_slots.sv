@@ -97,6 +97,7 @@ module cnmp_host_cp_slots
   slot_mask_t free_pend_q;
   slot_mask_t drain_q;  // fenced while complete, read out instead
   slot_mask_t drain_pend_q;  // drain read due
+  slot_mask_t flagged_q;  // a flagged chunk came back
   slot_mask_t link_report_q;  // bag lost to a link start
 
   // STATE MASKS
@@ -163,12 +164,14 @@ module cnmp_host_cp_slots
   slot_mask_t drain_take_hit;
   slot_mask_t free_take_hit;
   slot_mask_t timeout_take_hit;
+  logic rsp_fence;
   logic rsp_live;
   logic rsp_last;
   logic drain_back;
   logic last_back;
   logic rsp_flagged;
   logic back_free;
+  slot_mask_t flagged;
   slot_mask_t held_back;
 
   // STATE MASKS
@@ -210,22 +213,24 @@ module cnmp_host_cp_slots
   assign timeout_take_hit = {RANK_SLOTS{slots_timeout_take}} & (slot_mask_t'(1) << timeout_idx);
 
   // CHUNK RESPONSE
+  assign rsp_fence = tenant_fence_valid && tenant_hit[rsp_slot];
   assign rsp_live = rsp_valid && (is_reading[rsp_slot] || det_live[rsp_slot])
-      && !abort_now[rsp_slot] && !link_restart && !tenant_fence_valid;
+      && !abort_now[rsp_slot] && !link_restart && !rsp_fence;
   assign slots_rsp_keep = rsp_live && !rsp_empty;
   assign rsp_last = rsp_chunk == last_chunk_q[rsp_slot];
 
   // A drain read back, or one that found the slot already freed by an earlier last chunk
   assign drain_back = rsp_valid && is_fenced[rsp_slot] && drain_q[rsp_slot]
-      && !drain_pend_q[rsp_slot] && (rsp_empty || rsp_last) && !link_restart
-      && !tenant_fence_valid;
+      && !drain_pend_q[rsp_slot] && (rsp_empty || rsp_last) && !link_restart && !rsp_fence;
   assign last_back = rsp_live && !rsp_empty && rsp_last && !is_det[rsp_slot];
 
   // A flagged chunk does not show whether the rank let the slot go, because a slot whose table
-  // is not valid at the rank is never freed by a read. Such a slot is fenced and given back
-  // through abort slot, and a status shows when the rank has freed it.
+  // is not valid at the rank is never freed by a read. A slot that has returned one, even a
+  // response that was dropped, is fenced and given back through abort slot, and a status
+  // shows when the rank has freed it.
   assign rsp_flagged = !rsp_empty && rsp_error;
-  assign back_free = (drain_back || last_back) && !rsp_flagged;
+  assign flagged = flagged_q | (rsp_hit & {RANK_SLOTS{rsp_flagged}});
+  assign back_free = (drain_back || last_back) && !flagged[rsp_slot];
 
   // READ SEQUENCER
   // A drain read of the last chunk goes ahead of the sequence, and the sequence holds meanwhile.
@@ -304,6 +309,8 @@ module cnmp_host_cp_slots
   slot_mask_t last_end;
   slot_mask_t abort_open;
   slot_mask_t abort_done;
+  slot_mask_t abort_drain;
+  slot_mask_t abort_fence;
   slot_mask_t status_fence_free;
   slot_mask_t status_ready;
   slot_mask_t status_det_free;
@@ -327,16 +334,19 @@ module cnmp_host_cp_slots
       & {RANK_SLOTS{status_valid}};
 
   // The abort slot packet follows the bag's last packet, so the rank sees the slot open. A
-  // complete slot is read out instead, since reading its last chunk frees it.
+  // complete slot is read out instead, since reading its last chunk frees it, unless it has
+  // returned a flagged chunk.
   assign last_fence = ev_last & (abort_req_q | abort_now);
   assign last_end = ev_last & ~(abort_req_q | abort_now);
   assign abort_open = ev_abort & is_open;
   assign abort_done = ev_abort & ~is_open;
+  assign abort_drain = abort_done & ~is_ended & ~flagged;
+  assign abort_fence = abort_done & (is_ended | flagged);
   assign status_fence_free = ev_status & is_fenced & armed_q & status_free;
   assign status_ready = ev_status & is_ended & ~is_det & status_complete;
   assign status_det_free = ev_status & is_ended & is_det & armed_q & status_free;
 
-  assign held_back = rsp_hit & {RANK_SLOTS{(drain_back || last_back) && rsp_flagged}}
+  assign held_back = rsp_hit & {RANK_SLOTS{(drain_back || last_back) && flagged[rsp_slot]}}
       & ~status_fence_free;
   assign go_free = (ev_done & is_fenced) | status_fence_free | status_det_free
       | (rsp_hit & {RANK_SLOTS{back_free}});
@@ -390,23 +400,25 @@ module cnmp_host_cp_slots
       free_pend_q <= '0;
       drain_q <= '0;
       drain_pend_q <= '0;
+      flagged_q <= '0;
       link_report_q <= '0;
     end else begin
       slots_state_q <= state_d;
       armed_q <= (armed_q | arm_set) & ~(chain_clear | ev_last | abort_done | held_back);
       abort_req_q <= (abort_req_q | abort_open) & ~(chain_clear | last_fence);
-      fence_send_q <= ((fence_send_q & ~chain_clear) | last_fence | (abort_done & is_ended)
-          | held_back) & ~fence_take_hit;
+      fence_send_q <= ((fence_send_q & ~chain_clear) | last_fence | abort_fence | held_back)
+          & ~fence_take_hit;
       timer_on_q <= ((timer_on_q & ~expire) | (last_end & {RANK_SLOTS{timer_enable}}))
           & ~(chain_clear | abort_done | status_det_free | (rsp_hit & {RANK_SLOTS{last_back}}));
       timeout_pend_q <= (timeout_pend_q | expire) & ~(ev_link | ev_open | abort_done
           | status_det_free | dead | (rsp_hit & {RANK_SLOTS{last_back}}) | timeout_take_hit);
       free_pend_q <= ((free_pend_q & ~ev_link) | status_fence_free | status_det_free
           | (rsp_hit & {RANK_SLOTS{back_free}})) & ~free_take_hit;
-      drain_q <= (drain_q | (abort_done & ~is_ended)) & ~(chain_clear | status_fence_free
+      drain_q <= (drain_q | abort_drain) & ~(chain_clear | status_fence_free
           | (rsp_hit & {RANK_SLOTS{drain_back}}));
-      drain_pend_q <= (drain_pend_q | (abort_done & ~is_ended))
+      drain_pend_q <= (drain_pend_q | abort_drain)
           & ~(chain_clear | status_fence_free | drain_take_hit);
+      flagged_q <= flagged & ~chain_clear;
       link_report_q <= (link_report_q | (ev_link & ~is_free & ~is_fenced & ~abort_req_q))
           & ~timeout_take_hit;
     end
