@@ -401,6 +401,7 @@ module cnmp_host_chan_port
       .clk               (clk),
       .rst_n             (rst_n),
       .poll_link_up_q    (poll_link_up_q),
+      .poll_link_restart (poll_link_restart),
       .poll_ctl_valid    (poll_ctl_valid),
       .poll_ctl_hdr      (poll_ctl_hdr),
       .poll_status_valid (poll_status_valid),

@@ -8,6 +8,7 @@ module cnmp_host_cp_issue
 
     // REQUESTERS
     input logic     [RANKS_PER_CHANNEL-1:0]               poll_link_up_q,
+    input logic     [RANKS_PER_CHANNEL-1:0]               poll_link_restart,
     input logic     [RANKS_PER_CHANNEL-1:0]               poll_ctl_valid,
     input pkt_hdr_t [RANKS_PER_CHANNEL-1:0]               poll_ctl_hdr,
     input logic     [RANKS_PER_CHANNEL-1:0]               poll_status_valid,
@@ -57,16 +58,21 @@ module cnmp_host_cp_issue
 
   // STREAM ORDER
   for (genvar r = 0; r < Ranks; r++) begin : g_rank
+    // Link up falls a cycle after the restart is decided, so nothing that needs the link is
+    // loaded in that cycle either.
+    logic link_open;
+    assign link_open = poll_link_up_q[r] && !poll_link_restart[r];
+
     // Stream order of one rank: control, abort slot, status, then reads and packets in turn.
     always_comb begin
       logic read_ok;
       logic pkt_ok;
-      read_ok = poll_link_up_q[r] && slots_rd_valid[r] && read_room[r] && read_place;
-      pkt_ok = poll_link_up_q[r] && pack_pkt_valid[r];
+      read_ok = link_open && slots_rd_valid[r] && read_room[r] && read_place;
+      pkt_ok = link_open && pack_pkt_valid[r];
       rank_source[r] = SRC_NONE;
       if (poll_ctl_valid[r]) begin
         rank_source[r] = SRC_CTL;
-      end else if (poll_link_up_q[r] && slots_abort_valid[r]) begin
+      end else if (link_open && slots_abort_valid[r]) begin
         rank_source[r] = SRC_ABORT;
       end else if (poll_status_valid[r] && read_room[r]) begin
         rank_source[r] = SRC_STATUS;

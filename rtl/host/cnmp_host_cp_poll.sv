@@ -350,7 +350,7 @@ module cnmp_host_cp_poll
       .out_valid(td_valid)
   );
 
-  assign td_ctl = td_valid && link_q == LINK_UP && !rreg_ctl;
+  assign td_ctl = td_valid && link_q == LINK_UP && !poll_link_restart && !rreg_ctl;
   assign poll_tenant_fence_valid = poll_ctl_take && td_ctl;
   assign poll_tenant_fence_tenant = td_idx;
 

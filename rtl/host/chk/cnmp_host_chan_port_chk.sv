@@ -40,6 +40,7 @@ module cnmp_host_chan_port_chk
 
     // INTERNAL STATE
     input logic [       RANKS_PER_CHANNEL-1:0]                    link_up,
+    input logic [       RANKS_PER_CHANNEL-1:0]                    link_restart,
     input logic [       RANKS_PER_CHANNEL-1:0]                    drain,
     input logic [       RANKS_PER_CHANNEL-1:0][CP_RD_COUNT_W-1:0] read_inflight_q,
     input logic [              CP_PLACE_W-1:0]                    read_place_q,
@@ -71,6 +72,22 @@ module cnmp_host_chan_port_chk
   logic [Ranks-1:0] rsp_counted;
 
   assign req_fire = host_ctl_req_valid && ctl_host_req_ready;
+
+  // REQUEST LOAD
+  // The request register holds while not ready, so the link is checked where a request is
+  // loaded, one cycle before it is first presented.
+  logic req_loaded_q;
+  logic [Ranks-1:0] link_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_loaded_q <= 1'b0;
+      link_open_q  <= '0;
+    end else begin
+      req_loaded_q <= !host_ctl_req_valid || ctl_host_req_ready;
+      link_open_q  <= link_up & ~link_restart;
+    end
+  end
 
   // TERM GRANTS
   // The count is taken in the same edge as the grant it answers, so the pair is registered.
@@ -130,9 +147,9 @@ module cnmp_host_chan_port_chk
 
     a_instr_link_up :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_fire && host_ctl_req.write && host_ctl_req.rank == 1'(r)
-        && host_ctl_req.hdr.pkt_type == PKT_INSTR |-> link_up[r])
-    else $error("instruction to rank %0d before link up", r);
+        host_ctl_req_valid && req_loaded_q && host_ctl_req.write && host_ctl_req.rank == 1'(r)
+        && host_ctl_req.hdr.pkt_type == PKT_INSTR |-> link_open_q[r])
+    else $error("instruction to rank %0d loaded while its link is down", r);
 
     a_term_grant_available :
     assert property (@(posedge clk) disable iff (!rst_n) !grant_empty_q[r])

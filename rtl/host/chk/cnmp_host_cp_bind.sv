@@ -20,6 +20,7 @@ bind cnmp_host_chan_port cnmp_host_chan_port_chk u_chan_port_chk (
     .queue_out_entry      (queue_out_entry),
     .pack_open_q          (pack_open_q),
     .link_up              (poll_link_up_q),
+    .link_restart         (poll_link_restart),
     .drain                (poll_drain),
     .read_inflight_q      (read_inflight_q),
     .read_place_q         (read_place_q),
