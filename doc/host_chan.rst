@@ -91,8 +91,9 @@ Link start
 The port runs link start as the interface specification gives it, with tags
 counting from 1 and skipping 0. After its own reset it discards responses
 until none has arrived for 64 cycles, and then starts every populated rank.
-Instructions, aborts and chunk reads are sent only while the link is up. A
-status with another tag drops link up and restarts link start:
+Instructions, aborts and chunk reads are loaded into the request register only
+while the link is up, and not in the cycle a restart is decided. A status
+with another tag drops link up and restarts link start:
 
 * every slot in use is fenced, and each one whose bag the merge has not
   aborted is reported on ``cp_mg_timeout`` with ``CAUSE_LINK``;
@@ -121,10 +122,10 @@ running timers.
 An abort from the merge waits until every entry that was in the channel queue
 when it arrived has reached the slot table. It then fences each matching slot
 of the named ranks and is acknowledged. A fenced slot drops every later
-response. A fenced slot already shown complete is read out instead, with one
-read of its last chunk. Any other fenced slot sends abort slot, after its last
-packet if that has not gone yet, and is reported free when a later status
-shows it free.
+response. A fenced slot already shown complete that has returned no flagged
+chunk is read out instead, with one read of its last chunk. Any other fenced
+slot sends abort slot, after its last packet if that has not gone yet, and is
+reported free when a later status shows it free.
 
 On a teardown the port waits until ``sp_cp_tenant_done`` is set and the tenant
 has no queued entry and no open bag at the port. It then sends abort tenant to
@@ -137,13 +138,14 @@ Checks and tests
 The port checker asserts at most 8 reads in flight per rank, no response
 without a read in flight, no chunk response without a reserved place, packet
 counts of 0 to 16 (0 to 8 weighted) with count 0 only on a last packet, no
-instruction before link up, consistent packet marks, and stable requests,
-chunks and reports while they wait for ready. It rebuilds from the channel
-which rank slots the ranks hold and asserts that no slot is reported free
-while its rank holds it (``a_free_not_held``), that every chunk in the buffer
-or its write stage holds a place (``a_place_held``), and that no read goes to
-a rank in the cycle its reads are given up (``a_no_read_at_loss``). At every
-free report the testbench also checks the rank's own slot table.
+instruction loaded while the link is down or restarting, consistent packet
+marks, and stable requests, chunks and reports while they wait for ready. It
+rebuilds from the channel which rank slots the ranks hold and asserts that no
+slot is reported free while its rank holds it (``a_free_not_held``), that
+every chunk in the buffer or its write stage holds a place
+(``a_place_held``), and that no read goes to a rank in the cycle its reads
+are given up (``a_no_read_at_loss``). At every free report the testbench also
+checks the rank's own slot table.
 
 The unit testbench joins one port to two ``cnmp_rank_top`` through a
 controller model with random request backpressure. The DRAM model returns
@@ -188,3 +190,13 @@ seeds 1 and 2 from random initial state.
      - six deterministic bags whose end-only packet waits at the rank behind a
        later bag held on term places. The slot must stay in use until the rank
        frees it
+   * - ``host_chan_teardown_other``
+     - tenant 0 torn down while tenant 3 reads chunks at both ranks, until
+       abort tenant has met a chunk of tenant 3 twice
+   * - ``host_chan_abort_flagged``
+     - six bags with a row out of bounds at rank 0, each aborted by the merge
+       at another offset from its held flagged responses
+   * - ``host_chan_rank_reset_load``
+     - the only rank reset under traffic up to six times, with chunk places
+       used up and requests held from its first status read after the reset
+       until the answer, until a restart has met a waiting instruction twice

@@ -36,6 +36,7 @@ module tb_cp_ctl
   // KNOBS
   int unsigned ready_percent = 100;
   bit win_enable[RANKS_PER_CHANNEL];
+  bit rsp_hold[RANKS_PER_CHANNEL];  // responses of the rank wait in its queue
 
   // STATE
   chan_rsp_t rsp_queue[RANKS_PER_CHANNEL][$];
@@ -56,6 +57,7 @@ module tb_cp_ctl
     cycle = 0;
     for (int r = 0; r < RANKS_PER_CHANNEL; r++) begin
       win_enable[r] = 1;
+      rsp_hold[r] = 0;
       win_state[r] = WIN_IDLE;
       win_age[r] = 0;
       requests[r] = 0;
@@ -94,7 +96,7 @@ module tb_cp_ctl
     ctl_host_rsp_valid = 1'b0;
     for (int i = 0; i < RANKS_PER_CHANNEL; i++) begin
       pick = (rsp_turn + i) % RANKS_PER_CHANNEL;
-      if (!ctl_host_rsp_valid && rsp_queue[pick].size() > 0) begin
+      if (!ctl_host_rsp_valid && !rsp_hold[pick] && rsp_queue[pick].size() > 0) begin
         ctl_host_rsp_valid = 1'b1;
         ctl_host_rsp = rsp_queue[pick].pop_front();
         rsp_turn = pick + 1;

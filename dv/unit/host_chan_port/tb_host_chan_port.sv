@@ -33,6 +33,7 @@ module tb_host_chan_port;
     bit timed_out;
     bit pushed_any;
     bit lost;  // its rank went through a link start
+    bit last_read;  // the rank answered the read of its last chunk unflagged
     bit expect_link_report;
     bit link_reported;
     logic [FP32_W-1:0] terms[$];
@@ -49,6 +50,7 @@ module tb_host_chan_port;
     bit det;
     int merge_slot;
     int gen;
+    bit poisoned;  // a row out of bounds, so every chunk is flagged
     tb_part part[Ranks];
     function new();
       for (int r = 0; r < Ranks; r++) begin
@@ -178,6 +180,12 @@ module tb_host_chan_port;
   bit read_reset_hit;
   int unsigned terms_taken;
   tb_bag lost_queue[$];
+  int hold_slot;  // rank 0 responses are held from the read of chunk 0 of this slot
+  int unsigned fence_meets;
+  int unsigned restart_meets;
+  int restart_hold;  // 1: hold requests at the next status read, 2: release at its answer
+  bit bags_stop;
+  int reads_inflight[Ranks];
 
   // DUT
   cnmp_host_chan_port u_dut (
@@ -306,15 +314,15 @@ module tb_host_chan_port;
   endfunction
 
   // A link start loses every unfinished part at the rank. The splitter model drops what it
-  // has not pushed yet, a part the port has seen must be reported to the merge, and the merge
-  // model aborts the bag's other parts.
+  // has not pushed yet, a part the port has seen must be reported to the merge unless its
+  // last chunk has been read, and the merge model aborts the bag's other parts.
   function automatic void link_lost(int r);
     foreach (bags[i]) begin
       tb_part p;
       p = bags[i].part[r];
       if (p.active && !part_finished(p) && !p.lost) begin
         p.lost = 1;
-        p.expect_link_report = p.pushed_any && !p.aborted;
+        p.expect_link_report = p.pushed_any && !p.aborted && !p.last_read;
         p.aborted = 1;
         p.pushed_all = 1;
         lost_queue.push_back(bags[i]);
@@ -365,6 +373,46 @@ module tb_host_chan_port;
           read_reset_hit = 1;
           u_ctl.ready_percent = 0;
         end
+      end
+    end
+  end
+
+  // CORNER MONITORS
+  always @(posedge clk) begin
+    if (hold_slot >= 0 && host_ctl_req_valid && ctl_host_req_ready && !host_ctl_req.write
+        && host_ctl_req.rank == 1'b0 && host_ctl_req.rd_req.kind == RD_CHUNK
+        && int'(host_ctl_req.rd_req.rank_slot) == hold_slot && host_ctl_req.rd_req.chunk == '0)
+        begin
+      u_ctl.rsp_hold[0] = 1'b1;
+    end
+    if (restart_hold == 1 && host_ctl_req_valid && ctl_host_req_ready && !host_ctl_req.write
+        && host_ctl_req.rd_req.kind == RD_STATUS) begin
+      u_ctl.ready_percent = 0;
+      restart_hold = 2;
+    end else if (restart_hold == 2 && ctl_host_rsp_valid
+        && ctl_host_rsp.hdr.rsp_type == RSP_STATUS) begin
+      u_ctl.ready_percent = 100;
+      restart_hold = 0;
+    end
+    for (int r = 0; r < Ranks; r++) begin
+      reads_inflight[r] += int'(host_ctl_req_valid && ctl_host_req_ready && !host_ctl_req.write
+          && host_ctl_req.rank == 1'(r)) - int'(ctl_host_rsp_valid && ctl_host_rsp.rank == 1'(r));
+    end
+    // Abort tenant against a chunk of another tenant, and a link restart with a packet waiting
+    for (int r = 0; r < Ranks; r++) begin
+      if (u_dut.poll_tenant_fence_valid[r] && u_dut.read_chunk_valid[r]
+          && u_dut.read_rsp_q.hdr.rsp_type == RSP_CHUNK
+          && u_dut.read_rsp_q.hdr.tenant != u_dut.poll_tenant_fence_tenant[r]) begin
+        fence_meets++;
+      end
+      if (u_dut.poll_link_restart[r] && u_dut.pack_pkt_valid[r] && !u_dut.read_place
+          && !u_dut.slots_abort_valid[r] && (!host_ctl_req_valid || ctl_host_req_ready)) begin
+        restart_meets++;
+      end
+      if (trace && u_dut.poll_link_restart[r]) begin
+        $display("%0d restart of rank %0d, packet %0d, place %0d, request %0d, ready %0d", cycle,
+                 r, u_dut.pack_pkt_valid[r], u_dut.read_place, host_ctl_req_valid,
+                 ctl_host_req_ready);
       end
     end
   end
@@ -486,6 +534,10 @@ module tb_host_chan_port;
         p = b.part[r];
         if (!p.active) begin
           fail($sformatf("chunk of bag %0d from rank %0d, which holds no part", b.id, r));
+        end else if (b.poisoned) begin
+          if (cp_mg_chunk.hdr.rsp_type != RSP_CHUNK || !cp_mg_chunk.hdr.error) begin
+            fail($sformatf("bag %0d rank %0d chunk not flagged", b.id, r));
+          end
         end else if (cp_mg_chunk.hdr.rsp_type != RSP_CHUNK || cp_mg_chunk.hdr.error) begin
           fail($sformatf(
                "bag %0d rank %0d chunk type %0d error %0d cause %0d",
@@ -571,6 +623,15 @@ module tb_host_chan_port;
     end
     if (ctl_host_rsp_valid && ctl_host_rsp.hdr.rsp_type == RSP_STATUS) begin
       last_status[ctl_host_rsp.rank] = status_t'(ctl_host_rsp.payload);
+    end
+    if (ctl_host_rsp_valid && ctl_host_rsp.hdr.rsp_type == RSP_CHUNK && !ctl_host_rsp.hdr.det
+        && !ctl_host_rsp.hdr.error && slot_owner[ctl_host_rsp.rank][ctl_host_rsp.hdr.rank_slot]
+        != null) begin
+      tb_part p;
+      p = slot_owner[ctl_host_rsp.rank][ctl_host_rsp.hdr.rank_slot].part[ctl_host_rsp.rank];
+      if (int'(ctl_host_rsp.hdr.chunk) == p.chunks - 1) begin
+        p.last_read = 1;
+      end
     end
     if (cp_regs_rreg_done) begin
       rreg_dones++;
@@ -888,12 +949,12 @@ module tb_host_chan_port;
     end
   endtask
 
-  task automatic wait_finished(string what);
+  task automatic wait_finished(string what, longint limit = CycleLimit);
     longint start;
     start = cycle;
     while (!all_finished()) begin
       @(negedge clk);
-      if (cycle - start > CycleLimit) begin
+      if (cycle - start > limit) begin
         fail($sformatf(
              "%s did not finish, %0d and %0d entries left to push",
              what,
@@ -1101,13 +1162,13 @@ module tb_host_chan_port;
   endfunction
 
   // Rows go out in full packets, the first of them marked as the bag's first.
-  function automatic void push_rows(tb_bag b, int r, bit bag_last);
+  function automatic void push_rows(tb_bag b, int r, bit bag_last, int bad_row = -1);
     tb_part p;
     p = b.part[r];
     for (int k = 0; k < p.rows; k++) begin
       host_entry_t e;
       int local_row;
-      local_row = $urandom_range(TableRows - 1);
+      local_row = (k == bad_row) ? TableRows : $urandom_range(TableRows - 1);
       p.terms.push_back(tb_cp_pkg::fp32_of(real'((local_row % 7) + 1)));
       e = base_entry(b, r, ENTRY_ROW);
       e.local_row = LROW_W'(local_row);
@@ -1393,6 +1454,138 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
+  // Tenant 0 is torn down while tenant 3 reads its chunks at both ranks, until abort tenant
+  // has met a chunk response of tenant 3 twice. Every bag of tenant 3 must still finish.
+  task automatic scenario_teardown_other();
+    start(1);
+    rows_max = 4;
+    for (int round = 0; round < 8 && fence_meets < 2; round++) begin
+      int unsigned chunks_before;
+      chunks_before = chunks_taken;
+      run_bags(8, 3, 24);
+      wait (chunks_taken > chunks_before);
+      repeat ($urandom_range(20)) @(negedge clk);
+      regs_tenant_cfg[0].teardown = 1'b1;
+      for (int i = 0; i < 2000 && !cp_regs_tenant_idle[0]; i++) begin
+        @(negedge clk);
+      end
+      if (!cp_regs_tenant_idle[0]) begin
+        fail("torn down tenant never reported idle");
+      end
+      regs_tenant_cfg[0].teardown = 1'b0;
+      wait_finished("teardown of another tenant", 3000);
+    end
+    if (fence_meets == 0) begin
+      fail("abort tenant never met a chunk of another tenant");
+    end
+    check_idle_state();
+  endtask
+
+  function automatic bit last_chunk_answered(tb_part p);
+    return rank_ctl_pkt_rsp_valid[0] && rank_ctl_pkt_rsp_hdr[0].rsp_type == RSP_CHUNK
+        && int'(rank_ctl_pkt_rsp_hdr[0].rank_slot) == p.slot
+        && int'(rank_ctl_pkt_rsp_hdr[0].chunk) == p.chunks - 1;
+  endfunction
+
+  // A poisoned bag at rank 0 returns flagged chunks. Rank 0's responses are held from the read
+  // of chunk 0 until the rank has answered the read of the last chunk, and the merge aborts the
+  // bag a few cycles after their release, so that the abort meets each of them in turn. Polls
+  // are far apart, so no status shows the slot free before the port decides. The slot must
+  // go back through abort slot and a later status, which the port checker asserts.
+  task automatic scenario_abort_flagged();
+    regs_cfg.poll_interval = 16'd100;
+    start(0);
+    for (int offset = 0; offset < 6; offset++) begin
+      tb_bag b;
+      tb_part p;
+      b = directed_bag(1, 0, 3);
+      p = b.part[0];
+      b.det = 0;
+      p.det = 0;
+      b.poisoned = 1;
+      push_rows(b, 0, 1, 1);
+      hold_slot = p.slot;
+      wait (u_ctl.rsp_hold[0]);
+      do @(negedge clk); while (!last_chunk_answered(p));
+      @(negedge clk);
+      hold_slot = -1;
+      u_ctl.rsp_hold[0] = 1'b0;
+      repeat (offset) @(negedge clk);
+      abort_bag(b);
+      wait_finished("flagged bag aborted", 3000);
+    end
+    check_idle_state();
+  endtask
+
+  // The one rank is reset with no read in flight. Requests are held again from its first
+  // status read after the reset until the answer with tag 0, so that instructions wait in the
+  // port when the restart is decided and the request register is free to load. The merge
+  // takes no chunk meanwhile, so the chunk places run out and no chunk read competes. The
+  // port checker asserts that no instruction is loaded once the restart is decided.
+  task automatic scenario_rank_reset_load();
+    bit stopped;
+    stopped = 0;
+    rows_max = 8;
+    start(0);
+    fork
+      begin
+        while (!bags_stop) run_bags(1, -1, 24);
+        stopped = 1;
+      end
+      forever begin
+        @(negedge clk);
+        if (lost_queue.size() > 0) begin
+          abort_bag(lost_queue.pop_front());
+        end
+      end
+    join_none
+    for (int round = 0; round < 6 && restart_meets < 2; round++) begin
+      repeat ($urandom_range(300, 100)) @(negedge clk);
+      chunk_percent = 0;
+      repeat (100) @(negedge clk);
+      u_ctl.ready_percent = 0;
+      for (int i = 0; i < 1000 && reads_inflight[0] != 0; i++) begin
+        @(negedge clk);
+      end
+      if (trace) begin
+        $display("%0d reset round %0d, %0d reads in flight", cycle, round, reads_inflight[0]);
+      end
+      @(negedge clk);
+      rank_rst_n[0] = 1'b0;
+      repeat ($urandom_range(10, 1)) @(negedge clk);
+      rank_rst_n[0] = 1'b1;
+      repeat (5) @(negedge clk);
+      restart_hold = 1;
+      u_ctl.ready_percent = 100;
+      for (int i = 0; i < 3000 && cp_sp_link_up[0]; i++) begin
+        @(negedge clk);
+      end
+      if (cp_sp_link_up[0]) begin
+        fail("no link restart after the rank reset");
+        finish_test();
+      end
+      // The rank lost its tables, so nothing goes to it until they are written.
+      chunk_percent = 100;
+      push_hold[0] = 1;
+      wait_link(2'b01);
+      configure_rank(0);
+      push_hold[0] = 0;
+      if (trace) begin
+        $display("%0d link up again, %0d restarts met instructions", cycle, restart_meets);
+      end
+    end
+    if (restart_meets == 0) begin
+      fail("no link restart met an instruction waiting for the rank");
+    end
+    bags_stop = 1;
+    for (int i = 0; i < 3000 && !stopped; i++) begin
+      @(negedge clk);
+    end
+    wait_finished("rank reset with instructions waiting");
+    disable fork;
+    check_idle_state();
+  endtask
+
   task automatic scenario_host_reset_traffic();
     start(1);
     fork
@@ -1448,12 +1641,18 @@ module tb_host_chan_port;
     read_reset_armed = 0;
     read_reset_hit = 0;
     terms_taken = 0;
+    hold_slot = -1;
+    fence_meets = 0;
+    restart_meets = 0;
+    restart_hold = 0;
+    bags_stop = 0;
     mg_cp_term_grant_valid = 1'b0;
     mg_cp_term_grant_dest = '0;
     mg_cp_term_grant_slot = '0;
     sp_cp_tenant_done = '1;
     for (int r = 0; r < Ranks; r++) begin
       push_hold[r] = 0;
+      reads_inflight[r] = 0;
     end
     timeouts = 0;
     acks = 0;
@@ -1545,6 +1744,9 @@ module tb_host_chan_port;
         scenario_rank_reset_read();
       end
       "host_reset_traffic": scenario_host_reset_traffic();
+      "teardown_other": scenario_teardown_other();
+      "abort_flagged": scenario_abort_flagged();
+      "rank_reset_load": scenario_rank_reset_load();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     finish_test();
