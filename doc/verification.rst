@@ -331,6 +331,10 @@ Test                        Cycles   Wall time   Peak RSS   Result
    * - ``sys_err_r2``
      - ``col_bits`` 1 and an odd table base, so the bursts of every row sit on
        both subchannels, beside a tenant keeping one busy
+   * - ``sys_reg_db_wrap``
+     - WRAP doorbell bursts of 4, 8 and 16 beats from every start offset.
+       ``SQ_TAIL`` takes beat ``n - s``, and each burst rings one descriptor
+       that is fetched once
    * - ``sys_err_protocol``
      - host rank quota 4 against the ranks' 1. ``ERR_PROTOCOL`` counts the
        drops, and the log holds the timeout and never cause 11

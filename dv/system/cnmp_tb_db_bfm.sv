@@ -113,6 +113,63 @@ module cnmp_tb_db_bfm
     busy = 0;
   endtask
 
+  // A burst of every strobe set, the address offered with the first beat. W beats follow one a
+  // cycle while ready is high.
+  task automatic write_burst(input logic [DB_ADDR_W-1:0] addr, input logic [1:0] burst,
+                             input logic [DB_DATA_W-1:0] data[$]);
+    bit aw_done = 0;
+    int unsigned beat = 0;
+    int unsigned waited = 0;
+    logic [3:0] id;
+    claim();
+    id = next_id++;
+    @(posedge clk);
+    s_axi_db_awid <= id;
+    s_axi_db_awaddr <= addr;
+    s_axi_db_awlen <= 8'(data.size() - 1);
+    s_axi_db_awburst <= burst;
+    s_axi_db_awvalid <= 1'b1;
+    s_axi_db_wdata <= data[0];
+    s_axi_db_wstrb <= '1;
+    s_axi_db_wlast <= data.size() == 1;
+    s_axi_db_wvalid <= 1'b1;
+    s_axi_db_bready <= 1'b1;
+    while (!(aw_done && beat == data.size()) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+      if (s_axi_db_awvalid && s_axi_db_awready) begin
+        aw_done = 1;
+        s_axi_db_awvalid <= 1'b0;
+      end
+      if (s_axi_db_wvalid && s_axi_db_wready) begin
+        beat++;
+        if (beat == data.size()) s_axi_db_wvalid <= 1'b0;
+        else begin
+          s_axi_db_wdata <= data[beat];
+          s_axi_db_wlast <= beat + 1 == data.size();
+        end
+      end
+    end
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!s_axi_db_bvalid && waited < WAIT_LIMIT);
+    if (waited >= WAIT_LIMIT)
+      tb_fail($sformatf("doorbell burst %h: no handshake in %0d cycles", addr, WAIT_LIMIT));
+    else begin
+      last_resp = s_axi_db_bresp;
+      if (s_axi_db_bid !== id) tb_fail($sformatf("doorbell bid %0d, expected %0d", s_axi_db_bid, id));
+      if (s_axi_db_bresp !== 2'b00) tb_fail($sformatf("doorbell burst %h: bresp %0d", addr, s_axi_db_bresp));
+    end
+    s_axi_db_awvalid <= 1'b0;
+    s_axi_db_awlen <= 8'd0;
+    s_axi_db_awburst <= 2'b01;
+    s_axi_db_wvalid <= 1'b0;
+    s_axi_db_wlast <= 1'b0;
+    s_axi_db_bready <= 1'b0;
+    busy = 0;
+  endtask
+
   task automatic read(input logic [DB_ADDR_W-1:0] addr, output logic [DB_DATA_W-1:0] data);
     int unsigned waited = 0;
     logic [3:0] id;

@@ -910,8 +910,92 @@
     regs_field_expect(CNMP_CQ_HEAD(3), '1, 6, "tenant 3 CQ_HEAD after the ring of two");
   endtask
 
+  // WRAP DOORBELL WRITES
+  // A WRAP burst of n beats of 4 bytes wraps at 4n bytes, so from offset 4s beat n - s lands on
+  // offset 0 and carries the tail. Every other beat carries other + k.
+  task automatic regs_wrap_ring(int unsigned tenant, int unsigned beats, int unsigned start, logic [31:0] tail,
+                                logic [31:0] other, bit count_beats);
+    logic [31:0] data[$];
+    for (int k = 0; k < beats; k++) data.push_back(k == beats - start ? tail : other + (count_beats ? k : 0));
+    u_db.write_burst(CNMP_DOORBELL(tenant) + 16'(4 * start), 2'b10, data);
+  endtask
+
+  // Names the beat whose value reached SQ_TAIL.
+  function automatic string regs_wrap_beat(logic [31:0] seen, logic [31:0] tail, logic [31:0] old_tail,
+                                           logic [31:0] other, int unsigned beats);
+    if (seen === old_tail) return "left unchanged";
+    for (int k = 0; k < beats; k++) if (seen === other + k) return $sformatf("from beat %0d", k);
+    return $sformatf("%h, from no beat", seen);
+  endfunction
+
+  // Every length and start offset of a WRAP burst to a doorbell page. Pages of tenants that are
+  // never enabled show which beat set the tail, and tenant 0 then rings one descriptor per burst.
+  task automatic test_sys_reg_db_wrap();
+    int unsigned lengths[3] = '{4, 8, 16};
+    int unsigned dests[$] = '{0, 1};
+    int unsigned tag = 16'h3F00;
+    int unsigned trials = 0;
+    int unsigned wrong = 0;
+    logic [31:0] page_tail[NUM_TENANTS];
+    logic [31:0] seen;
+    watchdog_cycles = 200000;
+    bring_up(12'h001, SECOND_RANK);
+
+    phase = "wrap bursts to idle pages";
+    foreach (page_tail[t]) page_tail[t] = '0;
+    foreach (lengths[i])
+      for (int s = 1; s < lengths[i]; s++) begin
+        int unsigned page = 1 + trials % (NUM_TENANTS - 1);
+        logic [31:0] tail = 32'h0000_1000 | 32'(lengths[i] << 4) | 32'(s);
+        logic [31:0] other = 32'h00C0_0000 | 32'(lengths[i] << 12) | 32'(s << 8);
+        regs_wrap_ring(page, lengths[i], s, tail, other, 1);
+        reg_read(CNMP_SQ_TAIL(page), seen);
+        if (seen !== tail) begin
+          wrong++;
+          $display("ERROR wrap of %0d beats from offset %0d to page %0d: SQ_TAIL %s, expected beat %0d", lengths[i],
+                   4 * s, page, regs_wrap_beat(seen, tail, page_tail[page], other, lengths[i]), lengths[i] - s);
+        end
+        page_tail[page] = seen;
+        trials++;
+      end
+    for (int t = 1; t < NUM_TENANTS; t++) u_db.write(CNMP_DOORBELL(t), '0);
+    tb_measure_int("sys_reg_db_wrap_bursts", trials);
+    if (wrong != 0) tb_fail($sformatf("%0d of %0d WRAP bursts to idle pages set SQ_TAIL from the wrong beat", wrong,
+                                      trials));
+
+    // One descriptor per burst, every other beat holding the old tail
+    phase = "wrap bursts that ring tenant 0";
+    setup_tenant(0);
+    add_table(6, 0, FMT_FP16, 32, dests, 32);
+    wrong = 0;
+    foreach (lengths[i])
+      for (int s = 1; s < lengths[i]; s++) begin
+        int unsigned bag[$] = '{3};
+        logic [31:0] indices[$];
+        logic [31:0] old_tail = sq_tail[0];
+        for (int k = 0; k < 3; k++) indices.push_back($urandom_range(63, 0));
+        queue_desc(0, build_desc(op_e'(s % 3), FMT_FP16, s % 2, 6, 32, 16'(tag++), bag, indices));
+        if (traffic_start == 0) traffic_start = cycle;
+        model.doorbell(0, sq_tail[0]);
+        void'(model.fetch(0));
+        regs_wrap_ring(0, lengths[i], s, sq_tail[0], old_tail, 0);
+        reg_read(CNMP_SQ_TAIL(0), seen);
+        if (seen !== sq_tail[0]) begin
+          wrong++;
+          $display("ERROR wrap of %0d beats from offset %0d rings tenant 0: SQ_TAIL %0d, expected %0d", lengths[i],
+                   4 * s, seen, sq_tail[0]);
+          u_db.write(CNMP_DOORBELL(0), sq_tail[0]);
+        end
+        reg_poll(CNMP_SQ_HEAD(0), '1, sq_tail[0], 4000, $sformatf("descriptor %0d fetched", sq_tail[0] - 1));
+      end
+    if (wrong != 0) tb_fail($sformatf("%0d WRAP bursts did not ring tenant 0", wrong));
+    finish_tenant(0, 100000);
+    expect_idle(4000);
+  endtask
+
   // TEST PROCESSES
   `CNMP_SYS_TEST("sys_reg_map", test_sys_reg_map())
   `CNMP_SYS_TEST("sys_reg_rank_indirect", test_sys_reg_rank_indirect())
   `CNMP_SYS_TEST("sys_reg_error_log", test_sys_reg_error_log())
   `CNMP_SYS_TEST("sys_reg_counters", test_sys_reg_counters())
+  `CNMP_SYS_TEST("sys_reg_db_wrap", test_sys_reg_db_wrap())

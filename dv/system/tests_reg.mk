@@ -14,3 +14,8 @@ TESTS += sys_reg_counters
 sys_reg_counters_DEPS := $(SYS_TB)
 sys_reg_counters_CMD := $(call sys_run,sys_reg_counters,94)
 
+
+# WRAP bursts of every length and start offset to the doorbell pages
+TESTS += sys_reg_db_wrap
+sys_reg_db_wrap_DEPS := $(SYS_TB)
+sys_reg_db_wrap_CMD := $(call sys_run,sys_reg_db_wrap,99)
