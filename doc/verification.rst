@@ -331,6 +331,11 @@ Test                        Cycles   Wall time   Peak RSS   Result
    * - ``sys_err_r2``
      - ``col_bits`` 1 and an odd table base, so the bursts of every row sit on
        both subchannels, beside a tenant keeping one busy
+   * - ``sys_err_flag_reuse``
+     - every third bag of a dim 64 table has an index past the table at rank 0,
+       and responses wait 0 to 12 cycles in the controller. Every slot that
+       returns a flagged chunk gets abort slot and is opened again only after
+       a later status shows it free, and the calls after it complete exactly
    * - ``sys_reg_db_wrap``
      - WRAP doorbell bursts of 4, 8 and 16 beats from every start offset.
        ``SQ_TAIL`` takes beat ``n - s``, and each burst rings one descriptor

@@ -42,9 +42,12 @@ module cnmp_tb_chan_ctl
   int unsigned hold_tenant = NUM_TENANTS;  // tenant whose chunk reads are held, none by default
   int unsigned hold_cycles = 0;  // cycles a chunk 0 read of that tenant waits before it is taken
   bit hold_closed[RANKS_PER_CHANNEL] = '{default: 1'b0};  // closes the rank's window and keeps it closed while set
+  int unsigned rsp_delay_min = 0;  // cycles each response waits before it goes to the host, kept in order
+  int unsigned rsp_delay_max = 0;
 
   // STATE
   chan_rsp_t rsp_queue[$];
+  longint unsigned rsp_due[$];  // cycle from which each queued response may go
   longint unsigned read_issued[RANKS_PER_CHANNEL][$];
   win_state_e win_state[RANKS_PER_CHANNEL];
   longint unsigned win_timer[RANKS_PER_CHANNEL];
@@ -114,6 +117,7 @@ module cnmp_tb_chan_ctl
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_queue.delete();
+      rsp_due.delete();
       foreach (read_issued[r]) read_issued[r].delete();
       foreach (slot_owned[r, s]) slot_owned[r][s] <= 0;
       hold_count <= 0;
@@ -188,13 +192,15 @@ module cnmp_tb_chan_ctl
           rsp.hdr = rank_ctl_pkt_rsp_hdr[r];
           rsp.payload = rank_ctl_pkt_rsp_payload[r];
           rsp_queue.push_back(rsp);
+          rsp_due.push_back(rsp_delay_max == 0 ? cycle : cycle + $urandom_range(rsp_delay_max, rsp_delay_min));
           reads_done[r]++;
         end
       end
       if (rsp_queue.size() > rsp_queue_max) rsp_queue_max = rsp_queue.size();
-      if (rsp_queue.size() != 0) begin
+      if (rsp_queue.size() != 0 && cycle >= rsp_due[0]) begin
         ctl_host_rsp_valid <= 1'b1;
         ctl_host_rsp <= rsp_queue.pop_front();
+        void'(rsp_due.pop_front());
       end else begin
         ctl_host_rsp_valid <= 1'b0;
       end

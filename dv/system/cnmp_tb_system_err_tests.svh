@@ -1029,6 +1029,143 @@
     err_fresh_round(tenants, 16'h6880);
   endtask
 
+  // FLAGGED SLOT MONITOR
+  // Every rank slot whose chunk comes back flagged needs abort slot, and no first packet may
+  // open it again before a status issued after that abort slot shows it free.
+  typedef enum int {
+    FLAG_CLEAR,
+    FLAG_SEEN,  // flagged chunk seen, no abort slot yet
+    FLAG_ABORTED  // abort slot sent, no later status has shown the slot free
+  } flag_state_e;
+
+  bit flag_check;
+  flag_state_e flag_state[NUM_DEST][RANK_SLOTS];
+  logic [TENANT_W-1:0] flag_tenant[NUM_DEST][RANK_SLOTS];
+  longint unsigned flag_abort_seq[NUM_DEST][RANK_SLOTS];
+  longint unsigned flag_requests[NUM_DEST];
+  longint unsigned flag_reads[NUM_DEST][$];  // request number of every read in flight
+  int unsigned flag_slots;  // slots seen flagged
+  int unsigned flag_aborts;  // abort slot packets of flagged slots
+  int unsigned flag_frees;  // flagged slots shown free after their abort slot
+  int unsigned flag_reopened;  // flagged slots opened again after that status
+
+  // Variables of a static block, so they are assigned rather than initialized.
+  always @(posedge clk) begin
+    chan_req_t req;
+    chan_rsp_t rsp;
+    status_t st;
+    int unsigned d;
+    int unsigned s;
+    longint unsigned seq;
+    if (flag_check)
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (host_ctl_req_valid[c] && ctl_host_req_ready[c]) begin
+          req = host_ctl_req[c];
+          d = 2 * c + int'(req.rank);
+          s = req.hdr.rank_slot;
+          flag_requests[d]++;
+          if (!req.write) flag_reads[d].push_back(flag_requests[d]);
+          else if (req.hdr.pkt_type == PKT_ABORT_SLOT && flag_state[d][s] == FLAG_SEEN &&
+                   req.hdr.tenant == flag_tenant[d][s]) begin
+            flag_state[d][s] = FLAG_ABORTED;
+            flag_abort_seq[d][s] = flag_requests[d];
+            flag_aborts++;
+          end else if (req.hdr.pkt_type == PKT_INSTR && req.hdr.first) begin
+            if (flag_state[d][s] == FLAG_SEEN)
+              tb_fail($sformatf("rank %0d slot %0d: opened by tenant %0d after a flagged chunk with no abort slot",
+                                d, s, req.hdr.tenant));
+            else if (flag_state[d][s] == FLAG_ABORTED)
+              tb_fail($sformatf("rank %0d slot %0d: opened by tenant %0d before a status after its abort slot showed it free",
+                                d, s, req.hdr.tenant));
+            else if (flag_slots != 0) flag_reopened++;
+            flag_state[d][s] = FLAG_CLEAR;
+          end
+        end
+        if (ctl_host_rsp_valid[c]) begin
+          rsp = ctl_host_rsp[c];
+          d = 2 * c + int'(rsp.rank);
+          s = rsp.hdr.rank_slot;
+          seq = flag_reads[d].size() != 0 ? flag_reads[d].pop_front() : 0;
+          if (rsp.hdr.rsp_type == RSP_CHUNK && rsp.hdr.error && flag_state[d][s] == FLAG_CLEAR) begin
+            flag_state[d][s] = FLAG_SEEN;
+            flag_tenant[d][s] = rsp.hdr.tenant;
+            flag_slots++;
+            if (verbose) $display("%0d rank %0d slot %0d: flagged chunk %0d", cycle, d, s, rsp.hdr.chunk);
+          end
+          if (rsp.hdr.rsp_type == RSP_STATUS) begin
+            st = status_t'(rsp.payload);
+            for (int k = 0; k < RANK_SLOTS; k++)
+              if (flag_state[d][k] == FLAG_ABORTED && st.slot_free[k] && seq > flag_abort_seq[d][k]) begin
+                flag_state[d][k] = FLAG_CLEAR;
+                flag_frees++;
+              end
+          end
+        end
+      end
+  end
+
+  // Bags of tenant 0 on a dim 64 table over both ranks, every third one with an index past the
+  // table at rank 0, so that rank 0 returns all four chunks of its part flagged while rank 1
+  // returns its part clean. Responses reach the host 0 to 12 cycles after the rank gives them,
+  // and a rank quota of 2 makes the host reuse every slot soon. Tenant 1 runs beside it on its
+  // own table.
+  task automatic test_sys_err_flag_reuse();
+    int unsigned both[$] = '{0, 1};
+    int unsigned tag = 16'h6E00;
+    watchdog_cycles = 300000;
+    flag_check = 1;
+    g_chan[0].u_ctl.rsp_delay_max = 12;
+    void'($value$plusargs("flag_delay=%d", g_chan[0].u_ctl.rsp_delay_max));
+    bring_up(12'h001, SECOND_RANK);
+    setup_tenant(0, 1, 2, 8, 16, 32);
+    setup_tenant(1, 2, 2, 8, 16, 32);
+    add_table(24, 0, FMT_FP32, 64, both, 64);
+    add_table(25, 1, FMT_BF16, 32, both, 64);
+    for (int i = 0; i < 4; i++) begin
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      int unsigned first = 0;
+      random_bags(9, 8, 128, lengths, indices, 2);
+      foreach (lengths[b]) begin
+        if (b % 3 == 1) indices[first+$urandom_range(lengths[b] - 1, 0)] = 128 + 2 * $urandom_range(15, 0);
+        first += lengths[b];
+      end
+      queue_desc(0, build_desc(op_e'(i % 3), FMT_FP32, 0, 24, 64, 16'(tag++), lengths, indices));
+      random_bags(6, 8, 128, lengths, indices, 0);
+      queue_desc(1, build_desc(op_e'(i % 3), FMT_BF16, i == 3, 25, 32, 16'(tag++), lengths, indices));
+    end
+    ring(0);
+    ring(1);
+    foreach (model.expected[0][i])
+      foreach (model.expected[0][i].bags[b])
+        if (model.expected[0][i].bags[b].aborted != (b % 3 == 1))
+          tb_fail($sformatf("model: bag %0d of call %0d aborts %0d", b, i, model.expected[0][i].bags[b].aborted));
+    finish_tenant(0, 200000);
+    finish_tenant(1, 200000);
+    expect_idle(4000);
+
+    // The following calls complete exactly
+    phase = "calls after the flagged slots";
+    for (int i = 0; i < 2; i++) begin
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      random_bags(8, 8, 128, lengths, indices, 1);
+      queue_desc(0, build_desc(op_e'(i % 3), FMT_FP32, i, 24, 64, 16'(tag++), lengths, indices));
+    end
+    ring(0);
+    finish_tenant(0, 100000);
+    expect_idle(4000);
+    foreach (flag_state[d, s])
+      if (flag_state[d][s] == FLAG_SEEN) tb_fail($sformatf("rank %0d slot %0d: flagged chunk, no abort slot", d, s));
+    tb_measure_int("sys_err_flag_reuse_slots_flagged", flag_slots);
+    tb_measure_int("sys_err_flag_reuse_abort_slots", flag_aborts);
+    tb_measure_int("sys_err_flag_reuse_frees_after_abort", flag_frees);
+    tb_measure_int("sys_err_flag_reuse_slots_reopened", flag_reopened);
+    if (flag_slots == 0) tb_fail("no chunk came back flagged");
+    if (flag_reopened == 0) tb_fail("no flagged slot was opened again");
+    reg_expect(CNMP_ERR_COUNT(1), 0, "ERR_COUNT of tenant 1");
+  endtask
+
   // TEST PROCESSES
   `CNMP_SYS_TEST("sys_err_isolation", begin err_reset(); test_sys_err_isolation(); end)
   `CNMP_SYS_TEST("sys_err_ecc_single", begin err_reset(); test_sys_err_ecc_single(); end)
@@ -1038,3 +1175,4 @@
   `CNMP_SYS_TEST("sys_err_gen_wrap", begin err_reset(); test_sys_err_gen_wrap(); end)
   `CNMP_SYS_TEST("sys_err_poison_splitting", begin err_reset(); test_sys_err_poison_splitting(); end)
   `CNMP_SYS_TEST("sys_err_r2", begin err_reset(); test_sys_err_r2(); end)
+  `CNMP_SYS_TEST("sys_err_flag_reuse", begin err_reset(); test_sys_err_flag_reuse(); end)

@@ -29,3 +29,8 @@ sys_err_poison_splitting_CMD := $(call sys_run,sys_err_poison_splitting,86)
 TESTS += sys_err_r2
 sys_err_r2_DEPS := $(SYS_TB)
 sys_err_r2_CMD := $(call sys_run,sys_err_r2,87)
+
+# Rank slots returned flagged, with response delays, reused only after abort slot and a status
+TESTS += sys_err_flag_reuse
+sys_err_flag_reuse_DEPS := $(SYS_TB)
+sys_err_flag_reuse_CMD := $(call sys_run,sys_err_flag_reuse,98)
