@@ -380,3 +380,60 @@ cases that were worked without a fault and that a named test covers.
      - none
      - Every figure of these tests equals that of the scheme before.
      - ``rank_sched_fair``, ``rank_fairness``, ``rank_pick_rate``
+
+Rotated accumulator placement
+-----------------------------
+
+Copy ``c`` of word ``w`` of slot ``s`` is placed in bank ``(c + w + s) mod 4``
+at address ``8s + w``, so the bursts of one row and the same row of bags that
+advance together fall on different banks. The rows below are the faults found
+when the change was worked through before its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - A1
+     - A forward compare that mixes the bank of one stage with the copy of
+       another loses a term, and ``a_read_newest`` passes, because the shadow
+       is written at the push and a forwarded read is not checked.
+     - low
+     - The assertion compares the operand that the lane adds, against the
+       push of the same slot, copy, word and half in that cycle or else the
+       shadow.
+     - ``a_read_newest`` in every reduction checker, ``rank_reduce_hazard``
+   * - A2
+     - One-word rows (64-byte BF16 at ``dim`` 32, FP32 at ``dim`` 16) of 32
+       bags whose slot ``s`` is ``s`` rows behind slot 0 put every read of a
+       round on one bank. A model of the placement rules gives 0.58 bursts
+       per cycle at 0.7 offered.
+     - low
+     - No fixed placement avoids it, and the requirement's target is on
+       256-byte rows. Listed as a known issue and not measured on the design.
+     - none
+   * - A3
+     - The change note said that an INT parameter burst makes no bank access.
+       An INT8 table at ``dim`` 48 with one burst per row issues two
+       read-modify-writes for its parameter burst.
+     - low
+     - No RTL change. A parameter burst that holds elements is placed like
+       any data burst, and the notes say so.
+     - ``rank_formats``, ``rank_row_sizes``
+   * - A4
+     - The notes still said that a copy is a bank and that the result port
+       carries the copies in copy order.
+     - low
+     - The notes give the bank order of the result port and the fold's
+       rotation.
+     - none (documents)
+   * - A5
+     - 256-row bags of 16 tenants with every mailbox FIFO full, the load that
+       missed the bus target with one copy per bank.
+     - none
+     - Every bank stays under one access per cycle, 0.35 at the busiest.
+     - ``rank_bus_busy_long``
