@@ -435,5 +435,6 @@ when the change was worked through before its RTL.
      - 256-row bags of 16 tenants with every mailbox FIFO full, the load that
        missed the bus target with one copy per bank.
      - none
-     - Every bank stays under one access per cycle, 0.35 at the busiest.
+     - By count every bank stays under one access per cycle (0.35 at the
+       busiest), and the bus measures 74.6% and 75.1%.
      - ``rank_bus_busy_long``
