@@ -79,7 +79,7 @@ in the verification plan.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Data bus busy, random BF16 256-byte rows over 16 tables, 200,000 cycles | 70% per subchannel | 92.94% and 92.23% | `make test-rank_bus_busy` |
-| Data bus busy, 16 tenants of 256-row BF16 bags with every mailbox FIFO full, read latency 20, 200,000 cycles | 70% per subchannel | 74.78% and 74.85% | `make test-rank_bus_busy_long` |
+| Data bus busy, 16 tenants of 256-row BF16 bags with every mailbox FIFO full, read latency 20, 200,000 cycles | 70% per subchannel | 74.63% and 75.10%, status polled every 3 cycles | `make test-rank_bus_busy_long` |
 | Burst share error at weights 1:2:4:8, 193 windows of 65,536 cycles sliding by 1,024 | 3 points | 0.02 points | `make test-rank_fairness_sliding` |
 | First burst of a newly active tenant, 15 backlogged | 1,500 cycles | 131 cycles at most | `make test-rank_first_burst` and its `_int4`, `_one_bank`, `_all_one_bank`, `_large_rows` variants |
 | Close request to last command, 1 KiB rows, 60 closes | 48 cycles | 17 cycles, no bank open at release | `make test-rank_window_close` |
