@@ -27,7 +27,11 @@ sys_all_run = timeout $(SYS_ALL_TIMEOUT) $(SYS_TB_ALL) +test=$(1) +seed=$(2) +ve
 
 # Every system test starts from random initial state on a fixed seed. The cycle watchdog of
 # each test fires well inside the wall-clock limit.
-sys_run = timeout 300 $(SYS_TB) +test=$(1) +seed=$(2) +verilator+rand+reset+2 +verilator+seed+$(2) +verilator+quiet
+sys_run = timeout $(or $(3),300) $(SYS_TB) +test=$(1) +seed=$(2) +verilator+rand+reset+2 \
+	+verilator+seed+$(2) +verilator+quiet
+# Tests that take over 200 CPU-seconds get the limit of sys_long_bag, so that a loaded machine
+# does not stop them first.
+SYS_LONG_TIMEOUT := 540
 
 TESTS += sys_smoke
 sys_smoke_DEPS := $(SYS_TB)

@@ -4,7 +4,7 @@ sys_det_r1_CMD := $(call sys_run,sys_det_r1,61)
 
 TESTS += sys_det_long_spread
 sys_det_long_spread_DEPS := $(SYS_TB)
-sys_det_long_spread_CMD := $(call sys_run,sys_det_long_spread,62)
+sys_det_long_spread_CMD := $(call sys_run,sys_det_long_spread,62,$(SYS_LONG_TIMEOUT))
 
 TESTS += sys_det_one_tenant_2000
 sys_det_one_tenant_2000_DEPS := $(SYS_TB)

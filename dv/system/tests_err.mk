@@ -20,7 +20,7 @@ sys_err_stale_reuse_CMD := $(call sys_run,sys_err_stale_reuse,84)
 
 TESTS += sys_err_gen_wrap
 sys_err_gen_wrap_DEPS := $(SYS_TB)
-sys_err_gen_wrap_CMD := $(call sys_run,sys_err_gen_wrap,85)
+sys_err_gen_wrap_CMD := $(call sys_run,sys_err_gen_wrap,85,$(SYS_LONG_TIMEOUT))
 
 TESTS += sys_err_poison_splitting
 sys_err_poison_splitting_DEPS := $(SYS_TB)
