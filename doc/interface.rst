@@ -405,8 +405,9 @@ new tag, and polls until a status shows that tag, every slot free and every
 FIFO empty. It takes that status's credit counters as its baseline before it
 sends any instruction. A status issued after reset rank that shows another tag
 means the rank was reset again, and reset rank is sent anew. An instruction
-already presented when a status shows another tag is still sent, and the rank
-drops it under tag 0. None is presented after it.
+presented when a status shows another tag, or first presented in the next
+cycle, is still sent, and the rank drops it under tag 0. No instruction is
+first presented later.
 
 A rank in reset answers no read. Reads the rank has not answered when its
 ``rst_n`` falls, and reads issued while it is in reset or in the 4 cycles
