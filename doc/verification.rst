@@ -293,6 +293,13 @@ Test                        Cycles   Wall time   Peak RSS   Result
        finishes bit-exact. Every rank gets abort tenant and no later
        instruction, every fetched descriptor completes (cause 9), and every
        slot and credit comes back
+   * - ``sys_teardown_cross``
+     - 15 tenants torn down in turn with 6 bags of 12 indices in flight, 100 to
+       400 cycles after their doorbell, while tenant 15 runs 4 bags of 6
+       indices at dim 16, deterministic in every other trial. The controller
+       takes each abort tenant with a chunk of tenant 15 when one comes within
+       48 cycles (``sys_teardown_cross_hits``), and tenant 15 completes exactly
+       every time
    * - ``sys_abort_last_chunk``
      - 576 one-chunk bags while ``TIMEOUT`` steps from 24 to 261 cycles.
        ``ERR_COUNT`` equals the aborted count

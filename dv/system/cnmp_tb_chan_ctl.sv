@@ -44,6 +44,8 @@ module cnmp_tb_chan_ctl
   bit hold_closed[RANKS_PER_CHANNEL] = '{default: 1'b0};  // closes the rank's window and keeps it closed while set
   int unsigned rsp_delay_min = 0;  // cycles each response waits before it goes to the host, kept in order
   int unsigned rsp_delay_max = 0;
+  bit meet_abort_tenant = 1'b0;  // abort tenant is taken with another tenant's chunk response
+  int unsigned meet_cycles = 48;  // cycles abort tenant waits for such a response before it is taken
 
   // STATE
   chan_rsp_t rsp_queue[$];
@@ -66,6 +68,7 @@ module cnmp_tb_chan_ctl
   logic [TENANT_W-1:0] slot_owner[RANKS_PER_CHANNEL][RANK_SLOTS];  // from each bag's first packet
   bit slot_owned[RANKS_PER_CHANNEL][RANK_SLOTS];
   int unsigned hold_count;
+  int unsigned meet_count;
   status_t status_shown[RANKS_PER_CHANNEL];  // last status printed under +verbose
 
   // PACKET FORWARDING
@@ -74,6 +77,8 @@ module cnmp_tb_chan_ctl
   logic req_take;
   logic req_ready_q;
   logic req_hold;
+  logic req_meet_wait;
+  logic rsp_other_chunk;
 
   always_comb begin
     req_hold = 1'b0;
@@ -84,7 +89,15 @@ module cnmp_tb_chan_ctl
       req_hold = 1'b1;
   end
 
-  assign ctl_host_req_ready = req_ready_q && !req_hold;
+  // Abort tenant waits for a cycle in which a chunk response of another tenant goes to the host
+  always_comb begin
+    rsp_other_chunk = ctl_host_rsp_valid && ctl_host_rsp.hdr.rsp_type == RSP_CHUNK &&
+        ctl_host_rsp.hdr.tenant != host_ctl_req.hdr.tenant;
+    req_meet_wait = meet_abort_tenant && host_ctl_req_valid && host_ctl_req.write &&
+        host_ctl_req.hdr.pkt_type == PKT_ABORT_TENANT && meet_count < meet_cycles && !rsp_other_chunk;
+  end
+
+  assign ctl_host_req_ready = req_ready_q && !req_hold && !req_meet_wait;
   assign req_take = host_ctl_req_valid && ctl_host_req_ready;
 
   always_comb begin
@@ -121,6 +134,7 @@ module cnmp_tb_chan_ctl
       foreach (read_issued[r]) read_issued[r].delete();
       foreach (slot_owned[r, s]) slot_owned[r][s] <= 0;
       hold_count <= 0;
+      meet_count <= 0;
       req_ready_q <= 1'b0;
       ctl_host_rsp_valid <= 1'b0;
       ctl_host_rsp <= '0;
@@ -154,6 +168,8 @@ module cnmp_tb_chan_ctl
         if (hold_count == 0) reads_held++;
         hold_count <= hold_count + 1;
       end
+      if (req_take) meet_count <= 0;
+      else if (req_meet_wait) meet_count <= meet_count + 1;
       req_ready_q <= chance(ready_percent);
 
       // Responses of both ranks queue up, one goes to the host per cycle

@@ -863,6 +863,151 @@
     link_final_check();
   endtask
 
+  // TEARDOWN AGAINST ANOTHER TENANT'S CHUNK
+  // Abort tenant packets taken at a channel port in a cycle that brings a chunk response of
+  // another tenant, counted at the port.
+  int unsigned cross_hits;
+  int unsigned cross_term_hits;
+  int unsigned cross_tenant = NUM_TENANTS;  // tenant whose chunk responses are timed
+  longint unsigned cross_first_chunk;  // first and last of them since cross_tenant was set
+  longint unsigned cross_last_chunk;
+  longint unsigned cross_abort_taken;  // first abort tenant taken since cross_tenant was set
+
+  always @(posedge clk)
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (ctl_host_rsp_valid[c] && ctl_host_rsp[c].hdr.rsp_type == RSP_CHUNK &&
+          32'(ctl_host_rsp[c].hdr.tenant) == cross_tenant) begin
+        if (cross_first_chunk == 0) cross_first_chunk = cycle;
+        cross_last_chunk = cycle;
+      end
+      if (host_ctl_req_valid[c] && ctl_host_req_ready[c] && host_ctl_req[c].write &&
+          host_ctl_req[c].hdr.pkt_type == PKT_ABORT_TENANT && cross_abort_taken == 0)
+        cross_abort_taken = cycle;
+      if (host_ctl_req_valid[c] && ctl_host_req_ready[c] && host_ctl_req[c].write &&
+          host_ctl_req[c].hdr.pkt_type == PKT_ABORT_TENANT && ctl_host_rsp_valid[c] &&
+          ctl_host_rsp[c].hdr.rsp_type == RSP_CHUNK && ctl_host_rsp[c].hdr.tenant != host_ctl_req[c].hdr.tenant) begin
+        cross_hits++;
+        if (ctl_host_rsp[c].hdr.term) cross_term_hits++;
+        $display("%0d chan %0d: abort tenant %0d to rank %0d taken with a chunk of tenant %0d from rank %0d slot %0d%s",
+                 cycle, c, host_ctl_req[c].hdr.tenant, host_ctl_req[c].rank, ctl_host_rsp[c].hdr.tenant,
+                 ctl_host_rsp[c].rank, ctl_host_rsp[c].hdr.rank_slot, ctl_host_rsp[c].hdr.term ? ", a term" : "");
+      end
+    end
+
+  // Checks the fetched descriptors of a torn-down tenant, every bag not written aborted by the
+  // teardown, and drops the ones not fetched from the model.
+  task automatic teardown_check_tenant(int unsigned tenant, ref int unsigned written, ref int unsigned aborted);
+    logic [31:0] fetched;
+    reg_read(CNMP_SQ_HEAD(tenant), fetched);
+    if (fetched > model.expected[tenant].size())
+      tb_fail($sformatf("tenant %0d: SQ_HEAD %0d past the %0d descriptors queued", tenant, fetched,
+                        model.expected[tenant].size()));
+    for (int i = 0; i < model.expected[tenant].size(); i++) begin
+      cnmp_desc_expect e = model.expected[tenant][i];
+      bit posted = model.mem.read_line(e.cpl_addr)[CPL_W-1] === e.cpl_phase;
+      if (i < fetched && !posted)
+        tb_fail($sformatf("descriptor %0d of tenant %0d: no completion at teardown done", i, tenant));
+      if (i >= fetched && posted) tb_fail($sformatf("descriptor %0d of tenant %0d not fetched, but completed", i, tenant));
+      if (i >= fetched || !posted) continue;
+      foreach (e.bags[b]) if (!e.bags[b].aborted && !bag_written(e, b)) model.note_bag_abort(e, b, CAUSE_TEARDOWN);
+      begin
+        string msg = model.check_outputs(e, model.mem, FILL);
+        cpl_t want = e.completion();
+        if (msg != "") tb_fail($sformatf("tenant %0d desc %0d vectors:\n%s", tenant, i, msg));
+        msg = model.check_completion(e, cpl_t'(model.mem.read_line(e.cpl_addr)));
+        if (msg != "") tb_fail(msg);
+        written += want.bags_written;
+        aborted += want.bags_aborted;
+      end
+    end
+    while (model.expected[tenant].size() > fetched) void'(model.expected[tenant].pop_back());
+    reg_expect(CNMP_CQ_TAIL(tenant), fetched, $sformatf("CQ_TAIL of tenant %0d", tenant));
+    reg_expect(CNMP_BAGS_DONE(tenant), written, $sformatf("BAGS_DONE of tenant %0d", tenant));
+    reg_expect(CNMP_BAGS_ABORTED(tenant), aborted, $sformatf("BAGS_ABORTED of tenant %0d", tenant));
+  endtask
+
+  // Each trial tears down a fresh tenant with a call of 6 bags of 12 indices in flight, while
+  // tenant 15 runs a call of 4 bags of 6 indices on its own FP32 table of dim 16, deterministic
+  // in every other trial. The teardown is written 100 to 400 cycles after the two doorbells,
+  // and the controller holds each abort tenant for up to meet_cycles until a chunk response of
+  // another tenant goes to the host in the same cycle. Tenant 15 must complete exactly in every
+  // trial, and only the torn-down tenants may log errors.
+  task automatic test_sys_teardown_cross();
+    localparam int OTHER = NUM_TENANTS - 1;
+    int unsigned trials = OTHER;
+    int unsigned dests[$] = '{0, 1};
+    int unsigned tag = 16'h3E00;
+    int unsigned aborted_total = 0;
+    int unsigned hit_trials = 0;
+    logic [31:0] value;
+    if ($value$plusargs("cross_trials=%d", trials) && trials > OTHER) trials = OTHER;
+    void'($value$plusargs("cross_meet=%d", g_chan[0].u_ctl.meet_cycles));
+    watchdog_cycles = 400000;
+    link_check = 1;
+    g_chan[0].u_ctl.ready_percent = 100;
+    g_chan[0].u_ctl.meet_abort_tenant = 1;
+    bring_up(12'h001, SECOND_RANK);
+    for (int t = 0; t < trials; t++) setup_tenant(t, 1, 2, 8, 16, 32);
+    setup_tenant(OTHER, 1, 2, 8, 16, 32);
+    for (int t = 0; t < trials; t++) add_table(t, t, FMT_BF16, 64, dests, 32);
+    add_table(OTHER, OTHER, FMT_FP32, 16, dests, 32);
+    cross_tenant = OTHER;
+
+    for (int trial = 0; trial < trials && fail_count == 0; trial++) begin
+      int unsigned delay = trials > 1 ? 100 + 300 * trial / (trials - 1) : 100;
+      bit det = trial % 2;
+      int unsigned hits_before = cross_hits;
+      int unsigned written = 0;
+      int unsigned aborted = 0;
+      int unsigned lengths[$];
+      logic [31:0] indices[$];
+      longint unsigned written_at;
+      random_bags(6, 12, 64, lengths, indices, 12);
+      queue_desc(trial, build_desc(op_e'(trial % 3), FMT_BF16, 0, trial, 64, 16'(tag++), lengths, indices));
+      random_bags(4, 6, 64, lengths, indices, 6);
+      queue_desc(OTHER, build_desc(det ? OP_SUM : OP_WSUM, FMT_FP32, det, OTHER, 16, 16'(tag++), lengths, indices));
+      cross_first_chunk = 0;
+      cross_abort_taken = 0;
+      ring(trial);
+      ring(OTHER);
+      repeat (delay) @(posedge clk);
+
+      phase = $sformatf("trial %0d: teardown of tenant %0d", trial, trial);
+      written_at = cycle;
+      reg_write(CNMP_TCFG(trial), CNMP_TCFG_ENABLE | CNMP_TCFG_TEARDOWN | CNMP_TCFG_WEIGHT(1));
+      reg_poll(CNMP_TSTATUS(trial), CNMP_TSTATUS_TEARDOWN_DONE, CNMP_TSTATUS_TEARDOWN_DONE, 20000,
+               $sformatf("TSTATUS teardown done of tenant %0d", trial));
+      teardown_check_tenant(trial, written, aborted);
+      aborted_total += aborted;
+      finish_tenant(OTHER, 20000);
+      if (cross_hits != hits_before) hit_trials++;
+      $display("trial %0d: teardown at %0d cycles, abort tenant taken at %0d, chunks of tenant %0d (%0s) at %0d to %0d, %0d bags of tenant %0d aborted, %0d coincidences",
+               trial, delay, longint'(cross_abort_taken) - longint'(written_at), OTHER, det ? "deterministic" : "default",
+               longint'(cross_first_chunk) - longint'(written_at), longint'(cross_last_chunk) - longint'(written_at),
+               aborted, trial, cross_hits - hits_before);
+    end
+
+    phase = "error logs";
+    reg_expect(CNMP_ERR_COUNT(OTHER), 0, "ERR_COUNT of tenant 15");
+    for (int t = 0; t < trials; t++) begin
+      reg_read(CNMP_ERR_CAUSES(t), value);
+      if ((value & ~(32'(1) << CAUSE_TEARDOWN | 32'(1) << CAUSE_ABORT)) != 0)
+        tb_fail($sformatf("tenant %0d ERR_CAUSES %h, expected teardown only", t, value));
+    end
+    tb_measure_int("sys_teardown_cross_trials", trials);
+    tb_measure_int("sys_teardown_cross_trials_hit", hit_trials);
+    tb_measure_int("sys_teardown_cross_hits", cross_hits);
+    tb_measure_int("sys_teardown_cross_term_hits", cross_term_hits);
+    tb_measure_int("sys_teardown_cross_bags_aborted", aborted_total);
+    if (cross_hits == 0) tb_fail("no abort tenant was taken in the cycle of another tenant's chunk response");
+    if (cross_term_hits == 0) tb_fail("no abort tenant was taken in the cycle of another tenant's term");
+    if (fail_count == 0) begin
+      expect_idle(4000);
+      expect_no_protocol_errors(NUM_TENANTS);
+      link_final_check();
+    end
+  endtask
+
   // TEST PROCESSES
   `CNMP_SYS_TEST("sys_rst_host", test_sys_rst_host())
   `CNMP_SYS_TEST("sys_rst_rank", test_sys_rst_rank())
@@ -870,6 +1015,7 @@
   `CNMP_SYS_TEST("sys_teardown", test_sys_teardown(0))
   `CNMP_SYS_TEST("sys_det_teardown", test_sys_teardown(0, 1))
   `CNMP_SYS_TEST("sys_teardown_all", test_sys_teardown(1))
+  `CNMP_SYS_TEST("sys_teardown_cross", test_sys_teardown_cross())
   `CNMP_SYS_TEST("sys_det_teardown_all", test_sys_teardown(1, 1))
   `CNMP_SYS_TEST("sys_mid_bag_switch", test_sys_mid_bag_switch())
   `CNMP_SYS_TEST("sys_window_mid_row", test_sys_window_mid_row())

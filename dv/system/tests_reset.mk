@@ -39,3 +39,9 @@ sys_teardown_all_CMD := $(call sys_all_run,sys_teardown_all,78)
 TESTS_OUTSIDE_CI += sys_det_teardown_all
 sys_det_teardown_all_DEPS := $(SYS_TB_ALL)
 sys_det_teardown_all_CMD := $(call sys_all_run,sys_det_teardown_all,89)
+
+# Teardowns stepped across the round trip of another tenant's one-chunk bags, each abort
+# tenant taken with that tenant's chunk response when one comes within 48 cycles
+TESTS += sys_teardown_cross
+sys_teardown_cross_DEPS := $(SYS_TB)
+sys_teardown_cross_CMD := $(call sys_run,sys_teardown_cross,96)
