@@ -88,9 +88,9 @@ bind cnmp_rank_reduce cnmp_rank_reduce_chk #(
     .push_data(done_data),
     .add_index({step_q[STAGE_ADD].slot, step_q[STAGE_ADD].copy, step_q[STAGE_ADD].word}),
     .add_first(step_q[STAGE_ADD].first),
-    .add_forward(step_q[STAGE_DONE].valid && step_q[STAGE_DONE].slot == step_q[STAGE_ADD].slot
-        && step_q[STAGE_DONE].copy == step_q[STAGE_ADD].copy
-        && step_q[STAGE_DONE].word == step_q[STAGE_ADD].word ? step_q[STAGE_DONE].halves : '0),
+    .add_forward({
+      g_lane[cnmp_rank_rd_pkg::HALF_LANES].u_lane.add_forward_q, g_lane[0].u_lane.add_forward_q
+    }),
     .add_data(acc_pipe_rd_data),
     .step_mul_valid(step_q[STAGE_MUL].valid),
     .step_add_valid(step_q[STAGE_ADD].valid),

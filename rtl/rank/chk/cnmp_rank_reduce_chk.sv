@@ -53,14 +53,14 @@ module cnmp_rank_reduce_chk
     input logic [                      1:0][RSLOT_W+COPY_W+WORD_W-1:0] next_addr,
     input logic [                      1:0][               HALVES-1:0] next_halves,
 
-    // Newest sum of every half: buffer pushes, and the read data of the step in the add stage
+    // Newest sum of every half: buffer pushes, and the operands of the step in the add stage
     input logic                                                    push_valid,
     input logic [RSLOT_W+COPY_W+WORD_W-1:0]                        push_index,   // slot, copy, word
     input logic [               HALVES-1:0]                        push_halves,
     input logic [               HALVES-1:0][ACC_WORD_W/HALVES-1:0] push_data,
     input logic [RSLOT_W+COPY_W+WORD_W-1:0]                        add_index,
     input logic [               HALVES-1:0]                        add_first,
-    input logic [               HALVES-1:0]                        add_forward,
+    input logic [               HALVES-1:0]                        add_forward,  // lane selects
     input logic [               HALVES-1:0][ACC_WORD_W/HALVES-1:0] add_data,
 
     // Lane pipeline alignment
@@ -156,12 +156,15 @@ module cnmp_rank_reduce_chk
 
   // NEWEST VALUE
   // The shadow is indexed by slot, copy and word, not by bank, so a placement that puts two
-  // copies in one place reads a value other than the newest. A half that the step reads and
-  // does not take from stage 11 must come from the bank or the buffer exactly as last pushed.
+  // copies in one place reads a value other than the newest. The shadow is written at the
+  // push, so a sum pushed in the cycle of the add is taken from the push itself. The operand
+  // is rebuilt from the lane's own forward select, which catches a missed and a false forward.
   localparam int HalfWidth = ACC_WORD_W / HALVES;
   localparam int Places = 2 ** (RSLOT_W + COPY_W + WORD_W);
 
   logic [HalfWidth-1:0] newest_q[Places][HALVES];
+  logic [HALVES-1:0][HalfWidth-1:0] newest_expected;
+  logic [HALVES-1:0][HalfWidth-1:0] newest_used;
 
   always_ff @(posedge clk) begin
     if (push_valid) begin
@@ -171,11 +174,19 @@ module cnmp_rank_reduce_chk
     end
   end
 
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      newest_expected[half] = push_valid && push_halves[half] && push_index == add_index
+          ? push_data[half] : newest_q[add_index][half];
+      newest_used[half] = add_forward[half] ? push_data[half] : add_data[half];
+    end
+  end
+
   for (genvar half = 0; half < HALVES; half++) begin : g_newest
     a_read_newest :
     assert property (@(posedge clk) disable iff (!rst_n)
-        add_valid && add_read && add_halves[half] && !add_first[half] && !add_forward[half]
-        |-> add_data[half] == newest_q[add_index][half]);
+        advance && add_valid && add_read && add_halves[half] && !add_first[half]
+        |-> newest_used[half] == newest_expected[half]);
   end
 
   // LANES
