@@ -79,10 +79,12 @@ Stage   Work
 
 FP16 and BF16 bursts take one step, FP32 one step on the 16 lanes of one half,
 INT8 two and INT4 four. A step whose elements all lie at or past ``dim`` is not
-issued. A burst with no element (a marker, a poisoned burst, a parameter-only
-burst or a burst of an aborted slot) still takes one empty step so that it is
-counted in order. The multiply by 1.0 makes every NaN canonical before the
-first-term write.
+issued. A parameter burst that holds elements is reduced and placed like any
+data burst (an INT8 table at ``dim`` 48 with one burst per row issues two
+read-modify-writes for it). A burst with no element (a marker, a poisoned
+burst, a parameter burst wholly past ``dim`` or a burst of an aborted slot)
+still takes one empty step so that it is counted in order. The multiply by 1.0
+makes every NaN canonical before the first-term write.
 
 Two conditions stop the whole pipeline, both decided a cycle ahead so that the
 enable is one flop (``a_advance_exact``):
@@ -132,8 +134,10 @@ from the newer stage 11 sum, a step three stages behind another on the same
 half takes the stage 11 sum at stage 8, and a step that needs a read waits in
 stage 0 while an overlapping half of the same slot, copy and word is in stage
 1 or 2. The checker keeps the newest pushed value of every half by slot, copy
-and word, and asserts that a half read at stage 8 and not forwarded equals it
-(``a_read_newest``).
+and word. The operand that the lanes add to a half they read at stage 8,
+forwarded or not, must equal the stage 11 sum when stage 11 pushes the same
+slot, copy, word and half, and the kept value otherwise (``a_read_newest``).
+A missed or a false forward therefore fails the check.
 
 Slot state
 ----------

@@ -44,8 +44,8 @@ and each is flagged with the bag's first cause or ``CAUSE_OWNER``.
 
 Chunk ``c`` is half ``c mod 2`` of accumulator word ``c/2``. The fold
 (``cnmp_rank_res_fold``) adds the 16 lanes of that half as ``(c0 + c1) + (c2 +
-c3)`` with 48 instances of ``cnmp_fp32_add``. The accumulator word of slot
-``s`` arrives in bank order, and the s5 operand select takes copy ``c`` from
+c3)`` with 48 instances of ``cnmp_fp32_add``. Word ``w`` of slot ``s``
+arrives in bank order, and the s5 operand select takes copy ``c`` from
 bank ``(c + w + s) mod 4``, with the rotation computed at s1. A copy that the
 bag did not touch enters as -0.0, which gives exactly the result of skipping
 it, because every NaN in an accumulator is already canonical. A slot completed with no
@@ -59,11 +59,12 @@ Deterministic terms
 
 Chunk ``c`` of the head term is at ring position ``rd_res_term_head + c``
 modulo 64, so a term may wrap from copy 3 back to copy 0, and the fold passes
-that half through with the other copies at -0.0. A chunk read returns a term
-only while the slot is active, not aborted and has a term ready. Reading chunk
-``dim/16 - 1`` pops the head term and, if the slot is complete and this was
-its last term, frees the slot. ``term_seq`` counts the pops since the slot
-opened.
+that half through with the other copies at -0.0. The copy and word of the ring
+position (bits 5 to 4 and 3 to 1) place it, so it is rotated like a sum. A
+chunk read returns a term only while the slot is active, not aborted and has a
+term ready. Reading chunk ``dim/16 - 1`` pops the head term and, if the slot
+is complete and this was its last term, frees the slot. ``term_seq`` counts the
+pops since the slot opened.
 
 A deterministic slot whose last packet is end-only can complete after its last
 term was popped. It is freed without a read once it is complete with no term
