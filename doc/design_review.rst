@@ -63,8 +63,10 @@ Plan review
      - Read-modify-write plus a four-copy fold per chunk read ask 7
        accumulator accesses per cycle of 4 on one-row bags.
      - high
-     - The fold reads only touched copies, each word once, into a staging
-       register, and write-back goes through a forwarding buffer.
+     - The fold reads each word once, all four copies at one address, into a
+       staging register that serves the word's second chunk, and write-back
+       goes through a forwarding buffer. Untouched copies are not skipped at
+       the banks, so one-row bags at 70% ask about 3.5 accesses per cycle.
      - ``rank_bus_busy``, and ``rank_full_rate`` (a known issue)
    * - R7
      - A tenant switch mid-bag leaves an open packet in a channel queue with
