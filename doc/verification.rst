@@ -857,6 +857,12 @@ flow's run time and memory whole.
 * A unit is synthesized flat and placed at 40% core utilization with a
   density of 0.60 and a 2 µm macro halo (``cnmp_rank_rd_step`` at 25%, because
   at 40% its 2,455 pins do not fit the 2,016 pin sites).
+* Every port has a maximum delay of 20% of the period for setup and a
+  minimum delay of 0 ps for hold (``syn/rank/constraint.sdc``,
+  ``syn/host/constraint.sdc``), so an input may change at the clock edge and
+  nearly every input path gets hold buffers. The resizer's cap of 20% new
+  buffers is lifted in the repair steps (``syn/asap7/hold_repair.tcl``),
+  because small units with many ports exceed it.
 * Hold is repaired with a 20 ps margin, because the flow repairs it on
   estimated parasitics and sign-off uses extracted ones.
 * After detailed route, ``syn/pnr_check.tcl`` reports the worst setup and hold
