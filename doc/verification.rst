@@ -777,11 +777,10 @@ after the registered pick, and the rest of each slot is read by all four lanes
 or by every slot at once. The ring state, the host registers and the channel
 port are read at every entry at once or are under 4,096 bits.
 
-The whole rank has 1,234,636 cells of 158,194 µm² and 34 macros, and meets
-the clock with +91.0 ps (``make synth-rank``, 1 hour 49 minutes of Yosys on a
-loaded machine, 1.4 GB). Its worst paths run from the scheduler's pick
-register into the decoder's next-fits flags and the mailbox's third copy (32
-to 39 levels).
+The whole rank has 1,247,339 cells of 159,809 µm² and 34 macros, and meets
+the clock with +94.5 ps and no failing endpoint (``make synth-rank``, about
+1 hour 45 minutes on a loaded machine, 1.4 GB). Its worst paths run from the
+scheduler's pick register into the mailbox's third copy (41 levels).
 
 The first complete ``make synth-host`` gives 4,269,426 cells of 526,908 µm²
 and 210 macros. It took about 2.5 hours on a machine at a load of 15 to 36,

@@ -67,8 +67,8 @@ Each feature runs in the tests named with it.
   (`make coverage`).
 - Murphi models of the host-to-rank protocol and the merge slot pipeline
   (`make model`, outside CI). The whole rank meets 533 MHz in `make synth-rank`,
-  and its netlist leaves reset from X in Icarus and passes `rank_smoke` in
-  Verilator (`make test-gate_rank_reset`, `make test-gate_rank_smoke`, outside CI).
+  and its netlist is checked from X in Icarus and in `rank_smoke` in Verilator
+  (`make test-gate_rank_reset`, `make test-gate_rank_smoke`, outside CI).
 
 ## Measured results
 
@@ -95,11 +95,11 @@ in the verification plan.
 | Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
 | Planted bugs caught | every one | 23 of 24, on an earlier tree | `make planted` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
-| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | +91.0 ps, no failing endpoint | `make synth-rank` |
-| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,217 endpoints failing, 4,269,426 cells, bottom-up | `make synth-host` |
+| Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | +94.5 ps, no failing endpoint, 1,247,339 cells, 34 macros | `make synth-rank` |
+| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,217 endpoints failing, 4,269,426 cells, bottom-up, on the tree before the channel port and doorbell mends | `make synth-host` |
 | Units laid out through detailed route, both corners | every unit of `syn/pnr.mk` | 7 pass, worst hold slack +38 ps, the rest not run | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
-| Rank netlist, `rank_smoke` in Verilator | pass | 40 of 40 Verilator seeds pass | `make test-gate_rank_smoke` |
+| Rank netlist, `rank_smoke` in Verilator | pass | not run on the present netlist (40 of 40 seeds passed on the netlist before the accumulator placement) | `make test-gate_rank_smoke` |
 | CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 42 min (make 2,492 s) beside a gate-level build, 473 checks passed, 12,115 CPU-seconds | `bash .ci/run` |
 
 ## Testing
@@ -133,12 +133,12 @@ fault changes a generated header.
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,217 endpoints (`make synth-host`, its first complete run). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
+- `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,217 endpoints (`make synth-host`, its first complete run, on the tree before the channel port and doorbell mends, which was not synthesized again). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
 - `make synth-host` took about 2.5 hours and 20.1 GB on a loaded machine, against about two hours and 16 GB.
 - `gate_host_reset` and `gate_sys_smoke` have not run. The host netlist has 4.3 million cells, and the Icarus reset check would need about 30 GB.
 - `rank_sched_first_pick_drop_marker` waits 11,134 cycles for a newcomer's next row against the first-burst target of 1,500, because the scheduler gives back the charge of a dropped pick only to a tenant that offers no row, and an abort marker loaded in the pick cycle counts as one.
 - `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.941 with a pick in every cycle, and the cause of the gap has not been measured.
-- `rank_full_rate` reaches 37.24% and 37.31% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
+- `rank_full_rate` reaches 37.03% and 37.49% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
 - The splitter takes 3.56 indices per cycle against 4, mostly from the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
 - A long deterministic bag runs at 26.1 cycles per index (`sys_det_long_spread`), because it has one term in flight at a time.
@@ -152,5 +152,7 @@ Each test named here stays in the suite and does not fail CI.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI takes 12,115 CPU-seconds (6,864 in the checks' own processes) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0. A two-core run beside the synthesis runs, on a machine at a load of 15 to 36, was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
-- `make pnr` has laid out 7 units of its lists (`cnmp_rank_slots` on its RTL before a later change), because the others take hours each or have more port bits than the die has pin sites.
+- `make pnr` has laid out PNR_DONE units of its lists with the present port constraints, because the others take hours each or have more port bits than the die has pin sites.
+- One-word rows (64-byte BF16 at `dim` 32, FP32 at `dim` 16) of many bags whose slots trail each other by one row each can put every accumulator read of a round on one bank, because the placement of a copy then depends on copy and slot only. A model of the placement rules gives 0.58 bursts per cycle for 32 such bags, and no test measures it on the design.
+- On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` can pass their wall-clock limits, as each takes 200 to 420 CPU-seconds.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
