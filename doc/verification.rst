@@ -310,6 +310,14 @@ Test                        Cycles   Wall time   Peak RSS   Result
      - host ``rst_n`` for 3 to 30 cycles, rank 0's ``rst_n``, or both, under
        traffic. Bags at a reset rank may abort with cause 12, or 2 before its
        tables are rewritten, and no rank counts a protocol error
+   * - ``sys_rst_rank_tag``
+     - rank 0's ``rst_n`` pulsed 10 times for 1 to 10 cycles while it has no
+       work, then calls of 24-index bags streaming to both ranks, polls every 1
+       to 3 cycles and the controller ready except for 12 cycles before each
+       tag 0 status, so that requests back up behind it. No instruction, abort
+       or chunk read may reach the rank later than the cycle after a status
+       with another tag until link start ends, and every later call completes
+       exactly
    * - ``sys_window_mid_row``
      - windows of 40 to 440 cycles under 1 KiB rows, at least 10 closes inside
        a row (``sys_window_closes_mid_row``)

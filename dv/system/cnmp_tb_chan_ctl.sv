@@ -46,6 +46,8 @@ module cnmp_tb_chan_ctl
   int unsigned rsp_delay_max = 0;
   bit meet_abort_tenant = 1'b0;  // abort tenant is taken with another tenant's chunk response
   int unsigned meet_cycles = 48;  // cycles abort tenant waits for such a response before it is taken
+  int unsigned status_meet_rank = RANKS_PER_CHANNEL;  // rank whose tag 0 statuses are held with ready low
+  int unsigned status_meet_cycles = 12;
 
   // STATE
   chan_rsp_t rsp_queue[$];
@@ -69,6 +71,7 @@ module cnmp_tb_chan_ctl
   bit slot_owned[RANKS_PER_CHANNEL][RANK_SLOTS];
   int unsigned hold_count;
   int unsigned meet_count;
+  int unsigned status_wait;
   status_t status_shown[RANKS_PER_CHANNEL];  // last status printed under +verbose
 
   // PACKET FORWARDING
@@ -128,6 +131,8 @@ module cnmp_tb_chan_ctl
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
+    bit ready_draw;
+    bit status_stall;
     if (!rst_n) begin
       rsp_queue.delete();
       rsp_due.delete();
@@ -135,6 +140,7 @@ module cnmp_tb_chan_ctl
       foreach (slot_owned[r, s]) slot_owned[r][s] <= 0;
       hold_count <= 0;
       meet_count <= 0;
+      status_wait <= 0;
       req_ready_q <= 1'b0;
       ctl_host_rsp_valid <= 1'b0;
       ctl_host_rsp <= '0;
@@ -170,7 +176,7 @@ module cnmp_tb_chan_ctl
       end
       if (req_take) meet_count <= 0;
       else if (req_meet_wait) meet_count <= meet_count + 1;
-      req_ready_q <= chance(ready_percent);
+      ready_draw = chance(ready_percent);
 
       // Responses of both ranks queue up, one goes to the host per cycle
       for (int r = 0; r < RANKS; r++) begin
@@ -213,7 +219,17 @@ module cnmp_tb_chan_ctl
         end
       end
       if (rsp_queue.size() > rsp_queue_max) rsp_queue_max = rsp_queue.size();
-      if (rsp_queue.size() != 0 && cycle >= rsp_due[0]) begin
+      // A status with tag 0 is held with ready low, so that the host's requests back up, and then
+      // goes to the host in the cycle ready rises.
+      status_stall = rsp_queue.size() != 0 && 32'(rsp_queue[0].rank) == status_meet_rank &&
+          rsp_queue[0].hdr.rsp_type == RSP_STATUS && rsp_queue[0].payload[EPOCH_W-1:0] == '0 &&
+          status_wait < status_meet_cycles;
+      req_ready_q <= ready_draw && !status_stall;
+      if (status_stall) begin
+        status_wait <= status_wait + 1;
+        ctl_host_rsp_valid <= 1'b0;
+      end else if (rsp_queue.size() != 0 && cycle >= rsp_due[0]) begin
+        status_wait <= 0;
         ctl_host_rsp_valid <= 1'b1;
         ctl_host_rsp <= rsp_queue.pop_front();
         void'(rsp_due.pop_front());

@@ -48,6 +48,20 @@
   int link_outstanding_max;
   bit link_tenant_aborted[NUM_DEST][NUM_TENANTS];  // abort tenant sent
 
+  // A status with another tag stops instructions, aborts and chunk reads to the rank until
+  // link start ends. The port samples the status at the end of its cycle T, so a request it
+  // loaded at that edge is presented in T+1 and may still go. Only the tests that set
+  // tag_check use it.
+  bit tag_check;
+  bit tag_down[NUM_DEST];  // status with another tag seen, no clean status since
+  longint unsigned tag_down_cycle[NUM_DEST];
+  int unsigned tag_events;  // statuses with another tag that started a link start
+  int unsigned tag_next_cycle;  // requests presented in the cycle after such a status
+  int unsigned tag_late;  // requests presented later, before link start ended
+  longint unsigned tag_last_request[NUM_DEST];  // cycle of the last request to the rank
+  longint unsigned tag_presented[NUM_CHANNELS];  // cycle the request on the port was first presented
+  bit tag_waiting[NUM_CHANNELS];  // a request was on the port and not taken
+
   mon_slot_t mon_slots[NUM_DEST][RANK_SLOTS];
   int unsigned mon_rank_open_max[NUM_TENANTS];  // most slots of a tenant open at one rank
   longint unsigned mon_entries[NUM_TENANTS];  // instruction entries sent
@@ -140,9 +154,41 @@
     end
   endfunction
 
+  function automatic void tag_request(int unsigned d, chan_req_t req, longint unsigned presented);
+    string what;
+    tag_last_request[d] = cycle;
+    if (!tag_down[d]) return;
+    if (req.write && req.hdr.pkt_type == PKT_INSTR) what = $sformatf("instruction of tenant %0d slot %0d",
+                                                                      req.hdr.tenant, req.hdr.rank_slot);
+    else if (req.write && req.hdr.pkt_type == PKT_ABORT_SLOT) what = $sformatf("abort slot %0d", req.hdr.rank_slot);
+    else if (req.write && req.hdr.pkt_type == PKT_ABORT_TENANT) what = $sformatf("abort tenant %0d", req.hdr.tenant);
+    else if (!req.write && req.rd_req.kind == RD_CHUNK) what = $sformatf("chunk read of slot %0d", req.rd_req.rank_slot);
+    else return;
+    if (presented <= tag_down_cycle[d]) return;
+    if (presented == tag_down_cycle[d] + 1) begin
+      tag_next_cycle++;
+      return;
+    end
+    tag_late++;
+    tb_fail($sformatf("rank %0d: %s presented %0d cycles after a status with another tag, before link start ended",
+                      d, what, presented - tag_down_cycle[d]));
+  endfunction
+
+  function automatic void tag_status(int unsigned d, link_read_t rd, status_t st);
+    if (link_state[d] == LINK_DOWN || rd.resets != link_resets[d]) return;
+    if (st.epoch != link_tag[d] && !tag_down[d] && link_state[d] != LINK_STARTING) begin
+      tag_down[d] = 1;
+      tag_down_cycle[d] = cycle;
+      tag_events++;
+    end else if (st.epoch == link_tag[d] && &st.slot_free && &st.fifo_empty) begin
+      tag_down[d] = 0;
+    end
+  endfunction
+
   function automatic void link_request(int unsigned c, chan_req_t req);
     int unsigned d = 2 * c + req.rank;
     link_requests[d]++;
+    if (tag_check) tag_request(d, req, tag_presented[c]);
     if (rank_held[d]) return;
     if (!req.write) begin
       link_read_t rd;
@@ -190,6 +236,7 @@
     rd = link_reads[d].pop_front();
     if (rsp.hdr.rsp_type == RSP_STATUS) begin
       status_t st = status_t'(rsp.payload);
+      if (tag_check) tag_status(d, rd, st);
       if (link_state[d] == LINK_STARTING && rd.resets == link_resets[d] && st.epoch == link_tag[d] &&
           &st.slot_free && &st.fifo_empty) begin
         link_state[d] = LINK_UP;
@@ -236,6 +283,8 @@
   always @(posedge clk)
     if (link_check) begin
       for (int c = 0; c < CHANNELS; c++) begin
+        if (host_ctl_req_valid[c] && !tag_waiting[c]) tag_presented[c] = cycle;
+        tag_waiting[c] = host_ctl_req_valid[c] && !ctl_host_req_ready[c];
         if (host_ctl_req_valid[c] && ctl_host_req_ready[c]) link_request(c, host_ctl_req[c]);
         if (ctl_host_rsp_valid[c]) link_response(c, ctl_host_rsp[c]);
       end
@@ -1008,10 +1057,105 @@
     end
   endtask
 
+  // Rank 0 is reset for 1 to 10 cycles while the host has no work there, so no read is lost
+  // and the host finds the reset by a status with tag 0. Each pulse is followed by calls of one
+  // to three 24-index bags that stream to both ranks, with status polls every 1 to 3 cycles and
+  // the controller ready in every cycle but those before a tag 0 status, which it holds for 12
+  // cycles with ready low, so that requests back up, and lets both go together. The
+  // tag monitor checks that no instruction, abort or chunk read is presented to rank 0 later
+  // than the cycle after that status until link start ends, and every call after the last link
+  // start must complete exactly.
+  task automatic test_sys_rst_rank_tag();
+    int unsigned pulses = 10;
+    int unsigned both[$] = '{0, 1};
+    int unsigned tag = 16'h3B00;
+    logic [15:0] causes = '0;
+    int unsigned ups;
+    int unsigned aborted;
+    longint unsigned start;
+    void'($value$plusargs("tag_pulses=%d", pulses));
+    watchdog_cycles = 400000;
+    link_check = 1;
+    tag_check = 1;
+    g_chan[0].u_ctl.ready_percent = 100;
+    g_chan[0].u_ctl.status_meet_rank = 0;
+    bring_up(12'h001, SECOND_RANK);
+    causes[CAUSE_LINK] = 1'b1;
+    causes[CAUSE_OWNER] = 1'b1;
+    causes[CAUSE_BOUNDS] = 1'b1;
+    causes[CAUSE_ABORT] = 1'b1;
+
+    // Weight 1, rank quota 2 and 8 mailbox entries at 8t are the rank's reset values.
+    for (int t = 0; t < 3; t++) setup_tenant(t, 1, 2, 8, 16, 64);
+    for (int t = 0; t < 3; t++) add_table(56 + t, t, FORMATS[t], t == 1 ? 16 : 32, both, 64);
+    save_rank_config(0);
+    for (int p = 0; p <= pulses; p++) begin
+      if (p != 0) begin
+        phase = $sformatf("rank 0 quiet before reset pulse %0d", p);
+        start = cycle;
+        while (cycle - tag_last_request[0] < 32 && cycle - start < 20000) @(posedge clk);
+        ups = link_ups[0];
+        reset_pulse(0, 0, 0, 1 + p % 10);
+        reg_write(CNMP_POLL_INTERVAL, 1 + p % 3);
+      end
+      for (int t = 0; t < 3; t++)
+        for (int i = 0; i < 2; i++) begin
+          int unsigned lengths[$];
+          logic [31:0] indices[$];
+          random_bags($urandom_range(3, 1), 24, 128, lengths, indices, 24);
+          queue_desc(t, build_desc(op_e'((t + i + p) % 3), FORMATS[t], 0, 56 + t, t == 1 ? 16 : 32, 16'(tag++),
+                                   lengths, indices));
+        end
+      for (int t = 0; t < 3; t++) ring(t);
+      if (p != 0) begin
+        phase = $sformatf("link start after reset pulse %0d", p);
+        start = cycle;
+        while (link_ups[0] == ups && cycle - start < 20000) @(posedge clk);
+        if (link_ups[0] == ups) tb_fail($sformatf("no link start within 20000 cycles of reset pulse %0d", p));
+      end
+
+      // Bags that touch rank 0 end written or aborted, the others written. A bag rung after a
+      // pulse is aborted by the owner check or by the link start, whichever comes first.
+      for (int t = 0; t < 3; t++) begin
+        settle_tenant(t, 100000, 24'h1, causes, CAUSE_LINK, aborted);
+        foreach (model.expected[t][i])
+          foreach (model.expected[t][i].bags[b])
+            if (model.expected[t][i].bags[b].aborted && bag_touches(model.expected[t][i], b, 24'h1))
+              model.expected[t][i].bags[b].cause_mask |= causes;
+      end
+      if (fail_count != 0) break;
+    end
+    for (int t = 0; t < 3; t++) finish_tenant(t, 1000);
+    expect_idle(4000);
+    reg_write(CNMP_POLL_INTERVAL, 16);
+
+    // Every later call completes exactly
+    restore_rank_config(0);
+    for (int t = 0; t < 3; t++)
+      for (int i = 0; i < 2; i++) begin
+        int unsigned lengths[$];
+        logic [31:0] indices[$];
+        random_bags($urandom_range(3, 1), 24, 128, lengths, indices, 24);
+        queue_desc(t, build_desc(op_e'((t + i) % 3), FORMATS[t], i, 56 + t, t == 1 ? 16 : 32, 16'(tag++), lengths,
+                                 indices));
+      end
+    for (int t = 0; t < 3; t++) ring(t);
+    for (int t = 0; t < 3; t++) finish_tenant(t, 200000);
+    expect_idle(4000);
+    tb_measure_int("sys_rst_rank_tag_pulses", pulses);
+    tb_measure_int("sys_rst_rank_tag_status_events", tag_events);
+    tb_measure_int("sys_rst_rank_tag_requests_next_cycle", tag_next_cycle);
+    tb_measure_int("sys_rst_rank_tag_requests_late", tag_late);
+    if (tag_events < pulses)
+      tb_fail($sformatf("%0d statuses with another tag for %0d reset pulses", tag_events, pulses));
+    link_final_check();
+  endtask
+
   // TEST PROCESSES
   `CNMP_SYS_TEST("sys_rst_host", test_sys_rst_host())
   `CNMP_SYS_TEST("sys_rst_rank", test_sys_rst_rank())
   `CNMP_SYS_TEST("sys_rst_both", test_sys_rst_both())
+  `CNMP_SYS_TEST("sys_rst_rank_tag", test_sys_rst_rank_tag())
   `CNMP_SYS_TEST("sys_teardown", test_sys_teardown(0))
   `CNMP_SYS_TEST("sys_det_teardown", test_sys_teardown(0, 1))
   `CNMP_SYS_TEST("sys_teardown_all", test_sys_teardown(1))

@@ -45,3 +45,8 @@ sys_det_teardown_all_CMD := $(call sys_all_run,sys_det_teardown_all,89)
 TESTS += sys_teardown_cross
 sys_teardown_cross_DEPS := $(SYS_TB)
 sys_teardown_cross_CMD := $(call sys_run,sys_teardown_cross,96)
+
+# Short rank reset pulses under streaming calls, with status polls every 1 to 3 cycles
+TESTS += sys_rst_rank_tag
+sys_rst_rank_tag_DEPS := $(SYS_TB)
+sys_rst_rank_tag_CMD := $(call sys_run,sys_rst_rank_tag,97)
