@@ -878,22 +878,23 @@ flow's run time and memory whole.
   routed, no DRC violation, a clean constraint check and no negative slack at
   either corner. A missing summary or a line of unknown form fails it.
 
-Each row is one run of ``make pnr-<unit>``, with cells excluding fillers, taps
-and decaps. ``cnmp_rank_slots`` has changed since its run.
+Each row is one run of ``make pnr-<unit>`` with the present port delays and
+RTL, with cells excluding fillers, taps and decaps. The hold buffers at the
+inputs account for most of the growth of small units over their synthesized
+size.
 
 ========================== ===== ========= ========= =========== ========= === ======
 Target                     Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC Result
 ========================== ===== ========= ========= =========== ========= === ======
-``pnr-cnmp_rank_window``   159   +1,036 ps +86 ps    +1,081 ps   +41 ps    0   PASS
-``pnr-cnmp_fp32_add``      2,542 +621 ps   +88 ps    +1,085 ps   +41 ps    0   PASS
-``pnr-cnmp_rank_slots``    5,537 +820 ps   +81 ps    +984 ps     +38 ps    0   PASS
-``pnr-cnmp_fp32_mul``      5,485 +377.6 ps +92.8 ps  +968.2 ps   +43.1 ps  0   PASS
-``pnr-cnmp_fp_dequant``    4,926 +361.7 ps +88.3 ps  +997.3 ps   +40.9 ps  0   PASS
-``pnr-cnmp_rank_unpack``   268   +716.8 ps +815.7 ps +931.7 ps   +783.6 ps 0   PASS
-``pnr-cnmp_host_mg_abort`` 561   +932.1 ps +96.1 ps  +1,032.4 ps +44.8 ps  0   PASS
+``pnr-cnmp_rank_window``   230   +968.3 ps +55.8 ps  +1,053.2 ps +25.1 ps  0   PASS
+``pnr-cnmp_rank_unpack``   268   +716.8 ps +65.3 ps  +931.7 ps   +33.2 ps  0   PASS
+``pnr-cnmp_host_mg_abort`` 996   +908.8 ps +26.7 ps  +1,020.1 ps +13.3 ps  0   PASS
+``pnr-cnmp_fp32_add``      2,745 +587.7 ps +40.3 ps  +1,071.4 ps +18.4 ps  0   PASS
 ========================== ===== ========= ========= =========== ========= === ======
 
-The other units of the lists have not been laid out. ``cnmp_rank_addr_gen``
+The other units of the lists have not been laid out with these constraints
+(``cnmp_fp32_mul``, ``cnmp_fp_dequant`` and ``cnmp_rank_sched`` were in route
+or placement when these figures were taken). ``cnmp_rank_addr_gen``
 and ``cnmp_host_sp_sel`` have more port bits than such a die has pin sites.
 The largest units (``cnmp_rank_acc``, ``cnmp_rank_read_return``,
 ``cnmp_rank_res_fold``, ``cnmp_host_regs``, ``cnmp_host_chan_port`` and the
