@@ -891,10 +891,11 @@ Target                     Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC R
 ``pnr-cnmp_host_mg_abort`` 996   +908.8 ps +26.7 ps  +1,020.1 ps +13.3 ps  0   PASS
 ``pnr-cnmp_fp32_add``      2,745 +587.7 ps +40.3 ps  +1,071.4 ps +18.4 ps  0   PASS
 ``pnr-cnmp_fp32_mul``      5,565 +354.6 ps +38.4 ps  +956.8 ps   +14.8 ps  0   PASS
+``pnr-cnmp_fp_dequant``    5,097 +361.7 ps +48.0 ps  +964.4 ps   +20.1 ps  0   PASS
 ========================== ===== ========= ========= =========== ========= === ======
 
 The other units of the lists have not been laid out with these constraints
-(``cnmp_fp_dequant``, ``cnmp_rank_sched`` and ``cnmp_host_sp_queue`` were in
+(``cnmp_rank_sched``, ``cnmp_host_sp_queue`` and ``cnmp_host_mg_cpl`` were in
 route or placement when these figures were taken). ``cnmp_rank_addr_gen``
 and ``cnmp_host_sp_sel`` have more port bits than such a die has pin sites.
 The largest units (``cnmp_rank_acc``, ``cnmp_rank_read_return``,

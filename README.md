@@ -97,7 +97,7 @@ in the verification plan.
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | +94.5 ps, no failing endpoint, 1,247,339 cells, 34 macros | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,217 endpoints failing, 4,269,426 cells, bottom-up, on the tree before the channel port and doorbell mends | `make synth-host` |
-| Units laid out through detailed route, both corners, no external hold budget at the ports | every unit of `syn/pnr.mk` | 5 of 22 pass, worst hold slack +13.3 ps (BC), the rest not run with these constraints | `make pnr` |
+| Units laid out through detailed route, both corners, no external hold budget at the ports | every unit of `syn/pnr.mk` | 6 of 22 pass, worst hold slack +13.3 ps (BC), the rest not run with these constraints | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
 | Rank netlist, `rank_smoke` in Verilator | pass | not run on the present netlist (40 of 40 seeds passed on the netlist before the accumulator placement) | `make test-gate_rank_smoke` |
 | CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 75 min (make 4,515 s) beside synthesis, layout and test runs at a load of 15 to 22, 476 checks passed and 5 failed on wall-clock limits, 13,988 CPU-seconds | `bash .ci/run` |
@@ -152,7 +152,7 @@ Each test named here stays in the suite and does not fail CI.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI takes 13,988 CPU-seconds (7,903 in the checks' own processes, on a machine loaded past its cores) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0. A two-core run beside the synthesis runs, on a machine at a load of 15 to 36, was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
-- `make pnr` has laid out 5 of the 22 units of its lists with the present port delays (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`), because on a loaded machine each unit took 20 minutes to over two hours, and some units have more port bits than the die has pin sites.
+- `make pnr` has laid out 6 of the 22 units of its lists with the present port delays (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`, `cnmp_fp_dequant`), because on a loaded machine each unit took 20 minutes to over two hours, and some units have more port bits than the die has pin sites.
 - One-word rows (64-byte BF16 at `dim` 32, FP32 at `dim` 16) of many bags whose slots trail each other by one row each can put every accumulator read of a round on one bank, because the placement of a copy then depends on copy and slot only. A model of the placement rules gives 0.58 bursts per cycle for 32 such bags, and no test measures it on the design.
 - On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` can pass their wall-clock limits, as each takes 150 to 420 CPU-seconds, and `cp_generation_wrap` then goes unreached. In the last `.ci/run` at a load of 15 to 22 all four stopped at 600 s, and each passed when run again by name on the present tree.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
