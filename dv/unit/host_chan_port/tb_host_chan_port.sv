@@ -1014,6 +1014,16 @@ module tb_host_chan_port;
     end
   endtask
 
+  // Bags lost to a link start are aborted as the merge would
+  task automatic abort_lost_bags();
+    forever begin
+      @(negedge clk);
+      if (lost_queue.size() > 0) begin
+        abort_bag(lost_queue.pop_front());
+      end
+    end
+  endtask
+
   // RANK REGISTERS
   task automatic rreg(int r, bit write, logic [REG_ADDR_W-1:0] addr, logic [REG_DATA_W-1:0] wdata,
                       output logic [REG_DATA_W-1:0] rdata);
@@ -1394,12 +1404,7 @@ module tb_host_chan_port;
         run_bags(120, -1, 24);
         generated = 1;
       end
-      forever begin
-        @(negedge clk);
-        if (lost_queue.size() > 0) begin
-          abort_bag(lost_queue.pop_front());
-        end
-      end
+      abort_lost_bags();
     join_none
     repeat ($urandom_range(3000, 1500)) @(negedge clk);
     // The rank loses its tables in the reset, so nothing goes to it until they are written.
@@ -1428,12 +1433,7 @@ module tb_host_chan_port;
         run_bags(120, -1, 24);
         generated = 1;
       end
-      forever begin
-        @(negedge clk);
-        if (lost_queue.size() > 0) begin
-          abort_bag(lost_queue.pop_front());
-        end
-      end
+      abort_lost_bags();
     join_none
     repeat (500) @(negedge clk);
     read_reset_armed = 1;
@@ -1532,12 +1532,7 @@ module tb_host_chan_port;
         while (!bags_stop) run_bags(1, -1, 24);
         stopped = 1;
       end
-      forever begin
-        @(negedge clk);
-        if (lost_queue.size() > 0) begin
-          abort_bag(lost_queue.pop_front());
-        end
-      end
+      abort_lost_bags();
     join_none
     for (int round = 0; round < 6 && restart_meets < 2; round++) begin
       repeat ($urandom_range(300, 100)) @(negedge clk);
