@@ -67,54 +67,15 @@ module cnmp_tb_db_bfm
     busy = 1;
   endtask
 
-  // Address and data are offered together and each drops once taken.
+  // One INCR beat of every strobe
   task automatic write(input logic [DB_ADDR_W-1:0] addr, input logic [DB_DATA_W-1:0] data);
-    bit aw_done = 0;
-    bit w_done = 0;
-    int unsigned waited = 0;
-    logic [3:0] id;
-    claim();
-    id = next_id++;
-    @(posedge clk);
-    s_axi_db_awid <= id;
-    s_axi_db_awaddr <= addr;
-    s_axi_db_awlen <= 8'd0;
-    s_axi_db_awvalid <= 1'b1;
-    s_axi_db_wdata <= data;
-    s_axi_db_wstrb <= '1;
-    s_axi_db_wlast <= 1'b1;
-    s_axi_db_wvalid <= 1'b1;
-    s_axi_db_bready <= 1'b1;
-    while (!(aw_done && w_done) && waited < WAIT_LIMIT) begin
-      @(posedge clk);
-      waited++;
-      if (s_axi_db_awvalid && s_axi_db_awready) begin
-        aw_done = 1;
-        s_axi_db_awvalid <= 1'b0;
-      end
-      if (s_axi_db_wvalid && s_axi_db_wready) begin
-        w_done = 1;
-        s_axi_db_wvalid <= 1'b0;
-      end
-    end
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!s_axi_db_bvalid && waited < WAIT_LIMIT);
-    if (waited >= WAIT_LIMIT) tb_fail($sformatf("doorbell write %h: no handshake in %0d cycles", addr, WAIT_LIMIT));
-    else begin
-      last_resp = s_axi_db_bresp;
-      if (s_axi_db_bid !== id) tb_fail($sformatf("doorbell bid %0d, expected %0d", s_axi_db_bid, id));
-      if (s_axi_db_bresp !== 2'b00) tb_fail($sformatf("doorbell write %h: bresp %0d", addr, s_axi_db_bresp));
-    end
-    s_axi_db_awvalid <= 1'b0;
-    s_axi_db_wvalid <= 1'b0;
-    s_axi_db_bready <= 1'b0;
-    busy = 0;
+    logic [DB_DATA_W-1:0] beats[$];
+    beats.push_back(data);
+    write_burst(addr, 2'b01, beats);
   endtask
 
   // A burst of every strobe set, the address offered with the first beat. W beats follow one a
-  // cycle while ready is high.
+  // cycle while ready is high, and the address and the last beat each drop once taken.
   task automatic write_burst(input logic [DB_ADDR_W-1:0] addr, input logic [1:0] burst,
                              input logic [DB_DATA_W-1:0] data[$]);
     bit aw_done = 0;
