@@ -20,9 +20,14 @@ PNR_HOST_UNITS ?= cnmp_host_mg_abort cnmp_host_sp_queue cnmp_host_sp_sel \
 	cnmp_host_sp_pack cnmp_host_df_rings
 PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
 
-# The ports of these units do not fit on the edge of a die sized at 40% utilization (2,455
-# pins of cnmp_rank_rd_step against 2,016 pin sites), so their die is sized lower.
+# The ports of these units do not fit on the edge of a die sized at 40% utilization, so their
+# die is sized for the pins at about 10 pin sites per micron of edge, with a fifth to spare
+# (cnmp_rank_rd_step 2,461 port bits, cnmp_rank_addr_gen 5,622 and cnmp_host_sp_sel 12,061,
+# most of them the table descriptors of cnmp_rank_addr_gen and the prefetched items and
+# tenant configuration of cnmp_host_sp_sel).
 PNR_UTILIZATION_cnmp_rank_rd_step := 25
+PNR_UTILIZATION_cnmp_rank_addr_gen := 5
+PNR_UTILIZATION_cnmp_host_sp_sel := 1.4
 pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
 
 # A unit of the list is small enough for one ABC call, and a flat netlist lets the resizer
