@@ -188,6 +188,8 @@ Test                   Stimulus and check
 ``rank_reduce_det``    deterministic bags only, three at a time, terms read late, rings filled to
                         every place
 ``rank_reduce_rate``   BF16 rows of 256 bytes, 1 to 8 rows a bag, at least 0.8 bursts per cycle
+``rank_reduce_skew``   one-word BF16 and FP32 rows of 32 bags, slot ``s`` ``s`` rows behind slot 0,
+                        0.7 and 1 burst per cycle offered, at least 0.70 accepted at 0.7
 ``rank_read_return``   the read return with DRAM and address generator models, ECC errors, three
                         traffic mixes, two aborted slots with about half of their bursts discarded
 ====================== =============================================================================

@@ -24,6 +24,8 @@ module tb_rank_reduce;
   localparam int AccLatency = 3;
   localparam int StuckLimit = 200;  // cycles from the last add to completion, at most
   localparam int HalfLanes = 16;
+  localparam int SkewRows = 32;  // rows of every skew test bag, a multiple of the copies
+  localparam int SkewWarmRounds = RANK_SLOTS + 4;
 
   // PLUSARGS
   string test_name;
@@ -38,6 +40,8 @@ module tb_rank_reduce;
   bit allow_det;
   bit allow_poison;
   bit single_copy;  // every row in copy 0, so bursts meet on one word
+  string skew_format;
+  bit skew_fp32;  // skew test rows are FP32 at dim 16 instead of BF16 at dim 32
   int max_running;
 
   // CLOCK AND RESET
@@ -115,6 +119,7 @@ module tb_rank_reduce;
 
   typedef struct {
     slot_phase_e phase;
+    int serial;  // bags started in the slot
     int idle_until;
     int open_cycle;
     // shape
@@ -166,6 +171,9 @@ module tb_rank_reduce;
   int hazard_pairs = 0;
   int first_negzero_checked = 0;
   int ring_full_cycles = 0;  // cycles a running deterministic slot has every place taken
+  int rate_window_offered = 0;
+  int rate_window_starved = 0;  // cycles with a burst due and the next one in order not ready
+  int skew_off_bank = 0;
   bit traffic_on = 1'b1;
 
   function automatic void fail(string message);
@@ -324,6 +332,7 @@ module tb_rank_reduce;
     bag[slot].term_head = 0;
     bag[slot].term_work_poison = 1'b0;
     bag[slot].reads_outstanding = 0;
+    bag[slot].serial++;
     for (int copy = 0; copy < ACC_COPIES; copy++) begin
       bag[slot].touched[copy] = 1'b0;
       for (int element = 0; element < MAX_DIM; element++) begin
@@ -339,6 +348,10 @@ module tb_rank_reduce;
       bag[slot].fmt  = FMT_BF16;
       bag[slot].dim  = 128;
       bag[slot].rows = rand_range(1, 8);
+    end else if (test_name == "skew") begin
+      bag[slot].fmt  = skew_fp32 ? FMT_FP32 : FMT_BF16;
+      bag[slot].dim  = skew_fp32 ? 16 : 32;
+      bag[slot].rows = SkewRows;
     end else if (test_name == "hazard") begin
       bag[slot].fmt  = fmt_e'(rand_range(0, 4));
       bag[slot].dim  = 16 * rand_range(1, 2);
@@ -629,6 +642,46 @@ module tb_rank_reduce;
     return 1'b1;
   endfunction
 
+  // SKEWED ROUNDS
+  // Round r offers row r - s of slot s for s from 0 to 31 in order, where every slot runs bags
+  // of SkewRows one-word rows back to back and each bag is read once as a word when complete.
+  // Row j is in copy j mod 4, so every burst of round r is placed in bank (j + 0 + s) mod 4 =
+  // r mod 4. Bursts fall due at exactly the offered rate, and one that is held off stays due.
+  int skew_round = 0;
+  int skew_slot = 0;
+  int skew_backlog = 0;  // bursts due and not yet offered
+  int skew_credit = 0;  // percent of a burst towards the next one due
+  int held_round;
+
+  function automatic void skew_advance();
+    skew_slot++;
+    if (skew_slot == RANK_SLOTS) begin
+      skew_slot = 0;
+      skew_round++;
+    end
+  endfunction
+
+  // Once traffic stops, a slot whose next bag will never open is passed over.
+  function automatic bit skew_pick(output int slot_out, output int index_out);
+    for (int tries = 0; tries < 2 * RANK_SLOTS; tries++) begin
+      automatic int slot = skew_slot;
+      automatic int row = skew_round - slot;
+      if (row >= 0) begin
+        if (bag[slot].phase == SLOT_RUNNING && bag[slot].serial == row / SkewRows) begin
+          if (!burst_ready_to_offer(slot, row % SkewRows)) return 1'b0;
+          slot_out   = slot;
+          index_out  = row % SkewRows;
+          held_round = skew_round;
+          skew_advance();
+          return 1'b1;
+        end
+        if (traffic_on) return 1'b0;
+      end
+      skew_advance();
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit alloc_allowed(int slot);
     int index = bag[slot].allocs_sent;
     rr_burst_t burst;
@@ -671,6 +724,10 @@ module tb_rank_reduce;
         last_accept_slot = held_slot;
         last_accept_word = word;
         last_accept_copy = burst.meta.copy;
+        if (test_name == "skew"
+            && bank_of(burst.meta.copy, word, held_slot) != held_round % ACC_COPIES) begin
+          skew_off_bank++;
+        end
         accept_burst(held_slot, held_index);
         holding = 1'b0;
         bursts_accepted++;
@@ -716,7 +773,9 @@ module tb_rank_reduce;
             bag[slot].phase = SLOT_READING;
             // each word once, as the result unit does, plus repeats outside the rate test
             bag[slot].reads_left = (bag[slot].dim + 31) / 32;
-            if (test_name != "rate") bag[slot].reads_left += rand_range(0, 3);
+            if (test_name != "rate" && test_name != "skew") begin
+              bag[slot].reads_left += rand_range(0, 3);
+            end
           end
         end else if (bag[slot].phase == SLOT_RUNNING && bag[slot].end_accepted
             && bag[slot].accepted_count == bag[slot].allocs.size()
@@ -823,7 +882,7 @@ module tb_rank_reduce;
         end else if (bag[slot].phase == SLOT_READING && bag[slot].reads_left <= 0
             && bag[slot].reads_outstanding == 0) begin
           bag[slot].phase = SLOT_IDLE;
-          bag[slot].idle_until = cycle + rand_range(1, 20);
+          bag[slot].idle_until = cycle + (test_name == "skew" ? 1 : rand_range(1, 20));
         end
       end
       if (chance(p_stray_read) && read_queue.size() < 4) begin
@@ -897,8 +956,29 @@ module tb_rank_reduce;
         end
       end
 
-      // offer a burst
-      if (!holding && chance(p_valid)) begin
+      // offer a burst, in skew order at a fixed rate with the bursts held off kept due
+      if (test_name == "skew") begin
+        if (traffic_on) begin
+          skew_credit += p_valid;
+          if (skew_credit >= 100) begin
+            skew_credit -= 100;
+            skew_backlog++;
+            rate_window_offered++;
+          end
+        end
+        if (!holding && (skew_backlog > 0 || !traffic_on)) begin
+          int slot;
+          int index;
+          if (skew_pick(slot, index)) begin
+            holding = 1'b1;
+            held_slot = slot;
+            held_index = index;
+            if (skew_backlog > 0) skew_backlog--;
+          end else if (traffic_on) begin
+            rate_window_starved++;
+          end
+        end
+      end else if (!holding && chance(p_valid)) begin
         int slot;
         int index;
         if (pick_burst(slot, index)) begin
@@ -928,10 +1008,20 @@ module tb_rank_reduce;
     allow_det = 1'b1;
     allow_poison = 1'b1;
     single_copy = 1'b0;
+    skew_fp32 = 1'b0;
     max_running = RANK_SLOTS;
     case (test_name)
       "rate": begin
         p_valid = 100;
+        p_alloc = 100;
+        p_read = 100;
+        p_stray_read = 0;
+        allow_det = 1'b0;
+        allow_poison = 1'b0;
+      end
+      "skew": begin
+        traffic_cycles = 4000;
+        min_bags = 64;
         p_alloc = 100;
         p_read = 100;
         p_stray_read = 0;
@@ -958,10 +1048,13 @@ module tb_rank_reduce;
       default: ;
     endcase
     void'($value$plusargs("cycles=%d", traffic_cycles));
+    void'($value$plusargs("offer=%d", p_valid));
+    if ($value$plusargs("format=%s", skew_format)) skew_fp32 = skew_format == "fp32";
 
     holding = 1'b0;
     for (int slot = 0; slot < RANK_SLOTS; slot++) begin
       bag[slot].phase = SLOT_IDLE;
+      bag[slot].serial = -1;
       bag[slot].idle_until = 0;
       bag[slot].reads_left = 0;
       slots_state[slot] = '0;
@@ -981,14 +1074,39 @@ module tb_rank_reduce;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (200) @(posedge clk);
-    rate_window_bursts = 0;
-    rate_window_cycles = 0;
+    if (test_name == "skew") begin
+      automatic int waited = 0;
+      while (skew_round < SkewWarmRounds && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (skew_round < SkewWarmRounds) fail("skew rounds never filled every slot");
+      // Bursts due from the warm-up are dropped, so the window accepts at most what it offers.
+      skew_backlog = 0;
+    end
+    rate_window_bursts  = 0;
+    rate_window_cycles  = 0;
+    rate_window_offered = 0;
+    rate_window_starved = 0;
     repeat (traffic_cycles) @(posedge clk);
     if (test_name == "rate") begin
       automatic real rate = real'(rate_window_bursts) / real'(rate_window_cycles);
       $display("rate: %0d bursts in %0d cycles, %0.3f per cycle", rate_window_bursts,
                rate_window_cycles, rate);
       if (rate < 0.8) fail($sformatf("rate %0.3f below 0.8 bursts per cycle", rate));
+    end
+    if (test_name == "skew") begin
+      automatic real rate = real'(rate_window_bursts) / real'(rate_window_cycles);
+      automatic real offered = real'(rate_window_offered) / real'(rate_window_cycles);
+      $display("skew: %s dim %0d, %0.3f offered, %0d bursts in %0d cycles, %0.3f per cycle",
+               skew_fp32 ? "FP32" : "BF16", skew_fp32 ? 16 : 32, offered, rate_window_bursts,
+               rate_window_cycles, rate);
+      $display("skew: %0d cycles with a burst due and the next in order not allocated",
+               rate_window_starved);
+      // The target is given to two decimals.
+      if (p_valid == 70 && rate < 0.695) begin
+        fail($sformatf("skew rate %0.3f below 0.70 bursts per cycle", rate));
+      end
     end
     traffic_on = 1'b0;
 
@@ -1013,6 +1131,8 @@ module tb_rank_reduce;
              first_negzero_checked);
     if (bags_checked < min_bags) fail($sformatf("only %0d bags checked", bags_checked));
     if (test_name == "hazard" && hazard_pairs < 100) fail("too few back-to-back same-word bursts");
+    if (skew_off_bank != 0)
+      fail($sformatf("%0d skew bursts off their round's bank", skew_off_bank));
     if (test_name == "det") begin
       $display("det: %0d cycles with a full ring", ring_full_cycles);
       if (ring_full_cycles == 0) fail("no deterministic ring was ever full");

@@ -34,6 +34,17 @@ TESTS += rank_reduce_rate
 rank_reduce_rate_DEPS := $(RANK_REDUCE_BIN)
 rank_reduce_rate_CMD := $(call rank_reduce_run,rate,1)
 
+# Every run prints its figures, so one that misses the rate does not stop the others.
+TESTS += rank_reduce_skew
+rank_reduce_skew_DEPS := $(RANK_REDUCE_BIN)
+rank_reduce_skew_CMD := status=0; $(foreach f,bf16 fp32,$(foreach o,70 100,$(RANK_REDUCE_BIN) \
+	+test=skew +format=$(f) +offer=$(o) +verilator+seed+1 +verilator+rand+reset+2 || status=1;)) \
+	exit $$status
+# rank_reduce_skew: every read-modify-write of a round goes to one accumulator bank, whose
+#   write-backs drain only in the cycles it is not read, so the reduction takes 0.642 bursts
+#   per cycle against the 0.70 offered.
+KNOWN_FAIL += rank_reduce_skew
+
 # READ RETURN
 RANK_RR_BIN := $(BUILD_DIR)/sim/tb_rank_read_return/Vtb_rank_read_return
 RANK_RR_RTL := rtl/rank/cnmp_rank_rr_ecc.sv rtl/rank/cnmp_rank_rr_release.sv \
