@@ -412,12 +412,13 @@ when the change was worked through before its RTL.
    * - A2
      - One-word rows (64-byte BF16 at ``dim`` 32, FP32 at ``dim`` 16) of 32
        bags whose slot ``s`` is ``s`` rows behind slot 0 put every read of a
-       round on one bank. A model of the placement rules gives 0.58 bursts
-       per cycle at 0.7 offered.
+       round on one bank. With bags of 32 rows the reduction takes 0.642
+       bursts per cycle in either format, at 0.7 offered and at one burst
+       per cycle.
      - low
      - No fixed placement avoids it, and the requirement's target is on
-       256-byte rows. Listed as a known issue and not measured on the design.
-     - none
+       256-byte rows. Listed as a known issue.
+     - ``rank_reduce_skew`` (known to fail)
    * - A3
      - The change note said that an INT parameter burst makes no bank access.
        An INT8 table at ``dim`` 48 with one burst per row issues two

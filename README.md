@@ -153,6 +153,6 @@ Each test named here stays in the suite and does not fail CI.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - CI takes 13,988 CPU-seconds (7,903 in the checks' own processes, on a machine loaded past its cores) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0. A two-core run beside the synthesis runs, on a machine at a load of 15 to 36, was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
 - `make pnr` has laid out 6 of the 22 units of its lists with the present port delays (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`, `cnmp_fp_dequant`), because on a loaded machine each unit took 20 minutes to over two hours, and some units have more port bits than the die has pin sites.
-- One-word rows (64-byte BF16 at `dim` 32, FP32 at `dim` 16) of many bags whose slots trail each other by one row each can put every accumulator read of a round on one bank, because the placement of a copy then depends on copy and slot only. A model of the placement rules gives 0.58 bursts per cycle for 32 such bags, and no test measures it on the design.
+- `rank_reduce_skew` takes 0.642 bursts per cycle against the 0.70 offered, for BF16 at `dim` 32 and FP32 at `dim` 16, and the same at one burst per cycle offered. Its 32 bags of 32 one-word rows run each slot one row behind the one before, which puts every accumulator read of a round on one bank, so the write-backs to that bank wait for the cycles it is not read (`make test-rank_reduce_skew`).
 - On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` can pass their wall-clock limits, as each takes 150 to 420 CPU-seconds, and `cp_generation_wrap` then goes unreached. In the last `.ci/run` at a load of 15 to 22 all four stopped at 600 s, and each passed when run again by name on the present tree.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
