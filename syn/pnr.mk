@@ -21,12 +21,13 @@ PNR_HOST_UNITS ?= cnmp_host_mg_abort cnmp_host_sp_queue cnmp_host_sp_sel \
 PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
 
 # The ports of these units do not fit on the edge of a die sized at 40% utilization, so their
-# die is sized for the pins at about 10 pin sites per micron of edge, with a fifth to spare
-# (cnmp_rank_rd_step 2,461 port bits, cnmp_rank_addr_gen 5,622 and cnmp_host_sp_sel 12,061,
-# most of them the table descriptors of cnmp_rank_addr_gen and the prefetched items and
-# tenant configuration of cnmp_host_sp_sel).
+# die is sized for the pins at about 10 pin sites per micron of edge, with a fifth to spare.
+# Most of these port bits are register state or wide buses that the unit takes from its
+# neighbours (5,248 bits of table descriptors into cnmp_rank_addr_gen).
+PNR_UTILIZATION_cnmp_rank_slots := 25
 PNR_UTILIZATION_cnmp_rank_rd_step := 25
 PNR_UTILIZATION_cnmp_rank_addr_gen := 5
+PNR_UTILIZATION_cnmp_rank_regs := 20
 PNR_UTILIZATION_cnmp_host_sp_sel := 1.4
 pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
 
