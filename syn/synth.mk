@@ -41,7 +41,10 @@ synth_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 synth_results = $(SYNTH_DIR)/results/asap7/$(1)/base
 synth_summary = $(SYNTH_DIR)/reports/asap7/$(1)/base/synth_summary.txt
 synth_stitched = $(SYNTH_DIR)/stitched/$(1).v
-synth_timing = $(call synth_flow,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=synth_sta
+# Setup is reported at the slow corner only, so the timing run reads that corner alone. With
+# both corners the whole host took 20.1 GB.
+synth_timing = $(call synth_flow,$(1)) CORNERS=WC run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl \
+	RUN_LOG_NAME_STEM=synth_sta
 
 # The netlist of a part or boxed top. The flow rebuilds it only when a source has changed.
 synth-netlist-%:
