@@ -23,13 +23,21 @@ PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
 # The ports of these units do not fit on the edge of a die sized at 40% utilization, so their
 # die is sized for the pins at about 10 pin sites per micron of edge, with a fifth to spare.
 # Most of these port bits are register state or wide buses that the unit takes from its
-# neighbours (5,248 bits of table descriptors into cnmp_rank_addr_gen).
+# neighbours (5,248 bits of table descriptors into cnmp_rank_addr_gen, 7,344 bits of
+# prefetched items into cnmp_host_sp_sel). The units with a synthesized area are sized by
+# utilization, and the others by the edge of a square die in microns.
 PNR_UTILIZATION_cnmp_rank_slots := 25
 PNR_UTILIZATION_cnmp_rank_rd_step := 25
 PNR_UTILIZATION_cnmp_rank_addr_gen := 5
 PNR_UTILIZATION_cnmp_rank_regs := 20
-PNR_UTILIZATION_cnmp_host_sp_sel := 1.4
-pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
+PNR_DIE_cnmp_host_sp_sel := 362
+PNR_DIE_cnmp_host_df_axi := 265
+PNR_DIE_cnmp_host_df_pf := 370
+PNR_DIE_cnmp_host_sp_pack := 411
+PNR_DIE_cnmp_host_df_items := 568
+pnr_die = DIE_AREA="0 0 $(1) $(1)" CORE_AREA="1 1 $(shell echo $$(($(1) - 1))) $(shell echo $$(($(1) - 1)))"
+pnr_utilization = $(if $(PNR_DIE_$(1)),CORE_UTILIZATION= $(call pnr_die,$(PNR_DIE_$(1))), \
+	$(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))))
 
 # A unit of the list is small enough for one ABC call, and a flat netlist lets the resizer
 # work across the unit's own submodules.
