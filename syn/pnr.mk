@@ -20,24 +20,28 @@ PNR_HOST_UNITS ?= cnmp_host_mg_abort cnmp_host_sp_queue cnmp_host_sp_sel \
 	cnmp_host_sp_pack cnmp_host_df_rings
 PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
 
-# The ports of these units do not fit on the edge of a die sized at 40% utilization, so their
-# die is sized for the pins at about 10 pin sites per micron of edge, with a fifth to spare.
-# Most of these port bits are register state or wide buses that the unit takes from its
-# neighbours (5,248 bits of table descriptors into cnmp_rank_addr_gen, 7,344 bits of
-# prefetched items into cnmp_host_sp_sel). The units with a synthesized area are sized by
-# utilization, and the others by the edge of a square die in microns.
+# The ports of these units do not fit on the edge of a die sized at 40% utilization (about 10
+# pin sites per micron of edge on M4 and M5 two tracks apart). Most of these port bits are
+# register state or wide buses that the unit takes from its neighbours (5,248 bits of table
+# descriptors into cnmp_rank_addr_gen, 7,344 bits of prefetched items into cnmp_host_sp_sel).
+# A die sized for the pins at that density took 13.9 GB in detailed route on
+# cnmp_rank_addr_gen (177 microns of edge) before it was stopped, so the units with the most
+# port bits place them on M4 to M7 one track apart (about 36 sites per micron) and are sized
+# for them with a fifth to spare, by utilization or by the edge of a square die in microns.
 PNR_UTILIZATION_cnmp_rank_slots := 25
 PNR_UTILIZATION_cnmp_rank_rd_step := 25
-PNR_UTILIZATION_cnmp_rank_addr_gen := 5
-PNR_UTILIZATION_cnmp_rank_regs := 20
-PNR_DIE_cnmp_host_sp_sel := 362
-PNR_DIE_cnmp_host_df_axi := 265
-PNR_DIE_cnmp_host_df_pf := 370
-PNR_DIE_cnmp_host_sp_pack := 411
-PNR_DIE_cnmp_host_df_items := 568
+PNR_UTILIZATION_cnmp_rank_addr_gen := 30
+PNR_DENSE_PINS := cnmp_rank_addr_gen cnmp_rank_regs cnmp_host_sp_sel cnmp_host_df_axi \
+	cnmp_host_df_pf cnmp_host_sp_pack cnmp_host_df_items
+PNR_UTILIZATION_cnmp_host_sp_sel := 18
+PNR_DIE_cnmp_host_df_pf := 105
+PNR_DIE_cnmp_host_sp_pack := 117
+PNR_DIE_cnmp_host_df_items := 160
 pnr_die = DIE_AREA="0 0 $(1) $(1)" CORE_AREA="1 1 $(shell echo $$(($(1) - 1))) $(shell echo $$(($(1) - 1)))"
 pnr_utilization = $(if $(PNR_DIE_$(1)),CORE_UTILIZATION= $(call pnr_die,$(PNR_DIE_$(1))), \
-	$(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))))
+	$(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))) \
+	$(if $(filter $(1),$(PNR_DENSE_PINS)),IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" \
+	PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks")
 
 # A unit of the list is small enough for one ABC call, and a flat netlist lets the resizer
 # work across the unit's own submodules.
