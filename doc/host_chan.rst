@@ -147,6 +147,14 @@ every chunk in the buffer or its write stage holds a place
 are given up (``a_no_read_at_loss``). At every free report the testbench also
 checks the rank's own slot table.
 
+A bag that has returned a flagged chunk holds its slot in the checker until a
+status issued after an abort of the slot shows it free, and that abort must
+follow the read of every flagged chunk (``a_flagged_abort_sent``). Abort slot
+with the bag's tenant, abort tenant of that tenant and reset rank count as
+such an abort. An abort of a bag that returned no flagged chunk does not
+change what the checker holds, because a rank ignores abort slot of a slot it
+has already freed.
+
 The unit testbench joins one port to two ``cnmp_rank_top`` through a
 controller model with random request backpressure. The DRAM model returns
 ``(n mod 7) + 1`` for every element of local row ``n``. A splitter model packs

@@ -151,6 +151,7 @@ module cnmp_host_chan_port_chk
         && host_ctl_req.hdr.pkt_type == PKT_INSTR |-> link_open_q[r])
     else $error("instruction to rank %0d loaded while its link is down", r);
 
+
     a_term_grant_available :
     assert property (@(posedge clk) disable iff (!rst_n) !grant_empty_q[r])
     else $error("term grant at rank %0d for a slot with no term available", r);
@@ -173,12 +174,23 @@ module cnmp_host_chan_port_chk
   // except an empty deterministic bag, which the rank uses up on arrival. The rank lets the
   // slot go on the read of a default-mode slot's last chunk, and a status shows it free. Only
   // a response to a read issued after the opening packet counts, so the responses still owed
-  // when the packet went out are skipped. A flagged chunk never counts as the slot let go,
-  // because the rank keeps a slot whose table is not valid there until abort slot, and the
-  // channel does not show which tables are valid.
+  // when the packet went out are skipped.
+  //
+  // A flagged chunk never counts as the slot let go, because the rank keeps a slot whose table
+  // is not valid there until abort slot, and the channel does not show which tables are valid.
+  // Once the bag has returned one, only a status issued after an abort of the slot counts, and
+  // that abort must follow the read of every flagged chunk. Abort tenant of the bag's tenant
+  // and reset rank count as such an abort, because each frees the slot as abort slot does. An
+  // abort of a bag that returned no flagged chunk changes nothing here, because the rank
+  // ignores abort slot of a slot it has already freed.
   logic [Ranks-1:0][RANK_SLOTS-1:0] held_q;
   logic [Ranks-1:0][RANK_SLOTS-1:0][CountWidth-1:0] skip_q;
   logic [Ranks-1:0][RANK_SLOTS-1:0][TABLE_W-1:0] held_table_q;
+  logic [Ranks-1:0][RANK_SLOTS-1:0][TENANT_W-1:0] held_tenant_q;
+  logic [Ranks-1:0][RANK_SLOTS-1:0] flagged_q;  // the bag returned a flagged chunk
+  logic [Ranks-1:0][RANK_SLOTS-1:0] aborted_q;  // an abort went out after the opening packet
+  logic [Ranks-1:0][RANK_SLOTS-1:0][CountWidth-1:0] abort_skip_q;
+  logic [Ranks-1:0][RANK_SLOTS-1:0] abort_due_q;  // a flagged read has no abort after it
   // verilator lint_off UNUSEDSIGNAL
   // Only the free bitmap of a status is checked here.
   status_t rsp_status;
@@ -189,19 +201,36 @@ module cnmp_host_chan_port_chk
   for (genvar r = 0; r < Ranks; r++) begin : g_held
     for (genvar s = 0; s < RANK_SLOTS; s++) begin : g_slot
       logic opens;
+      logic aborts;
+      logic flags;
       logic [CHUNK_W:0] chunks;
+      logic status_free;
+      logic last_read;
       logic lets_go;
 
       assign opens = req_fire && host_ctl_req.write && host_ctl_req.rank == 1'(r)
           && host_ctl_req.hdr.pkt_type == PKT_INSTR && host_ctl_req.hdr.first
           && host_ctl_req.hdr.rank_slot == RSLOT_W'(s)
           && !(host_ctl_req.hdr.det && host_ctl_req.hdr.last && host_ctl_req.hdr.count == '0);
+      assign aborts = req_fire && host_ctl_req.write && host_ctl_req.rank == 1'(r)
+          && ((host_ctl_req.hdr.pkt_type == PKT_ABORT_SLOT
+          && host_ctl_req.hdr.rank_slot == RSLOT_W'(s)
+          && host_ctl_req.hdr.tenant == held_tenant_q[r][s])
+          || (host_ctl_req.hdr.pkt_type == PKT_ABORT_TENANT
+          && host_ctl_req.hdr.tenant == held_tenant_q[r][s])
+          || host_ctl_req.hdr.pkt_type == PKT_RESET_RANK);
+      assign flags = rsp_counted[r] && held_q[r][s] && skip_q[r][s] == '0
+          && ctl_host_rsp.hdr.rsp_type == RSP_CHUNK && ctl_host_rsp.hdr.error
+          && ctl_host_rsp.hdr.rank_slot == RSLOT_W'(s);
+
       assign chunks = regs_tables[held_table_q[r][s]].dim[DIM_W-1:4];
-      assign lets_go = rsp_counted[r] && skip_q[r][s] == '0
-          && ((ctl_host_rsp.hdr.rsp_type == RSP_STATUS && rsp_status.slot_free[s])
-          || (ctl_host_rsp.hdr.rsp_type == RSP_CHUNK && !ctl_host_rsp.hdr.det
+      assign status_free = ctl_host_rsp.hdr.rsp_type == RSP_STATUS && rsp_status.slot_free[s];
+      assign last_read = ctl_host_rsp.hdr.rsp_type == RSP_CHUNK && !ctl_host_rsp.hdr.det
           && !ctl_host_rsp.hdr.error && ctl_host_rsp.hdr.rank_slot == RSLOT_W'(s)
-          && (CHUNK_W + 1)'(ctl_host_rsp.hdr.chunk) == chunks - 1'b1));
+          && (CHUNK_W + 1)'(ctl_host_rsp.hdr.chunk) == chunks - 1'b1;
+      assign lets_go = rsp_counted[r] && skip_q[r][s] == '0 && (flagged_q[r][s] ?
+          status_free && aborted_q[r][s] && abort_skip_q[r][s] == '0 && !abort_due_q[r][s] :
+          status_free || last_read);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -219,9 +248,46 @@ module cnmp_host_chan_port_chk
         end
       end
 
+      // FLAGGED CHUNKS AND ABORTS
+      // A flagged read answered while the latest abort still has responses owed was issued
+      // before that abort, so the abort follows it.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flagged_q[r][s] <= 1'b0;
+          aborted_q[r][s] <= 1'b0;
+          abort_skip_q[r][s] <= '0;
+          abort_due_q[r][s] <= 1'b0;
+        end else if (opens) begin
+          flagged_q[r][s] <= 1'b0;
+          aborted_q[r][s] <= 1'b0;
+          abort_skip_q[r][s] <= '0;
+          abort_due_q[r][s] <= 1'b0;
+        end else begin
+          if (flags) begin
+            flagged_q[r][s] <= 1'b1;
+          end
+
+          if (aborts) begin
+            aborted_q[r][s] <= 1'b1;
+            abort_skip_q[r][s] <= reads_q[r] - CountWidth'(rsp_counted[r]);
+          end else if (read_lost[r]) begin
+            abort_skip_q[r][s] <= '0;
+          end else if (rsp_counted[r] && abort_skip_q[r][s] != '0) begin
+            abort_skip_q[r][s] <= abort_skip_q[r][s] - 1'b1;
+          end
+
+          if (aborts) begin
+            abort_due_q[r][s] <= 1'b0;
+          end else if (flags && abort_skip_q[r][s] == '0) begin
+            abort_due_q[r][s] <= 1'b1;
+          end
+        end
+      end
+
       always_ff @(posedge clk) begin
         if (opens) begin
-          held_table_q[r][s] <= host_ctl_req.hdr.table_id;
+          held_table_q[r][s]  <= host_ctl_req.hdr.table_id;
+          held_tenant_q[r][s] <= host_ctl_req.hdr.tenant;
         end
       end
     end
@@ -233,6 +299,16 @@ module cnmp_host_chan_port_chk
   else
     $error(
         "slot %0d of rank %0d handed back while the rank still holds it",
+        cp_sp_slot_free_slot,
+        cp_sp_slot_free_rank
+    );
+
+  a_flagged_abort_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cp_sp_slot_free_valid |-> !abort_due_q[cp_sp_slot_free_rank][cp_sp_slot_free_slot])
+  else
+    $error(
+        "slot %0d of rank %0d handed back with no abort sent after its flagged chunk",
         cp_sp_slot_free_slot,
         cp_sp_slot_free_rank
     );
