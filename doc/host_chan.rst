@@ -138,8 +138,8 @@ Checks and tests
 The port checker asserts at most 8 reads in flight per rank, no response
 without a read in flight, no chunk response without a reserved place, packet
 counts of 0 to 16 (0 to 8 weighted) with count 0 only on a last packet, no
-instruction loaded while the link is down or restarting, consistent packet
-marks, and stable requests, chunks and reports while they wait for ready. It
+instruction, abort or chunk read loaded while the link is down or restarting,
+consistent packet marks, and stable requests, chunks and reports while they wait for ready. It
 rebuilds from the channel which rank slots the ranks hold and asserts that no
 slot is reported free while its rank holds it (``a_free_not_held``), that
 every chunk in the buffer or its write stage holds a place

@@ -75,7 +75,9 @@ module cnmp_host_chan_port_chk
 
   // REQUEST LOAD
   // The request register holds while not ready, so the link is checked where a request is
-  // loaded, one cycle before it is first presented.
+  // loaded, one cycle before it is first presented. The port decides a restart a cycle after
+  // the status with another tag arrives, so a request loaded in the cycle of its arrival is
+  // still accepted, as link start allows.
   logic req_loaded_q;
   logic [Ranks-1:0] link_open_q;
 
@@ -151,6 +153,18 @@ module cnmp_host_chan_port_chk
         && host_ctl_req.hdr.pkt_type == PKT_INSTR |-> link_open_q[r])
     else $error("instruction to rank %0d loaded while its link is down", r);
 
+    a_abort_link_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_ctl_req_valid && req_loaded_q && host_ctl_req.write && host_ctl_req.rank == 1'(r)
+        && (host_ctl_req.hdr.pkt_type == PKT_ABORT_SLOT
+        || host_ctl_req.hdr.pkt_type == PKT_ABORT_TENANT) |-> link_open_q[r])
+    else $error("abort to rank %0d loaded while its link is down", r);
+
+    a_read_link_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_ctl_req_valid && req_loaded_q && !host_ctl_req.write && host_ctl_req.rank == 1'(r)
+        && host_ctl_req.rd_req.kind == RD_CHUNK |-> link_open_q[r])
+    else $error("chunk read to rank %0d loaded while its link is down", r);
 
     a_term_grant_available :
     assert property (@(posedge clk) disable iff (!rst_n) !grant_empty_q[r])
