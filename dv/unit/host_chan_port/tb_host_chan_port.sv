@@ -1489,11 +1489,9 @@ module tb_host_chan_port;
 
   // A poisoned bag at rank 0 returns flagged chunks. Rank 0's responses are held from the read
   // of chunk 0 until the rank has answered the read of the last chunk, and the merge aborts the
-  // bag a few cycles after their release, so that the abort meets each of them in turn. Polls
-  // are far apart, so no status shows the slot free before the port decides. The slot must
-  // go back through abort slot and a later status, which the port checker asserts.
+  // bag a few cycles after their release, so that the abort meets each of them in turn. The
+  // slot must go back through abort slot and a later status, which the port checker asserts.
   task automatic scenario_abort_flagged();
-    regs_cfg.poll_interval = 16'd100;
     start(0);
     for (int offset = 0; offset < 6; offset++) begin
       tb_bag b;
