@@ -204,6 +204,10 @@ seeds 1 and 2 from random initial state.
    * - ``host_chan_abort_flagged``
      - six bags with a row out of bounds at rank 0, each aborted by the merge
        at another offset from its held flagged responses
+   * - ``host_chan_abort_flagged_poll``
+     - one such bag aborted while its flagged responses are held, with a status
+       issued after them and ahead of the drain read. The slot must still go
+       back through abort slot (a known issue)
    * - ``host_chan_rank_reset_load``
      - the only rank reset under traffic up to six times, with chunk places
        used up and requests held from its first status read after the reset

@@ -1515,6 +1515,60 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
+  // A poisoned bag at rank 0 is aborted by the merge while its flagged responses are held, so
+  // the port fences a slot that has returned no flagged chunk yet and owes it a drain read. A
+  // register read of rank 1 then waits in the request register until those responses are in,
+  // and the poll interval drops to 1, so that the next request to rank 0 is a status issued
+  // after every read of the bag. It shows the slot freed by the read of the last chunk, and the
+  // port must still send abort slot before it reports the slot free.
+  task automatic scenario_abort_flagged_poll();
+    tb_bag  b;
+    tb_part p;
+    start(1);
+    b = directed_bag(1, 0, 3);
+    p = b.part[0];
+    b.det = 0;
+    p.det = 0;
+    b.poisoned = 1;
+    push_rows(b, 0, 1, 1);
+    hold_slot = p.slot;
+    wait (u_ctl.rsp_hold[0]);
+    do @(negedge clk); while (!last_chunk_answered(p));
+    regs_cfg.poll_interval = 16'hffff;
+    repeat (4) @(negedge clk);
+
+    // Register read of rank 1 held in the request register
+    u_ctl.ready_percent = 0;
+    fork
+      begin
+        logic [REG_DATA_W-1:0] rdata;
+        rreg(1, 0, RegRankId, '0, rdata);
+      end
+    join_none
+    for (int i = 0; i < 200 && !(host_ctl_req_valid && host_ctl_req.rank == 1'b1); i++) begin
+      @(negedge clk);
+    end
+    if (!(host_ctl_req_valid && host_ctl_req.rank == 1'b1)) begin
+      fail("no request for rank 1 waits in the request register");
+      finish_test();
+    end
+
+    // Abort, then the flagged responses, then the status
+    abort_bag(b);
+    hold_slot = -1;
+    u_ctl.rsp_hold[0] = 1'b0;
+    regs_cfg.poll_interval = 16'd1;
+    for (int i = 0; i < 200 && u_ctl.rsp_queue[0].size() != 0; i++) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    u_ctl.ready_percent = 100;
+    wait_finished("flagged bag aborted ahead of its responses", 3000);
+    wait fork;
+    regs_cfg.poll_interval = 16'd16;
+    check_idle_state();
+  endtask
+
   // The one rank is reset with no read in flight. Requests are held again from its first
   // status read after the reset until the answer with tag 0, so that instructions wait in the
   // port when the restart is decided and the request register is free to load. The merge
@@ -1739,6 +1793,7 @@ module tb_host_chan_port;
       "host_reset_traffic": scenario_host_reset_traffic();
       "teardown_other": scenario_teardown_other();
       "abort_flagged": scenario_abort_flagged();
+      "abort_flagged_poll": scenario_abort_flagged_poll();
       "rank_reset_load": scenario_rank_reset_load();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase

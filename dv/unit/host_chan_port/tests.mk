@@ -9,7 +9,8 @@ HOST_CHAN_TB_SRCS := $(HOST_CHAN_TB)/tb_cp_pkg.sv $(HOST_CHAN_TB)/tb_cp_dram.sv 
 	$(HOST_CHAN_TB)/tb_cp_ctl.sv $(HOST_CHAN_TB)/tb_host_chan_port.sv
 HOST_CHAN_SCENARIOS := basic backpressure one_rank timeout abort host_reset rank_reset teardown \
 	det det_backpressure det_merge det_merge_backpressure det_end_wait rank_reset_traffic \
-	host_reset_traffic rank_reset_read teardown_other abort_flagged rank_reset_load
+	host_reset_traffic rank_reset_read teardown_other abort_flagged rank_reset_load \
+	abort_flagged_poll
 host_chan_run = $(foreach s,$(2),$(HOST_CHAN_BIN) +scenario=$(1) +verilator+seed+$(s) \
 	+verilator+rand+reset+2 &&) true
 
@@ -26,3 +27,7 @@ host_chan_$(1)_DEPS := $(HOST_CHAN_BIN)
 host_chan_$(1)_CMD := $(call host_chan_run,$(1),1 2)
 endef
 $(foreach s,$(HOST_CHAN_SCENARIOS),$(eval $(call host_chan_test,$(s))))
+
+# A slot fenced by a merge abort before its flagged chunks come back is read out with a drain
+# read, and a status issued between the fence and that read frees it with no abort slot sent.
+KNOWN_FAIL += host_chan_abort_flagged_poll
