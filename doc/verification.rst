@@ -684,6 +684,13 @@ monitor figure or the cycle watchdog.
 * No bug is planted for ``a_chunk_once``, because the merge drops a repeated
   chunk before the checker would count it, so by reasoning no one-line fault
   in the merge alone reaches it.
+* ``cp_flag_no_abort`` hands a flagged slot back on a later status without
+  abort slot. The port checker holds such a slot until a status issued after
+  an abort that follows every flagged read, so ``a_free_not_held`` catches it,
+  and so does ``a_flagged_abort_sent`` on a copy without that assertion.
+* ``cp_abort_restart`` is not caught, because no ``host_chan_`` test has an
+  abort slot waiting when a link restart is decided. ``cp_read_restart``
+  shows the same load check firing on a chunk read.
 
 Mutants
 -------
