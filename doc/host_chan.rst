@@ -138,14 +138,22 @@ Checks and tests
 The port checker asserts at most 8 reads in flight per rank, no response
 without a read in flight, no chunk response without a reserved place, packet
 counts of 0 to 16 (0 to 8 weighted) with count 0 only on a last packet, no
-instruction loaded while the link is down or restarting, consistent packet
-marks, and stable requests, chunks and reports while they wait for ready. It
+instruction, abort or chunk read loaded while the link is down or restarting,
+consistent packet marks, and stable requests, chunks and reports while they wait for ready. It
 rebuilds from the channel which rank slots the ranks hold and asserts that no
 slot is reported free while its rank holds it (``a_free_not_held``), that
 every chunk in the buffer or its write stage holds a place
 (``a_place_held``), and that no read goes to a rank in the cycle its reads
 are given up (``a_no_read_at_loss``). At every free report the testbench also
 checks the rank's own slot table.
+
+A bag that has returned a flagged chunk holds its slot in the checker until a
+status issued after an abort of the slot shows it free, and that abort must
+follow the read of every flagged chunk (``a_flagged_abort_sent``). Abort slot
+with the bag's tenant, abort tenant of that tenant and reset rank count as
+such an abort. An abort of a bag that returned no flagged chunk does not
+change what the checker holds, because a rank ignores abort slot of a slot it
+has already freed.
 
 The unit testbench joins one port to two ``cnmp_rank_top`` through a
 controller model with random request backpressure. The DRAM model returns
@@ -196,6 +204,10 @@ seeds 1 and 2 from random initial state.
    * - ``host_chan_abort_flagged``
      - six bags with a row out of bounds at rank 0, each aborted by the merge
        at another offset from its held flagged responses
+   * - ``host_chan_abort_flagged_poll``
+     - one such bag aborted while its flagged responses are held, with a status
+       issued after them and ahead of the drain read. The slot must still go
+       back through abort slot (a known issue)
    * - ``host_chan_rank_reset_load``
      - the only rank reset under traffic up to six times, with chunk places
        used up and requests held from its first status read after the reset
