@@ -125,7 +125,10 @@ of the named ranks and is acknowledged. A fenced slot drops every later
 response. A fenced slot already shown complete that has returned no flagged
 chunk is read out instead, with one read of its last chunk. Any other fenced
 slot sends abort slot, after its last packet if that has not gone yet, and is
-reported free when a later status shows it free.
+reported free when a later status shows it free. A slot being read out that
+returns a flagged chunk, before its read-out response or before a status that
+shows it free, sends abort slot in the same way. So does a deterministic slot
+that has returned a flagged term when a status shows it free.
 
 On a teardown the port waits until ``sp_cp_tenant_done`` is set and the tenant
 has no queued entry and no open bag at the port. It then sends abort tenant to
@@ -207,7 +210,7 @@ seeds 1 and 2 from random initial state.
    * - ``host_chan_abort_flagged_poll``
      - one such bag aborted while its flagged responses are held, with a status
        issued after them and ahead of the drain read. The slot must still go
-       back through abort slot (a known issue)
+       back through abort slot
    * - ``host_chan_rank_reset_load``
      - the only rank reset under traffic up to six times, with chunk places
        used up and requests held from its first status read after the reset

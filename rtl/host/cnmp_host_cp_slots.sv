@@ -312,6 +312,7 @@ module cnmp_host_cp_slots
   slot_mask_t abort_drain;
   slot_mask_t abort_fence;
   slot_mask_t status_fence_free;
+  slot_mask_t status_flag_fence;
   slot_mask_t status_ready;
   slot_mask_t status_det_free;
   slot_mask_t chain_clear;
@@ -342,15 +343,22 @@ module cnmp_host_cp_slots
   assign abort_done = ev_abort & ~is_open;
   assign abort_drain = abort_done & ~is_ended & ~flagged;
   assign abort_fence = abort_done & (is_ended | flagged);
-  assign status_fence_free = ev_status & is_fenced & armed_q & status_free;
   assign status_ready = ev_status & is_ended & ~is_det & status_complete;
-  assign status_det_free = ev_status & is_ended & is_det & armed_q & status_free;
+
+  // A slot that has returned a flagged chunk is freed only by a status after its abort slot.
+  // A slot being read out, or a deterministic slot whose last term is popped, can show free
+  // before then, because its reads let it go at the rank, so it is fenced and aborted instead.
+  assign status_flag_fence = ev_status & armed_q & status_free & flagged
+      & ((is_fenced & drain_q) | (is_ended & is_det));
+  assign status_fence_free = ev_status & is_fenced & armed_q & status_free & ~status_flag_fence;
+  assign status_det_free = ev_status & is_ended & is_det & armed_q & status_free & ~flagged;
 
   assign held_back = rsp_hit & {RANK_SLOTS{(drain_back || last_back) && flagged[rsp_slot]}}
       & ~status_fence_free;
   assign go_free = (ev_done & is_fenced) | status_fence_free | status_det_free
       | (rsp_hit & {RANK_SLOTS{back_free}});
-  assign go_fenced = (ev_link & ~is_free) | ev_fence | last_fence | abort_done | held_back;
+  assign go_fenced = (ev_link & ~is_free) | ev_fence | last_fence | abort_done | held_back
+      | status_flag_fence;
 
   // A report for a slot that has been fenced or freed is stale, and so are its terms.
   assign dead = go_free | go_fenced | ((is_free | is_fenced) & ~ev_open);
@@ -363,7 +371,7 @@ module cnmp_host_cp_slots
   always_comb begin
     for (int s = 0; s < RANK_SLOTS; s++) begin
       det_hold[s] = det_live[s] && (avail_q[s] != '0 || owed_q[s] != '0);
-      expire[s] = timer_on_q[s] && timer_enable && timer_tick && timer_count_q[s] >= timer_limit;
+      expire[s]   = timer_on_q[s] && timer_enable && timer_tick && timer_count_q[s] >= timer_limit;
     end
   end
 
@@ -404,20 +412,22 @@ module cnmp_host_cp_slots
       link_report_q <= '0;
     end else begin
       slots_state_q <= state_d;
-      armed_q <= (armed_q | arm_set) & ~(chain_clear | ev_last | abort_done | held_back);
+      armed_q <= (armed_q | arm_set)
+          & ~(chain_clear | ev_last | abort_done | held_back | status_flag_fence);
       abort_req_q <= (abort_req_q | abort_open) & ~(chain_clear | last_fence);
-      fence_send_q <= ((fence_send_q & ~chain_clear) | last_fence | abort_fence | held_back)
-          & ~fence_take_hit;
+      fence_send_q <= ((fence_send_q & ~chain_clear) | last_fence | abort_fence | held_back
+          | status_flag_fence) & ~fence_take_hit;
       timer_on_q <= ((timer_on_q & ~expire) | (last_end & {RANK_SLOTS{timer_enable}}))
-          & ~(chain_clear | abort_done | status_det_free | (rsp_hit & {RANK_SLOTS{last_back}}));
+          & ~(chain_clear | abort_done | status_det_free | status_flag_fence
+          | (rsp_hit & {RANK_SLOTS{last_back}}));
       timeout_pend_q <= (timeout_pend_q | expire) & ~(ev_link | ev_open | abort_done
           | status_det_free | dead | (rsp_hit & {RANK_SLOTS{last_back}}) | timeout_take_hit);
       free_pend_q <= ((free_pend_q & ~ev_link) | status_fence_free | status_det_free
           | (rsp_hit & {RANK_SLOTS{back_free}})) & ~free_take_hit;
-      drain_q <= (drain_q | abort_drain) & ~(chain_clear | status_fence_free
+      drain_q <= (drain_q | abort_drain) & ~(chain_clear | status_fence_free | status_flag_fence
           | (rsp_hit & {RANK_SLOTS{drain_back}}));
       drain_pend_q <= (drain_pend_q | abort_drain)
-          & ~(chain_clear | status_fence_free | drain_take_hit);
+          & ~(chain_clear | status_fence_free | status_flag_fence | drain_take_hit);
       flagged_q <= flagged & ~chain_clear;
       link_report_q <= (link_report_q | (ev_link & ~is_free & ~is_fenced & ~abort_req_q))
           & ~timeout_take_hit;

@@ -28,6 +28,3 @@ host_chan_$(1)_CMD := $(call host_chan_run,$(1),1 2)
 endef
 $(foreach s,$(HOST_CHAN_SCENARIOS),$(eval $(call host_chan_test,$(s))))
 
-# A slot fenced by a merge abort before its flagged chunks come back is read out with a drain
-# read, and a status issued between the fence and that read frees it with no abort slot sent.
-KNOWN_FAIL += host_chan_abort_flagged_poll

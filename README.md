@@ -152,7 +152,6 @@ Each test named here stays in the suite and does not fail CI.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
 - The planted bug `cp_abort_restart` is not caught, because no channel port test has an abort slot waiting when a link restart is decided, so `a_abort_link_up` has not been seen to fire.
-- `host_chan_abort_flagged_poll` fails on `a_free_not_held`. When a merge abort fences a channel port slot before its flagged chunks come back, the port reads the slot out with a drain read, and a status issued between the fence and that read shows the slot freed by the read of its last chunk. The port then reports the slot free with no abort slot sent, which breaks the interface specification's rule for a flagged chunk.
 - CI takes 13,988 CPU-seconds (7,903 in the checks' own processes, on a machine loaded past its cores) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0. A two-core run beside the synthesis runs, on a machine at a load of 15 to 36, was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
 - `make pnr` has laid out 6 of the 22 units of its lists with the present port delays (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`, `cnmp_fp_dequant`), because on a loaded machine each unit took 20 minutes to over two hours, and some units have more port bits than the die has pin sites.
 - One-word rows (64-byte BF16 at `dim` 32, FP32 at `dim` 16) of many bags whose slots trail each other by one row each can put every accumulator read of a round on one bank, because the placement of a copy then depends on copy and slot only. A model of the placement rules gives 0.58 bursts per cycle for 32 such bags, and no test measures it on the design.
