@@ -211,6 +211,11 @@ seeds 1 and 2 from random initial state.
      - one such bag aborted while its flagged responses are held, with a status
        issued after them and ahead of the drain read. The slot must still go
        back through abort slot
+   * - ``host_chan_det_flagged_pop``
+     - a deterministic bag at rank 0 with its first row out of bounds, every
+       term granted and popped, and the merge abort held back until a status
+       issued after the last pop shows the slot free. The port must send abort
+       slot itself and report the slot free only after a status issued after it
    * - ``host_chan_rank_reset_load``
      - the only rank reset under traffic up to six times, with chunk places
        used up and requests held from its first status read after the reset

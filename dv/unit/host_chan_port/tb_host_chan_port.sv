@@ -186,6 +186,15 @@ module tb_host_chan_port;
   int restart_hold;  // 1: hold requests at the next status read, 2: release at its answer
   bit bags_stop;
   int reads_inflight[Ranks];
+  tb_bag flag_bag;  // deterministic bag at rank 0 watched for its abort slot and free report
+  int unsigned flag_reads;  // reads of rank 0, numbered like their responses
+  int unsigned flag_rsps;
+  int flag_pops;
+  int unsigned flag_pop_mark;  // number of the read that popped the last term
+  int unsigned flag_abort_mark;  // reads issued ahead of the abort slot
+  bit flag_abort_sent;
+  bit flag_pop_free;  // a status issued after the last pop showed the slot free
+  bit flag_abort_free;  // a status issued after the abort slot showed the slot free
 
   // DUT
   cnmp_host_chan_port u_dut (
@@ -413,6 +422,57 @@ module tb_host_chan_port;
         $display("%0d restart of rank %0d, packet %0d, place %0d, request %0d, ready %0d", cycle,
                  r, u_dut.pack_pkt_valid[r], u_dut.read_place, host_ctl_req_valid,
                  ctl_host_req_ready);
+      end
+    end
+  end
+
+  // FLAGGED DETERMINISTIC SLOT
+  // Rank 0 answers in request order, so once the count starts with no read in flight,
+  // response n of rank 0 answers its read n.
+  always @(posedge clk) begin
+    if (flag_bag != null) begin
+      tb_part p;
+      p = flag_bag.part[0];
+      if (host_ctl_req_valid && ctl_host_req_ready && host_ctl_req.rank == 1'b0
+          && !host_ctl_req.write) begin
+        flag_reads++;
+      end
+      if (ctl_host_rsp_valid && ctl_host_rsp.rank == 1'b0) begin
+        flag_rsps++;
+      end
+      if (host_ctl_req_valid && ctl_host_req_ready && host_ctl_req.rank == 1'b0) begin
+        if (!host_ctl_req.write && host_ctl_req.rd_req.kind == RD_CHUNK
+            && int'(host_ctl_req.rd_req.rank_slot) == p.slot
+            && int'(host_ctl_req.rd_req.chunk) == p.chunks - 1) begin
+          flag_pops++;
+          if (flag_pops == p.rows) flag_pop_mark = flag_reads;
+        end else if (host_ctl_req.write && host_ctl_req.hdr.pkt_type == PKT_ABORT_SLOT
+            && int'(host_ctl_req.hdr.rank_slot) == p.slot
+            && int'(host_ctl_req.hdr.tenant) == flag_bag.tenant && !flag_abort_sent) begin
+          flag_abort_sent = 1;
+          flag_abort_mark = flag_reads;
+        end
+      end
+      if (ctl_host_rsp_valid && ctl_host_rsp.rank == 1'b0) begin
+        status_t status;
+        status = status_t'(ctl_host_rsp.payload);
+        if (flag_pops == p.rows && flag_rsps == flag_pop_mark
+            && (ctl_host_rsp.hdr.rsp_type != RSP_CHUNK
+            || int'(ctl_host_rsp.hdr.rank_slot) != p.slot)) begin
+          fail("response to the last pop of the flagged slot not where it was counted");
+        end
+        if (ctl_host_rsp.hdr.rsp_type == RSP_STATUS && status.slot_free[p.slot]) begin
+          if (flag_pops == p.rows && flag_rsps > flag_pop_mark) flag_pop_free = 1;
+          if (flag_abort_sent && flag_rsps > flag_abort_mark) flag_abort_free = 1;
+        end
+      end
+      if (cp_sp_slot_free_valid && cp_sp_slot_free_rank == 1'b0
+          && int'(cp_sp_slot_free_slot) == p.slot) begin
+        if (!flag_abort_sent) begin
+          fail($sformatf("slot %0d freed with no abort slot after its flagged terms", p.slot));
+        end else if (!flag_abort_free) begin
+          fail($sformatf("slot %0d freed before a status after its abort slot showed it", p.slot));
+        end
       end
     end
   end
@@ -1569,6 +1629,52 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
+  // A deterministic bag at rank 0 whose first row is out of bounds, so that every term is
+  // flagged. Every term is granted and popped, and the merge holds its abort back until a
+  // status issued after the last pop has shown the slot free, which the rank does once the
+  // last term is popped. The port must still send abort slot on its own and report the slot
+  // free only after a status issued after that abort slot.
+  task automatic scenario_det_flagged_pop();
+    tb_bag b;
+    tb_part p;
+    longint start_cycle;
+    start(0);
+
+    // Requests held until every read of rank 0 is answered, so that the count starts from none
+    u_ctl.ready_percent = 0;
+    repeat (2 * PKT_RD_LATENCY_MAX) @(negedge clk);
+    b = directed_bag(1, 0, 3);
+    p = b.part[0];
+    b.poisoned = 1;
+    flag_bag = b;
+    u_ctl.ready_percent = 100;
+    push_rows(b, 0, 1, 0);
+
+    start_cycle = cycle;
+    while (!flag_pop_free) begin
+      @(negedge clk);
+      if (cycle - start_cycle > 3000) begin
+        fail($sformatf("no status after the last pop of slot %0d showed it free (%0d pops)",
+                       p.slot, flag_pops));
+        finish_test();
+      end
+    end
+    if (p.granted != p.rows) begin
+      fail($sformatf("%0d of %0d terms granted", p.granted, p.rows));
+    end
+
+    // Merge abort held back until the port has acted on that status
+    for (int i = 0; i < 200 && !flag_abort_sent && !p.freed; i++) begin
+      @(negedge clk);
+    end
+    if (!flag_abort_sent) begin
+      fail($sformatf("no abort slot for slot %0d after the status that showed it free", p.slot));
+    end
+    abort_bag(b);
+    wait_finished("flagged deterministic bag popped", 3000);
+    check_idle_state();
+  endtask
+
   // The one rank is reset with no read in flight. Requests are held again from its first
   // status read after the reset until the answer with tag 0, so that instructions wait in the
   // port when the restart is decided and the request register is free to load. The merge
@@ -1693,6 +1799,15 @@ module tb_host_chan_port;
     restart_meets = 0;
     restart_hold = 0;
     bags_stop = 0;
+    flag_bag = null;
+    flag_reads = 0;
+    flag_rsps = 0;
+    flag_pops = 0;
+    flag_pop_mark = 0;
+    flag_abort_mark = 0;
+    flag_abort_sent = 0;
+    flag_pop_free = 0;
+    flag_abort_free = 0;
     mg_cp_term_grant_valid = 1'b0;
     mg_cp_term_grant_dest = '0;
     mg_cp_term_grant_slot = '0;
@@ -1794,6 +1909,7 @@ module tb_host_chan_port;
       "teardown_other": scenario_teardown_other();
       "abort_flagged": scenario_abort_flagged();
       "abort_flagged_poll": scenario_abort_flagged_poll();
+      "det_flagged_pop": scenario_det_flagged_pop();
       "rank_reset_load": scenario_rank_reset_load();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
