@@ -312,6 +312,8 @@ module cnmp_host_cp_slots
   slot_mask_t abort_drain;
   slot_mask_t abort_fence;
   slot_mask_t status_fence_free;
+  slot_mask_t flag_hold;
+  slot_mask_t status_let_go;
   slot_mask_t status_flag_fence;
   slot_mask_t status_ready;
   slot_mask_t status_det_free;
@@ -348,10 +350,12 @@ module cnmp_host_cp_slots
   // A slot that has returned a flagged chunk is freed only by a status after its abort slot.
   // A slot being read out, or a deterministic slot whose last term is popped, can show free
   // before then, because its reads let it go at the rank, so it is fenced and aborted instead.
-  assign status_flag_fence = ev_status & armed_q & status_free & flagged
-      & ((is_fenced & drain_q) | (is_ended & is_det));
-  assign status_fence_free = ev_status & is_fenced & armed_q & status_free & ~status_flag_fence;
-  assign status_det_free = ev_status & is_ended & is_det & armed_q & status_free & ~flagged;
+  // A status never arrives with a chunk, so the registered flag is enough here.
+  assign flag_hold = flagged_q & ((is_fenced & drain_q) | (is_ended & is_det));
+  assign status_let_go = ev_status & armed_q & status_free & (is_fenced | (is_ended & is_det));
+  assign status_flag_fence = status_let_go & flag_hold;
+  assign status_fence_free = status_let_go & is_fenced & ~flag_hold;
+  assign status_det_free = status_let_go & is_ended & is_det & ~flag_hold;
 
   assign held_back = rsp_hit & {RANK_SLOTS{(drain_back || last_back) && flagged[rsp_slot]}}
       & ~status_fence_free;
