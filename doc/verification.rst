@@ -797,12 +797,18 @@ the clock with +94.5 ps and no failing endpoint (``make synth-rank``, about
 1 hour 45 minutes on a loaded machine, 1.4 GB). Its worst paths run from the
 scheduler's pick register into the mailbox's third copy (41 levels).
 
-The first complete ``make synth-host`` gives 4,269,426 cells of 526,908 µm²
-and 210 macros. It took about 2.5 hours on a machine at a load of 15 to 36,
-most of it the longest part (``cnmp_host_desc_fetch``, 72 minutes), reading
-the stitched netlist into the flow (32 minutes) and the timing run (40
-minutes at a peak of 20.1 GB). Its 78,217 failing endpoints fall into these
-groups, by the unit that starts and the unit that ends each path.
+``make synth-host`` gives 4,278,022 cells of 528,489 µm² and 210 macros. With
+four parts at a time on a machine at a load of about 12 it took about 1 hour
+30 minutes, most of it the longest parts (``cnmp_host_desc_fetch`` 47 minutes,
+``cnmp_host_splitter`` 39 minutes), then 4 minutes to read the stitched netlist
+into the flow (10.5 GB) and 12 minutes for the timing run (16.5 GB), which
+reads the slow corner only. The run was made before the last change to the
+channel port slot table (the registered flag in its status free decisions),
+which takes the channel port's own worst path from -218.0 ps to -20.4 ps when
+it is synthesized alone (``make synth-host_chan_port
+SYNTH_HOST_UNITS=cnmp_host_chan_port``, 13 endpoints). Its 90,165 failing
+endpoints fall into these groups, by the unit that starts and the unit that
+ends each path.
 
 ================================================ ========== =========
 Start to end                                     Worst      Endpoints
@@ -810,12 +816,13 @@ Start to end                                     Worst      Endpoints
 merge slot table to its slots                    -5,506.0   3,584
 merge input to order unit, slots, adder, stale   -4,684.7   36,001
 merge input to itself                            -2,120.3   2,333
-merge input to completion unit and writer        -1,867.3   909
+merge input to completion unit and writer        -1,856.8   910
 splitter to itself                               -1,328.4   6,044
-descriptor fetch to itself                       -769.7     6,027
-registers to descriptor fetch                    -696.4     9,904
+descriptor fetch to itself                       -769.7     6,019
+registers to descriptor fetch                    -663.6     9,848
 order unit to trace                              -474.7     38
 splitter to descriptor fetch                     -404.5     12,848
+each channel port to itself                      -218.1     1,001 each
 splitter to order unit                           -164.4     528
 ================================================ ========== =========
 
@@ -832,7 +839,7 @@ tree whose RTL of that unit is the present one, and area excludes macros.
 Unit, synthesized alone                  Cells   Area (µm²) Macros Setup slack
 ======================================== ======= ========== ====== ===========
 ``cnmp_host_regs``                       112,276 14,427     0      +420.4 ps
-``cnmp_host_chan_port``                  94,601  12,630     9      +112.0 ps
+``cnmp_host_chan_port``                  96,023  12,818     9      -20.4 ps
 ``cnmp_host_df_rings``                   57,339  7,984      6      +418.4 ps
 ``cnmp_host_mg_in``                      72,374  11,024     0      +30.0 ps
 ``cnmp_host_mg_det``                     169,880 20,879     0      +442.8 ps
@@ -869,8 +876,15 @@ configuration and constraints of their top, because neither top fits the
 flow's run time and memory whole.
 
 * A unit is synthesized flat and placed at 40% core utilization with a
-  density of 0.60 and a 2 µm macro halo (``cnmp_rank_rd_step`` at 25%, because
-  at 40% its 2,455 pins do not fit the 2,016 pin sites).
+  density of 0.60 and a 2 µm macro halo. At 40% the pins go on M4 and M5 two
+  tracks apart, about 10 sites per micron of edge, so a unit with more port
+  bits than that gets a larger die (``cnmp_rank_slots`` and
+  ``cnmp_rank_rd_step`` at 25%). The units with the most port bits, which are
+  register state or wide buses from their neighbours, place them on M4 to M7
+  one track apart instead (about 36 sites per micron), with the die sized for
+  them in ``syn/pnr.mk``. A die sized for 5,622 pins two tracks apart
+  (``cnmp_rank_addr_gen``, 177 µm of edge) ran out of memory in detailed
+  route at 13.9 GB, a fifth of the way through its first pass.
 * Every port has a maximum delay of 20% of the period for setup and a
   minimum delay of 0 ps for hold (``syn/rank/constraint.sdc``,
   ``syn/host/constraint.sdc``), so an input may change at the clock edge and
@@ -899,12 +913,13 @@ Target                     Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC R
 ``pnr-cnmp_fp32_add``      2,745 +587.7 ps +40.3 ps  +1,071.4 ps +18.4 ps  0   PASS
 ``pnr-cnmp_fp32_mul``      5,565 +354.6 ps +38.4 ps  +956.8 ps   +14.8 ps  0   PASS
 ``pnr-cnmp_fp_dequant``    5,097 +361.7 ps +48.0 ps  +964.4 ps   +20.1 ps  0   PASS
+``pnr-cnmp_rank_slots``    7,470 +413.7 ps +67.9 ps  +785.0 ps   +26.7 ps  0   PASS
 ========================== ===== ========= ========= =========== ========= === ======
 
-The other units of the lists have not been laid out with these constraints
-(``cnmp_rank_sched``, ``cnmp_host_sp_queue`` and ``cnmp_host_mg_cpl`` were in
-route or placement when these figures were taken). ``cnmp_rank_addr_gen``
-and ``cnmp_host_sp_sel`` have more port bits than such a die has pin sites.
+The other units of the lists have not been laid out with these constraints.
+``cnmp_rank_sched``, ``cnmp_rank_addr_gen``, ``cnmp_host_sp_queue`` and
+``cnmp_host_mg_cpl`` were in placement or route when these figures were
+taken, and the others were not started.
 The largest units (``cnmp_rank_acc``, ``cnmp_rank_read_return``,
 ``cnmp_rank_res_fold``, ``cnmp_host_regs``, ``cnmp_host_chan_port`` and the
 merge's input, order, adder, slot and writer units) are more than the flow can
@@ -953,9 +968,9 @@ the rank) only writes the makefile of the blocks, which are then verilated
 and compiled ``GATE_BLOCK_JOBS`` (2) at a time (about 4 GB each).
 
 ``gate_host_reset`` and ``gate_sys_smoke`` have not been run. The host netlist
-of the first complete ``make synth-host`` has 4,269,426 cells, so
+of ``make synth-host`` has 4,278,022 cells, so
 ``gate_host_reset`` would need about 30 GB in Icarus at the 7 kB a cell
 measured on the channel port, which is more than the machine has. ``gate_rank_smoke`` passes on the
 netlist of the present rank RTL at its seed and at Verilator seeds 1 to 40.
-``gate_rank_reset`` passes on it in 387 s at a peak of 7.9 GB, and the
-Verilator build takes about an hour at a peak of 8.6 GB.
+``gate_rank_reset`` passes on it in 526 s, and the Verilator build takes
+about an hour at a peak of 8.6 GB.

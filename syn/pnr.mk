@@ -24,8 +24,8 @@ PNR_UNITS := $(PNR_RANK_UNITS) $(PNR_HOST_UNITS)
 # pin sites per micron of edge on M4 and M5 two tracks apart). Most of these port bits are
 # register state or wide buses that the unit takes from its neighbours (5,248 bits of table
 # descriptors into cnmp_rank_addr_gen, 7,344 bits of prefetched items into cnmp_host_sp_sel).
-# A die sized for the pins at that density took 13.9 GB in detailed route on
-# cnmp_rank_addr_gen (177 microns of edge) before it was stopped, so the units with the most
+# A die sized for the pins at that density ran out of memory in detailed route on
+# cnmp_rank_addr_gen (177 microns of edge, 13.9 GB), so the units with the most
 # port bits place them on M4 to M7 one track apart (about 36 sites per micron) and are sized
 # for them with a fifth to spare, by utilization or by the edge of a square die in microns.
 PNR_UTILIZATION_cnmp_rank_slots := 25

@@ -89,18 +89,15 @@ in the verification plan.
 | Deterministic call at dim 128, merge alone, cycles per term | none | 3.74 | `make test-host_merge_det_rate` |
 | Deterministic example call, one channel, cycles per index | none | 14.3 | `make test-sys_det_rate` |
 | Deterministic 3,007-index bag over two ranks, cycles per index | none | 26.1 | `make test-sys_det_long_spread` |
-| All 12 channels, 96-index SUM bags, index words and chunks per cycle | 4 and 4 (design points) | 2.46 and 2.57, on the tree before the charge in flight and the slot groups | `make TEST_TIMEOUT=3600 test-sys_all_channels_rate` |
-| Deterministic example call over all 24 ranks, cycles per index | none | not measured, the run needs about 75 min alone | `make TEST_TIMEOUT=6600 test-sys_det_rate_all` |
 | Rank top line and branch coverage | 90% each | 99.8% and 99.7% | `make coverage` |
 | Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
-| Planted bugs caught | every one | 23 of 24, on an earlier tree | `make planted` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | +94.5 ps, no failing endpoint, 1,247,339 cells, 34 macros | `make synth-rank` |
-| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,217 endpoints failing, 4,269,426 cells, bottom-up, on the tree before the channel port and doorbell mends | `make synth-host` |
-| Units laid out through detailed route, both corners, no external hold budget at the ports | every unit of `syn/pnr.mk` | 6 of 22 pass, worst hold slack +13.3 ps (BC), the rest not run with these constraints | `make pnr` |
+| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 90,165 endpoints failing, 4,278,022 cells, bottom-up, before the last channel port change | `make synth-host` |
+| Units laid out through detailed route, both corners, no external hold budget at the ports | every unit of `syn/pnr.mk` | 7 of 22 pass, worst hold slack +13.3 ps (BC), the other 15 not laid out | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
-| Rank netlist, `rank_smoke` in Verilator | pass | not run on the present netlist (40 of 40 seeds passed on the netlist before the accumulator placement) | `make test-gate_rank_smoke` |
-| CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 75 min (make 4,515 s) beside synthesis, layout and test runs at a load of 15 to 22, 476 checks passed and 5 failed on wall-clock limits, 13,988 CPU-seconds | `bash .ci/run` |
+| Rank netlist, `rank_smoke` in Verilator | pass | pass, and on Verilator seeds 1 to 40 | `make test-gate_rank_smoke` |
+| CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 33 min (make 1,961 s), 485 checks passed and 0 failed, 11,512 CPU-seconds | `bash .ci/run` |
 
 ## Testing
 
@@ -133,27 +130,23 @@ fault changes a generated header.
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,217 endpoints (`make synth-host`, its first complete run, on the tree before the channel port and doorbell mends, which was not synthesized again). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
-- `make synth-host` took about 2.5 hours and 20.1 GB on a loaded machine, against about two hours and 16 GB.
+- `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 90,165 endpoints (`make synth-host`). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan. That run was made before the last change to the channel port slot table, when the channel port failed by 218.1 ps inside itself. Alone it now misses by 20.4 ps on 13 endpoints (`make synth-host_chan_port SYNTH_HOST_UNITS=cnmp_host_chan_port`), on a path from the slot table's state through the poll decision and the request select into the read places (41 levels), and the whole host has not been synthesized since.
 - `gate_host_reset` and `gate_sys_smoke` have not run. The host netlist has 4.3 million cells, and the Icarus reset check would need about 30 GB.
+- `make pnr` has laid out 7 of the 22 units of its lists (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_rank_slots`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`, `cnmp_fp_dequant`). Each unit takes 30 minutes to two hours on two cores, and the others were not run to the end. `cnmp_rank_addr_gen` on a die sized for its 5,622 pins on two layers ran out of memory in detailed route at 13.9 GB. It and the six other units with the most port bits now place them on four layers one track apart, and no such run has finished.
 - `rank_sched_first_pick_drop_marker` waits 11,134 cycles for a newcomer's next row against the first-burst target of 1,500, because the scheduler gives back the charge of a dropped pick only to a tenant that offers no row, and an abort marker loaded in the pick cycle counts as one.
 - `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.941 with a pick in every cycle, and the cause of the gap has not been measured.
 - `rank_full_rate` reaches 37.03% and 37.49% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
+- `rank_reduce_skew` takes 0.642 bursts per cycle against the 0.70 offered, for BF16 at `dim` 32 and FP32 at `dim` 16, and the same at one burst per cycle offered. Its 32 bags of 32 one-word rows run each slot one row behind the one before, which puts every accumulator read of a round on one bank, so the write-backs to that bank wait for the cycles it is not read.
 - The merge takes 3.931 chunks per cycle against 4, because lanes come away empty on banks that are taken, held for the write buffer or claimed by the writer.
 - The splitter takes 3.56 indices per cycle against 4, mostly from the test's interleave and rank slot quota and about 3% from its bag start and end cycles.
 - A long deterministic bag runs at 26.1 cycles per index (`sys_det_long_spread`), because it has one term in flight at a time.
-- The all-channel tests ran on the tree before the scheduler's charge in flight and the merge slot groups, not on the present one. `sys_all_channels`, `sys_all_channels_rate`, `sys_teardown_all`, `sys_det_formats_all` and `sys_det_teardown_all` passed there, and `sys_det_rate_all` has not run, because it needs about 75 minutes alone.
-- `sys_all_channels_rate` reaches 2.46 index words and 2.57 chunks per cycle against 4 and 4, at 39 cycles per 96-index bag against the 26 that the splitter's bag start and end cycles allow. No port backpressures it, and the ports do not show which splitter wait holds it back. Its credit-wait figure reads from two counters that are never cleared.
-- The system tests take 1.3 to 1.75 times the CPU time of the earlier tree (`sys_det_long_spread` 223 CPU-seconds against 128), and whether the merge slot groups or the -O0 rule for initial-block functions costs it has not been measured.
+- The all-channel tests (`sys_all_channels`, `sys_all_channels_rate`, `sys_teardown_all`, `sys_det_formats_all`, `sys_det_teardown_all`, `sys_det_rate_all`) need their own build and have not run on the present RTL. `sys_det_rate_all` needs about 75 minutes alone. `sys_all_channels_rate` has not shown which splitter wait holds 96-index bags to 39 cycles each against the 26 that its bag start and end cycles allow, and its credit-wait figure reads from two counters that are never cleared.
 - Five cover points are unreached at the top level (`cp_axi_b_backpressure`, `cp_read_queues_both_full`, `cp_two_chunks_one_merge_chunk`, `cp_bag_ranks_24`, `cp_cause_abort_logged`), each with its reason in `dv/coverage/cover_known.tsv`.
 - The release order, DRAM scheduler, mailbox order, head flag and head entry proofs are bounded at depths 10, 14, 6, 8 and 8, because neither abc pdr nor k-induction converged on them.
 - The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the needed invariant.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops of a tenant's last chunks per port, because it cannot see which the merge handles first.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
-- The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it.
-- The planted bug `cp_abort_restart` is not caught, because no channel port test has an abort slot waiting when a link restart is decided, so `a_abort_link_up` has not been seen to fire.
-- CI takes 13,988 CPU-seconds (7,903 in the checks' own processes, on a machine loaded past its cores) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0. A two-core run beside the synthesis runs, on a machine at a load of 15 to 36, was stopped after 80 minutes with 22 checks done, so the two-core wall time has not been measured.
-- `make pnr` has laid out 6 of the 22 units of its lists with the present port delays (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`, `cnmp_fp_dequant`), because on a loaded machine each unit took 20 minutes to over two hours, and some units have more port bits than the die has pin sites.
-- `rank_reduce_skew` takes 0.642 bursts per cycle against the 0.70 offered, for BF16 at `dim` 32 and FP32 at `dim` 16, and the same at one burst per cycle offered. Its 32 bags of 32 one-word rows run each slot one row behind the one before, which puts every accumulator read of a round on one bank, so the write-backs to that bank wait for the cycles it is not read (`make test-rank_reduce_skew`).
-- On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` can pass their wall-clock limits, as each takes 150 to 420 CPU-seconds, and `cp_generation_wrap` then goes unreached. In the last `.ci/run` at a load of 15 to 22 all four stopped at 600 s, and each passed when run again by name on the present tree.
+- The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it. `cp_abort_restart` is not caught, because no channel port test has an abort slot waiting when a link restart is decided, so `a_abort_link_up` has not been seen to fire. `make planted` has not run on the present tree.
+- The channel port testbench's controller model can put out one response of no valid type in the first cycle, while the port is in reset, from its random initial state. The testbench's own count of reads in flight takes it, so on seed 1 `host_chan_rank_reset_load` resets the rank with one read in flight, not none as its comment says.
+- CI takes 11,512 CPU-seconds (6,398 in the checks' own processes) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0, so the two-core wall time has not been measured. On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` (120 to 270 CPU-seconds each) can pass their 600 s wall-clock limits, and `cp_generation_wrap` then goes unreached.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
