@@ -557,7 +557,19 @@ module cnmp_host_cp_slots
       };
 
   // WORK
-  assign slots_busy = !(&is_free);
+  // Registered, because the poll decision that it feeds goes on into the request select and
+  // the read places in the same cycle. A poll then starts or stops one cycle late.
+  logic busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= !(&is_free);
+    end
+  end
+
+  assign slots_busy = busy_q;
 
   always_comb begin
     slots_tenant_open = '0;
