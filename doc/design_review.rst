@@ -441,3 +441,37 @@ when the change was worked through before its RTL.
      - By count every bank stays under one access per cycle (0.35 at the
        busiest), and the bus measures 74.6% and 75.1%.
      - ``rank_bus_busy_long``
+
+Registered busy flag of the channel port
+----------------------------------------
+
+The slot table's busy flag, which starts and stops a rank's status polls, is
+registered, because the path from the slot states through the poll decision,
+the request select and back into the slot table and the read places missed the
+clock. A poll can then start one cycle later after a slot leaves free, and one
+more can go out in the cycle after the last slot is free. The change was worked
+through the RTL for a slot opened as a poll falls due, the last slot freed at
+poll intervals 1 and 16, a link restart and a link done in the same cycle, a
+teardown and a register read waiting on a status, credits outstanding with no
+slot in use, the timeout bound and a host reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - B1
+     - The channel port note said that a status is issued ``POLL_INTERVAL``
+       cycles after the previous one while a slot is in use. With a register
+       read finished by a status at cycle t and a bag opened in the same
+       cycle, the next status goes at t+2, 17 cycles after the previous one at
+       an interval of 16.
+     - low
+     - No RTL change. The note says that a slot counts as work one cycle late
+       at both ends. Nothing is lost, because the bag's first packet goes out
+       in that cycle instead.
+     - none (documents), every ``host_chan_`` and system test

@@ -53,7 +53,9 @@ While a rank has work (a slot in use, credits outstanding, a register read or
 a teardown), a status read is issued ``POLL_INTERVAL`` cycles after the
 previous one. The compare is registered one cycle ahead, so a new
 ``POLL_INTERVAL`` takes effect one cycle later and a counter held at its
-maximum still polls. A changed credit counter is passed to the splitter as the
+maximum still polls. A slot counts as work from the cycle after it leaves free
+until the cycle after it is free again, because the slot table's busy flag is
+registered to keep the slot states off the request select. A changed credit counter is passed to the splitter as the
 difference, one tenant per cycle.
 
 Slots
