@@ -797,18 +797,16 @@ the clock with +94.5 ps and no failing endpoint (``make synth-rank``, about
 1 hour 45 minutes on a loaded machine, 1.4 GB). Its worst paths run from the
 scheduler's pick register into the mailbox's third copy (41 levels).
 
-``make synth-host`` gives 4,278,022 cells of 528,489 µm² and 210 macros. With
-four parts at a time on a machine at a load of about 12 it took about 1 hour
-30 minutes, most of it the longest parts (``cnmp_host_desc_fetch`` 47 minutes,
-``cnmp_host_splitter`` 39 minutes), then 4 minutes to read the stitched netlist
-into the flow (10.5 GB) and 12 minutes for the timing run (16.5 GB), which
-reads the slow corner only. The run was made before the last change to the
-channel port slot table (the registered flag in its status free decisions),
-which takes the channel port's own worst path from -218.0 ps to -20.4 ps when
-it is synthesized alone (``make synth-host_chan_port
-SYNTH_HOST_UNITS=cnmp_host_chan_port``, 13 endpoints). Its 90,165 failing
-endpoints fall into these groups, by the unit that starts and the unit that
-ends each path.
+``make synth-host`` gives 4,291,486 cells of 529,552 µm² and 210 macros. With
+four parts at a time on a machine at a load of about 12 the parts took about
+an hour, most of it the longest two (``cnmp_host_desc_fetch`` 47 minutes,
+``cnmp_host_splitter`` 39 minutes). Reading the stitched netlist into the flow
+takes 4 minutes at 10.6 GB, and the timing run, which reads the slow corner
+only, 12 to 20 minutes at 16.5 GB. In the run of these figures the channel
+port and the boxed top were synthesized again after the last channel port
+change, and the other parts were kept from an earlier run of the target on
+the same sources. Its 78,115 failing endpoints fall into these groups, by the
+unit that starts and the unit that ends each path.
 
 ================================================ ========== =========
 Start to end                                     Worst      Endpoints
@@ -818,11 +816,10 @@ merge input to order unit, slots, adder, stale   -4,684.7   36,001
 merge input to itself                            -2,120.3   2,333
 merge input to completion unit and writer        -1,856.8   910
 splitter to itself                               -1,328.4   6,044
-descriptor fetch to itself                       -769.7     6,019
-registers to descriptor fetch                    -663.6     9,848
+descriptor fetch to itself                       -769.7     6,046
+registers to descriptor fetch                    -633.8     9,783
 order unit to trace                              -474.7     38
 splitter to descriptor fetch                     -404.5     12,848
-each channel port to itself                      -218.1     1,001 each
 splitter to order unit                           -164.4     528
 ================================================ ========== =========
 
@@ -839,7 +836,7 @@ tree whose RTL of that unit is the present one, and area excludes macros.
 Unit, synthesized alone                  Cells   Area (µm²) Macros Setup slack
 ======================================== ======= ========== ====== ===========
 ``cnmp_host_regs``                       112,276 14,427     0      +420.4 ps
-``cnmp_host_chan_port``                  96,023  12,818     9      -20.4 ps
+``cnmp_host_chan_port``                  96,413  12,849     9      +184.7 ps
 ``cnmp_host_df_rings``                   57,339  7,984      6      +418.4 ps
 ``cnmp_host_mg_in``                      72,374  11,024     0      +30.0 ps
 ``cnmp_host_mg_det``                     169,880 20,879     0      +442.8 ps
@@ -968,7 +965,7 @@ the rank) only writes the makefile of the blocks, which are then verilated
 and compiled ``GATE_BLOCK_JOBS`` (2) at a time (about 4 GB each).
 
 ``gate_host_reset`` and ``gate_sys_smoke`` have not been run. The host netlist
-of ``make synth-host`` has 4,278,022 cells, so
+of ``make synth-host`` has 4,291,486 cells, so
 ``gate_host_reset`` would need about 30 GB in Icarus at the 7 kB a cell
 measured on the channel port, which is more than the machine has. ``gate_rank_smoke`` passes on the
 netlist of the present rank RTL at its seed and at Verilator seeds 1 to 40.

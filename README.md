@@ -93,7 +93,7 @@ in the verification plan.
 | Host top line and branch coverage | 90% each | 99.4% and 98.8% | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | +94.5 ps, no failing endpoint, 1,247,339 cells, 34 macros | `make synth-rank` |
-| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 90,165 endpoints failing, 4,278,022 cells, bottom-up, before the last channel port change | `make synth-host` |
+| Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,115 endpoints failing, 4,291,486 cells, 210 macros, bottom-up | `make synth-host` |
 | Units laid out through detailed route, both corners, no external hold budget at the ports | every unit of `syn/pnr.mk` | 7 of 22 pass, worst hold slack +13.3 ps (BC), the other 15 not laid out | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
 | Rank netlist, `rank_smoke` in Verilator | pass | pass, and on Verilator seeds 1 to 40 | `make test-gate_rank_smoke` |
@@ -130,7 +130,7 @@ fault changes a generated header.
 
 Each test named here stays in the suite and does not fail CI.
 
-- `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 90,165 endpoints (`make synth-host`). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan. That run was made before the last change to the channel port slot table, when the channel port failed by 218.1 ps inside itself. Alone it now misses by 20.4 ps on 13 endpoints (`make synth-host_chan_port SYNTH_HOST_UNITS=cnmp_host_chan_port`), on a path from the slot table's state through the poll decision and the request select into the read places (41 levels), and the whole host has not been synthesized since.
+- `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,115 endpoints (`make synth-host`). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
 - `gate_host_reset` and `gate_sys_smoke` have not run. The host netlist has 4.3 million cells, and the Icarus reset check would need about 30 GB.
 - `make pnr` has laid out 7 of the 22 units of its lists (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_rank_slots`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`, `cnmp_fp_dequant`). Each unit takes 30 minutes to two hours on two cores, and the others were not run to the end. `cnmp_rank_addr_gen` on a die sized for its 5,622 pins on two layers ran out of memory in detailed route at 13.9 GB. It and the six other units with the most port bits now place them on four layers one track apart, and no such run has finished.
 - `rank_sched_first_pick_drop_marker` waits 11,134 cycles for a newcomer's next row against the first-burst target of 1,500, because the scheduler gives back the charge of a dropped pick only to a tenant that offers no row, and an abort marker loaded in the pick cycle counts as one.
