@@ -20,6 +20,7 @@ module tb_cp_ctl
     input  logic        [RANKS_PER_CHANNEL-1:0]                rank_ctl_pkt_rsp_valid,
     input  rsp_hdr_t    [RANKS_PER_CHANNEL-1:0]                rank_ctl_pkt_rsp_hdr,
     input  logic        [RANKS_PER_CHANNEL-1:0][PAYLOAD_W-1:0] rank_ctl_pkt_rsp_payload,
+    input  logic        [RANKS_PER_CHANNEL-1:0]                rank_rst_n,
 
     // WINDOWS
     output logic [RANKS_PER_CHANNEL-1:0] ctl_rank_win_grant,
@@ -83,7 +84,9 @@ module tb_cp_ctl
       if (ctl_rank_pkt_wr_valid[r] || ctl_rank_pkt_rd_valid[r]) begin
         requests[r]++;
       end
-      if (rank_ctl_pkt_rsp_valid[r]) begin
+      // A rank in reset answers no read. Its outputs are dropped then, because before the first
+      // edge they can still hold their random initial values.
+      if (rank_ctl_pkt_rsp_valid[r] && rank_rst_n[r]) begin
         rsp_queue[r].push_back('{rank: 1'(r), hdr: rank_ctl_pkt_rsp_hdr[r],
                                payload: rank_ctl_pkt_rsp_payload[r]});
       end

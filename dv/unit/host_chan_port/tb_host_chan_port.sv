@@ -186,6 +186,7 @@ module tb_host_chan_port;
   int restart_hold;  // 1: hold requests at the next status read, 2: release at its answer
   bit bags_stop;
   int reads_inflight[Ranks];
+  int unsigned read_losses;  // the port gave up its reads of a rank
   tb_bag flag_bag;  // deterministic bag at rank 0 watched for its abort slot and free report
   int unsigned flag_reads;  // reads of rank 0, numbered like their responses
   int unsigned flag_rsps;
@@ -262,6 +263,7 @@ module tb_host_chan_port;
       .rank_ctl_pkt_rsp_valid  (rank_ctl_pkt_rsp_valid),
       .rank_ctl_pkt_rsp_hdr    (rank_ctl_pkt_rsp_hdr),
       .rank_ctl_pkt_rsp_payload(rank_ctl_pkt_rsp_payload),
+      .rank_rst_n              (rank_rst_n),
       .ctl_rank_win_grant      (ctl_rank_win_grant),
       .ctl_rank_win_close      (ctl_rank_win_close),
       .rank_ctl_win_released   (rank_ctl_win_released)
@@ -406,6 +408,13 @@ module tb_host_chan_port;
     for (int r = 0; r < Ranks; r++) begin
       reads_inflight[r] += int'(host_ctl_req_valid && ctl_host_req_ready && !host_ctl_req.write
           && host_ctl_req.rank == 1'(r)) - int'(ctl_host_rsp_valid && ctl_host_rsp.rank == 1'(r));
+      if (reads_inflight[r] < 0) begin
+        fail($sformatf("response from rank %0d with no read in flight", r));
+        reads_inflight[r] = 0;
+      end
+      if (u_dut.read_lost[r]) begin
+        read_losses++;
+      end
     end
     // Abort tenant against a chunk of another tenant, and a link restart with a packet waiting
     for (int r = 0; r < Ranks; r++) begin
@@ -1697,8 +1706,12 @@ module tb_host_chan_port;
       chunk_percent = 0;
       repeat (100) @(negedge clk);
       u_ctl.ready_percent = 0;
+      @(negedge clk);
       for (int i = 0; i < 1000 && reads_inflight[0] != 0; i++) begin
         @(negedge clk);
+      end
+      if (reads_inflight[0] != 0) begin
+        fail($sformatf("rank reset with %0d reads in flight", reads_inflight[0]));
       end
       if (trace) begin
         $display("%0d reset round %0d, %0d reads in flight", cycle, round, reads_inflight[0]);
@@ -1729,6 +1742,10 @@ module tb_host_chan_port;
     end
     if (restart_meets == 0) begin
       fail("no link restart met an instruction waiting for the rank");
+    end
+    // Every read is answered, so each restart comes from a status with tag 0.
+    if (read_losses != 0) begin
+      fail($sformatf("reads given up %0d times", read_losses));
     end
     bags_stop = 1;
     for (int i = 0; i < 3000 && !stopped; i++) begin
@@ -1816,6 +1833,7 @@ module tb_host_chan_port;
       push_hold[r] = 0;
       reads_inflight[r] = 0;
     end
+    read_losses = 0;
     timeouts = 0;
     acks = 0;
     rreg_dones = 0;
