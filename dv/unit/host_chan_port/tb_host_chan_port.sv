@@ -183,6 +183,7 @@ module tb_host_chan_port;
   int hold_slot;  // rank 0 responses are held from the read of chunk 0 of this slot
   int unsigned fence_meets;
   int unsigned restart_meets;
+  int unsigned abort_meets;  // link restarts decided with an abort slot waiting
   int restart_hold;  // 1: hold requests at the next status read, 2: release at its answer
   bit bags_stop;
   int reads_inflight[Ranks];
@@ -416,7 +417,8 @@ module tb_host_chan_port;
         read_losses++;
       end
     end
-    // Abort tenant against a chunk of another tenant, and a link restart with a packet waiting
+    // Abort tenant against a chunk of another tenant, and a link restart with a packet or an
+    // abort slot waiting
     for (int r = 0; r < Ranks; r++) begin
       if (u_dut.poll_tenant_fence_valid[r] && u_dut.read_chunk_valid[r]
           && u_dut.read_rsp_q.hdr.rsp_type == RSP_CHUNK
@@ -426,6 +428,10 @@ module tb_host_chan_port;
       if (u_dut.poll_link_restart[r] && u_dut.pack_pkt_valid[r] && !u_dut.read_place
           && !u_dut.slots_abort_valid[r] && (!host_ctl_req_valid || ctl_host_req_ready)) begin
         restart_meets++;
+      end
+      if (u_dut.poll_link_restart[r] && u_dut.slots_abort_valid[r] && !u_dut.poll_ctl_valid[r]
+          && (!host_ctl_req_valid || ctl_host_req_ready)) begin
+        abort_meets++;
       end
       if (trace && u_dut.poll_link_restart[r]) begin
         $display("%0d restart of rank %0d, packet %0d, place %0d, request %0d, ready %0d", cycle,
@@ -1756,6 +1762,105 @@ module tb_host_chan_port;
     check_idle_state();
   endtask
 
+  function automatic bit reg_write_held();
+    return host_ctl_req_valid && host_ctl_req.write && host_ctl_req.hdr.pkt_type == PKT_REG_WR;
+  endfunction
+
+  // A default-mode bag at rank 0 is aborted by the merge after the rank has been reset, while
+  // the answer to the first status read after the reset is held and a register write waits in
+  // the request register. Its abort slot therefore waits in the port when the status with tag
+  // 0 arrives. The window stays closed, so the slot is never shown complete. The port checker
+  // asserts that the abort slot is not loaded once the restart is decided.
+  task automatic scenario_abort_restart();
+    tb_bag b;
+    start(0);
+    u_ctl.win_enable[0] = 0;
+    for (int i = 0; i < 200 && ctl_rank_win_grant[0]; i++) begin
+      @(negedge clk);
+    end
+    if (ctl_rank_win_grant[0]) begin
+      fail("window of rank 0 not closed");
+      finish_test();
+    end
+    b = directed_bag(1, 0, 3);
+    b.det = 0;
+    b.part[0].det = 0;
+    push_rows(b, 0, 1);
+    for (int i = 0; i < 200 && !b.part[0].pushed_all; i++) begin
+      @(negedge clk);
+    end
+    if (!b.part[0].pushed_all) begin
+      fail($sformatf("entries of bag %0d not taken", b.id));
+      finish_test();
+    end
+    repeat (50) @(negedge clk);
+
+    // Rank reset with no read in flight
+    u_ctl.ready_percent = 0;
+    @(negedge clk);
+    for (int i = 0; i < 200 && reads_inflight[0] != 0; i++) begin
+      @(negedge clk);
+    end
+    if (reads_inflight[0] != 0) begin
+      fail($sformatf("rank reset with %0d reads in flight", reads_inflight[0]));
+    end
+    rank_rst_n[0] = 1'b0;
+    repeat (3) @(negedge clk);
+    rank_rst_n[0] = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // First status read after the reset, its answer held
+    u_ctl.rsp_hold[0] = 1'b1;
+    restart_hold = 1;
+    u_ctl.ready_percent = 100;
+    for (int i = 0; i < 200 && restart_hold == 1; i++) begin
+      @(negedge clk);
+    end
+    if (restart_hold != 2) begin
+      fail("no status read after the rank reset");
+      finish_test();
+    end
+
+    // Register write in the request register, then the abort
+    fork
+      begin
+        logic [REG_DATA_W-1:0] rdata;
+        rreg(0, 1, RegRankId, REG_DATA_W'(2 * Channel), rdata);
+      end
+    join_none
+    for (int i = 0; i < 50 && !reg_write_held(); i++) begin
+      @(negedge clk);
+    end
+    if (!reg_write_held()) begin
+      fail("register write not held in the request register");
+      finish_test();
+    end
+    abort_bag(b);
+    if (!u_dut.slots_abort_valid[0]) begin
+      fail($sformatf("no abort slot waits for slot %0d", b.part[0].slot));
+    end
+
+    // Status with tag 0, then link start
+    u_ctl.rsp_hold[0] = 1'b0;
+    for (int i = 0; i < 500 && cp_sp_link_up[0]; i++) begin
+      @(negedge clk);
+    end
+    if (cp_sp_link_up[0]) begin
+      fail("no link restart after the rank reset");
+      finish_test();
+    end
+    wait_link(2'b01);
+    wait fork;
+    if (abort_meets == 0) begin
+      fail("no link restart met an abort slot waiting");
+    end
+    if (read_losses != 0) begin
+      fail($sformatf("reads given up %0d times", read_losses));
+    end
+    wait_finished("abort slot waiting at a link restart", 3000);
+    check_idle_state();
+  endtask
+
   task automatic scenario_host_reset_traffic();
     start(1);
     fork
@@ -1814,6 +1919,7 @@ module tb_host_chan_port;
     hold_slot = -1;
     fence_meets = 0;
     restart_meets = 0;
+    abort_meets = 0;
     restart_hold = 0;
     bags_stop = 0;
     flag_bag = null;
@@ -1929,6 +2035,7 @@ module tb_host_chan_port;
       "abort_flagged_poll": scenario_abort_flagged_poll();
       "det_flagged_pop": scenario_det_flagged_pop();
       "rank_reset_load": scenario_rank_reset_load();
+      "abort_restart": scenario_abort_restart();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     finish_test();

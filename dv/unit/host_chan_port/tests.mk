@@ -10,7 +10,7 @@ HOST_CHAN_TB_SRCS := $(HOST_CHAN_TB)/tb_cp_pkg.sv $(HOST_CHAN_TB)/tb_cp_dram.sv 
 HOST_CHAN_SCENARIOS := basic backpressure one_rank timeout abort host_reset rank_reset teardown \
 	det det_backpressure det_merge det_merge_backpressure det_end_wait rank_reset_traffic \
 	host_reset_traffic rank_reset_read teardown_other abort_flagged rank_reset_load \
-	abort_flagged_poll det_flagged_pop
+	abort_flagged_poll det_flagged_pop abort_restart
 host_chan_run = $(foreach s,$(2),$(HOST_CHAN_BIN) +scenario=$(1) +verilator+seed+$(s) \
 	+verilator+rand+reset+2 &&) true
 
