@@ -161,7 +161,8 @@ change what the checker holds, because a rank ignores abort slot of a slot it
 has already freed.
 
 The unit testbench joins one port to two ``cnmp_rank_top`` through a
-controller model with random request backpressure. The DRAM model returns
+controller model with random request backpressure. The controller model
+takes no response from a rank in reset. The DRAM model returns
 ``(n mod 7) + 1`` for every element of local row ``n``. A splitter model packs
 random bags with every form of packet end, and a merge model checks the tags,
 source, slot and value of every chunk and drives aborts. Every test runs on
@@ -219,6 +220,12 @@ seeds 1 and 2 from random initial state.
        issued after the last pop shows the slot free. The port must send abort
        slot itself and report the slot free only after a status issued after it
    * - ``host_chan_rank_reset_load``
-     - the only rank reset under traffic up to six times, with chunk places
-       used up and requests held from its first status read after the reset
-       until the answer, until a restart has met a waiting instruction twice
+     - the only rank reset under traffic up to six times with no read in
+       flight, with chunk places used up and requests held from its first
+       status read after the reset until the answer, until a restart has met
+       a waiting instruction twice. No read may be given up
+   * - ``host_chan_abort_restart``
+     - a bag at rank 0, with the window held closed, aborted by the merge
+       after a rank reset while the answer to the first status read is held
+       and a register write waits for ready. The abort slot must not be loaded
+       once the restart is decided

@@ -688,9 +688,10 @@ monitor figure or the cycle watchdog.
   abort slot. The port checker holds such a slot until a status issued after
   an abort that follows every flagged read, so ``a_free_not_held`` catches it,
   and so does ``a_flagged_abort_sent`` on a copy without that assertion.
-* ``cp_abort_restart`` is not caught, because no ``host_chan_`` test has an
-  abort slot waiting when a link restart is decided. ``cp_read_restart``
-  shows the same load check firing on a chunk read.
+* ``cp_abort_restart`` loads abort slot in the cycle a link restart is
+  decided. ``host_chan_abort_restart`` has an abort slot waiting behind a held
+  register write when the status with tag 0 arrives, and ``a_abort_link_up``
+  fires. ``cp_read_restart`` shows the same load check on a chunk read.
 
 Mutants
 -------

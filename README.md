@@ -146,7 +146,6 @@ Each test named here stays in the suite and does not fail CI.
 - The waived mutant `df_beat_error` is equivalent at the descriptor fetch ports by reasoning only, because an equivalence check over matched registers does not hold the needed invariant.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops of a tenant's last chunks per port, because it cannot see which the merge handles first.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
-- The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it. `cp_abort_restart` is not caught, because no channel port test has an abort slot waiting when a link restart is decided, so `a_abort_link_up` has not been seen to fire. `make planted` has not run on the present tree.
-- The channel port testbench's controller model can put out one response of no valid type in the first cycle, while the port is in reset, from its random initial state. The testbench's own count of reads in flight takes it, so on seed 1 `host_chan_rank_reset_load` resets the rank with one read in flight, not none as its comment says.
+- The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it. `make planted` has not run on the present tree.
 - CI takes 11,512 CPU-seconds (6,398 in the checks' own processes) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0, so the two-core wall time has not been measured. On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` (120 to 270 CPU-seconds each) can pass their 600 s wall-clock limits, and `cp_generation_wrap` then goes unreached.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
