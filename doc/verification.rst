@@ -902,17 +902,19 @@ RTL, with cells excluding fillers, taps and decaps. The hold buffers at the
 inputs account for most of the growth of small units over their synthesized
 size.
 
-========================== ===== ========= ========= =========== ========= === ======
-Target                     Cells Setup WC  Hold WC   Setup BC    Hold BC   DRC Result
-========================== ===== ========= ========= =========== ========= === ======
-``pnr-cnmp_rank_window``   230   +968.3 ps +55.8 ps  +1,053.2 ps +25.1 ps  0   PASS
-``pnr-cnmp_rank_unpack``   268   +716.8 ps +65.3 ps  +931.7 ps   +33.2 ps  0   PASS
-``pnr-cnmp_host_mg_abort`` 996   +908.8 ps +26.7 ps  +1,020.1 ps +13.3 ps  0   PASS
-``pnr-cnmp_fp32_add``      2,745 +587.7 ps +40.3 ps  +1,071.4 ps +18.4 ps  0   PASS
-``pnr-cnmp_fp32_mul``      5,565 +354.6 ps +38.4 ps  +956.8 ps   +14.8 ps  0   PASS
-``pnr-cnmp_fp_dequant``    5,097 +361.7 ps +48.0 ps  +964.4 ps   +20.1 ps  0   PASS
-``pnr-cnmp_rank_slots``    7,470 +413.7 ps +67.9 ps  +785.0 ps   +26.7 ps  0   PASS
-========================== ===== ========= ========= =========== ========= === ======
+========================== ====== ========= ========= =========== ========= === ======
+Target                     Cells  Setup WC  Hold WC   Setup BC    Hold BC   DRC Result
+========================== ====== ========= ========= =========== ========= === ======
+``pnr-cnmp_rank_window``   230    +968.3 ps +55.8 ps  +1,053.2 ps +25.1 ps  0   PASS
+``pnr-cnmp_rank_unpack``   268    +716.8 ps +65.3 ps  +931.7 ps   +33.2 ps  0   PASS
+``pnr-cnmp_host_mg_abort`` 996    +908.8 ps +26.7 ps  +1,020.1 ps +13.3 ps  0   PASS
+``pnr-cnmp_fp32_add``      2,745  +587.7 ps +40.3 ps  +1,071.4 ps +18.4 ps  0   PASS
+``pnr-cnmp_fp32_mul``      5,565  +354.6 ps +38.4 ps  +956.8 ps   +14.8 ps  0   PASS
+``pnr-cnmp_fp_dequant``    5,097  +361.7 ps +48.0 ps  +964.4 ps   +20.1 ps  0   PASS
+``pnr-cnmp_rank_slots``    7,470  +413.7 ps +67.9 ps  +785.0 ps   +26.7 ps  0   PASS
+``pnr-cnmp_rank_sched``    15,754 +443.6 ps +43.8 ps  +1,000.8 ps +10.8 ps  0   PASS
+``pnr-cnmp_host_sp_queue`` 11,909 +775.4 ps +80.3 ps  +1,137.8 ps +36.1 ps  0   PASS
+========================== ====== ========= ========= =========== ========= === ======
 
 The other units of the lists have not been laid out with these constraints.
 ``cnmp_rank_sched``, ``cnmp_rank_addr_gen``, ``cnmp_host_sp_queue`` and
