@@ -914,12 +914,25 @@ Target                     Cells  Setup WC  Hold WC   Setup BC    Hold BC   DRC 
 ``pnr-cnmp_rank_slots``    7,470  +413.7 ps +67.9 ps  +785.0 ps   +26.7 ps  0   PASS
 ``pnr-cnmp_rank_sched``    15,754 +443.6 ps +43.8 ps  +1,000.8 ps +10.8 ps  0   PASS
 ``pnr-cnmp_host_sp_queue`` 11,909 +775.4 ps +80.3 ps  +1,137.8 ps +36.1 ps  0   PASS
+``pnr-cnmp_rank_rd_step``  14,524 +276.4 ps +46.1 ps  +722.9 ps   +17.9 ps  0   PASS
+``pnr-cnmp_rank_rd_slots`` 25,287 +532.5 ps +90.9 ps  +845.8 ps   +32.2 ps  0   PASS
+``pnr-cnmp_rank_addr_gen`` 21,026 +677.1 ps +57.4 ps  +912.7 ps   +24.5 ps  0   PASS
 ========================== ====== ========= ========= =========== ========= === ======
 
-The other units of the lists have not been laid out with these constraints.
-``cnmp_rank_sched``, ``cnmp_rank_addr_gen``, ``cnmp_host_sp_queue`` and
-``cnmp_host_mg_cpl`` were in placement or route when these figures were
-taken, and the others were not started.
+The other 10 units of the lists have not been laid out. Each unit took 30
+minutes to 3 hours on two cores beside the other runs
+(``cnmp_rank_addr_gen``, its pins on four layers, was clean only after the
+29th pass of detailed route), and the runs were stopped to leave the machine
+to synthesis and CI.
+
+* ``cnmp_host_mg_cpl`` (4,898 port bits, 40%) was stopped a tenth of the way
+  through the first pass of detailed route at 8.5 GB, and
+  ``cnmp_rank_dram_sched`` in global route.
+* ``cnmp_rank_regs``, ``cnmp_rank_mailbox``, ``cnmp_host_sp_sel``,
+  ``cnmp_host_df_pf``, ``cnmp_host_df_axi``, ``cnmp_host_df_items``,
+  ``cnmp_host_sp_pack`` and ``cnmp_host_df_rings`` were not started with the
+  present settings.
+
 The largest units (``cnmp_rank_acc``, ``cnmp_rank_read_return``,
 ``cnmp_rank_res_fold``, ``cnmp_host_regs``, ``cnmp_host_chan_port`` and the
 merge's input, order, adder, slot and writer units) are more than the flow can

@@ -94,10 +94,10 @@ in the verification plan.
 | Mutants killed or proved equivalent | 30, at most two waived | 29 killed, 1 waived (`df_beat_error`) | `make mutants` |
 | Rank top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | +94.5 ps, no failing endpoint, 1,247,339 cells, 34 macros | `make synth-rank` |
 | Host top whole, worst setup slack at 1,876 ps, slow corner | 0 ps or more | -5,506.0 ps, 78,115 endpoints failing, 4,291,486 cells, 210 macros, bottom-up | `make synth-host` |
-| Units laid out through detailed route, both corners, no external hold budget at the ports | every unit of `syn/pnr.mk` | 7 of 22 pass, worst hold slack +13.3 ps (BC), the other 15 not laid out | `make pnr` |
+| Units laid out through detailed route, both corners, no external hold budget at the ports | every unit of `syn/pnr.mk` | 12 of 22 pass, worst hold slack +10.8 ps (BC), the other 10 not laid out | `make pnr` |
 | Rank netlist from X, control outputs known after reset | every cycle | pass | `make test-gate_rank_reset` |
 | Rank netlist, `rank_smoke` in Verilator | pass | pass, and on Verilator seeds 1 to 40 | `make test-gate_rank_smoke` |
-| CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 33 min (make 1,961 s), 485 checks passed and 0 failed, 11,512 CPU-seconds | `bash .ci/run` |
+| CI on 8 cores, clean clone, empty HOME, wall time | 30 min | 29 min (make 1,731 s), 486 checks passed and 0 failed, 10,028 CPU-seconds | `bash .ci/run` |
 
 ## Testing
 
@@ -132,7 +132,7 @@ Each test named here stays in the suite and does not fail CI.
 
 - `cnmp_host_top` misses 533 MHz whole by 5,506.0 ps on 78,115 endpoints (`make synth-host`). Most paths end on nets that reach all 256 merge slots through module ports only, which nothing buffers before placement. The splitter (-1,328.4 ps) and the descriptor fetch (-769.7 ps) also fail inside themselves. The groups are in the verification plan.
 - `gate_host_reset` and `gate_sys_smoke` have not run. The host netlist has 4.3 million cells, and the Icarus reset check would need about 30 GB.
-- `make pnr` has laid out 7 of the 22 units of its lists (`cnmp_rank_window`, `cnmp_rank_unpack`, `cnmp_rank_slots`, `cnmp_host_mg_abort`, `cnmp_fp32_add`, `cnmp_fp32_mul`, `cnmp_fp_dequant`). Each unit takes 30 minutes to two hours on two cores, and the others were not run to the end. `cnmp_rank_addr_gen` on a die sized for its 5,622 pins on two layers ran out of memory in detailed route at 13.9 GB. It and the six other units with the most port bits now place them on four layers one track apart, and no such run has finished.
+- `make pnr` has laid out 12 of the 22 units of its lists, all passing. The other 10 were not run to the end, because each unit took 30 minutes to 3 hours on two cores beside the other runs. `cnmp_host_mg_cpl` had reached 8.5 GB a tenth of the way into detailed route, `cnmp_rank_dram_sched` was in global route, and eight were not started. The verification plan lists them.
 - `rank_sched_first_pick_drop_marker` waits 11,134 cycles for a newcomer's next row against the first-burst target of 1,500, because the scheduler gives back the charge of a dropped pick only to a tenant that offers no row, and an abort marker loaded in the pick cycle counts as one.
 - `rank_pick_rate` gives 0.889 rows per cycle on its row-hit load against 0.941 with a pick in every cycle, and the cause of the gap has not been measured.
 - `rank_full_rate` reaches 37.03% and 37.49% bus use against 70% on one- and two-row bags, because the host's eight chunk reads in flight per rank bound the rate.
@@ -147,5 +147,5 @@ Each test named here stays in the suite and does not fail CI.
 - The merge testbench accepts either outcome for a source handed over within 64 cycles of an aborting event, and `host_merge_teardown` allows up to three stale drops of a tenant's last chunks per port, because it cannot see which the merge handles first.
 - The merge checks only the low 4 bits of a deterministic term's number, so a repeated chunk from exactly 16 terms back at the same source would be taken. No port sends such a repeat.
 - The planted bug `ds_window` is not caught, because by reasoning the term it removes is redundant, and `a_chunk_once` has no planted bug that reaches it. `make planted` has not run on the present tree.
-- CI takes 11,512 CPU-seconds (6,398 in the checks' own processes) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0, so the two-core wall time has not been measured. On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` (120 to 270 CPU-seconds each) can pass their 600 s wall-clock limits, and `cp_generation_wrap` then goes unreached.
+- CI takes 10,028 CPU-seconds (5,591 in the checks' own processes) against the 5,400 that fit a two-core machine's 120 minutes, mostly in testbench builds, the system tests, the host elaboration and the `mg_sum_operand` mutant, which rebuilds the merge at -O0, so the two-core wall time has not been measured. On a machine loaded past its cores, `sys_long_bag`, `sys_det_rate`, `sys_det_long_spread` and `sys_err_gen_wrap` (120 to 250 CPU-seconds each) can pass their 600 s wall-clock limits, and `cp_generation_wrap` then goes unreached.
 - In Verilator RTL runs a flop behind `cnmp_rst_sync` keeps its random value until the first clock edge in about a quarter of random starts, because the synchronizer output can start low and never fall. Only what is sampled at that edge is affected, and the `rank_smoke` binary run by hand on Verilator seeds 1 to 1,000 passed every time.
