@@ -1695,6 +1695,19 @@ module tb_host_chan_port;
   // port when the restart is decided and the request register is free to load. The merge
   // takes no chunk meanwhile, so the chunk places run out and no chunk read competes. The
   // port checker asserts that no instruction is loaded once the restart is decided.
+  // Ready is dropped and rank 0's reads are left to drain before its reset. A read taken in
+  // the cycle ready falls is counted one cycle later, so the wait starts a cycle after it.
+  task automatic quiet_rank0(int limit);
+    u_ctl.ready_percent = 0;
+    @(negedge clk);
+    for (int i = 0; i < limit && reads_inflight[0] != 0; i++) begin
+      @(negedge clk);
+    end
+    if (reads_inflight[0] != 0) begin
+      fail($sformatf("rank reset with %0d reads in flight", reads_inflight[0]));
+    end
+  endtask
+
   task automatic scenario_rank_reset_load();
     bit stopped;
     stopped = 0;
@@ -1711,14 +1724,7 @@ module tb_host_chan_port;
       repeat ($urandom_range(300, 100)) @(negedge clk);
       chunk_percent = 0;
       repeat (100) @(negedge clk);
-      u_ctl.ready_percent = 0;
-      @(negedge clk);
-      for (int i = 0; i < 1000 && reads_inflight[0] != 0; i++) begin
-        @(negedge clk);
-      end
-      if (reads_inflight[0] != 0) begin
-        fail($sformatf("rank reset with %0d reads in flight", reads_inflight[0]));
-      end
+      quiet_rank0(1000);
       if (trace) begin
         $display("%0d reset round %0d, %0d reads in flight", cycle, round, reads_inflight[0]);
       end
@@ -1796,14 +1802,7 @@ module tb_host_chan_port;
     repeat (50) @(negedge clk);
 
     // Rank reset with no read in flight
-    u_ctl.ready_percent = 0;
-    @(negedge clk);
-    for (int i = 0; i < 200 && reads_inflight[0] != 0; i++) begin
-      @(negedge clk);
-    end
-    if (reads_inflight[0] != 0) begin
-      fail($sformatf("rank reset with %0d reads in flight", reads_inflight[0]));
-    end
+    quiet_rank0(200);
     rank_rst_n[0] = 1'b0;
     repeat (3) @(negedge clk);
     rank_rst_n[0] = 1'b1;
